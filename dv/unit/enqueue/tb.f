@@ -1,0 +1,2 @@
++incdir+rtl
+dv/unit/enqueue/tb.sv

@@ -1,0 +1,651 @@
+// Fabric input of the scheduler, from the frame checks to the row writes.
+`include "tul_assert.svh"
+
+module tul_enqueue
+  import tul_pkg::*;
+#(
+    parameter int unsigned Classes = NumClasses
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        s_axis_tvalid_i,
+    output logic                        s_axis_tready_o,
+    input  logic        [DataWidth-1:0] s_axis_tdata_i,
+    input  logic        [KeepWidth-1:0] s_axis_tkeep_i,
+    input  logic                        s_axis_tlast_i,
+    input  logic        [ ClassWidth:0] s_axis_tuser_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  global_cfg_t                 global_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  class_cfg_t                  class_cfg_i    [Classes],
+    input  logic        [  Classes-1:0] gate_now_i,
+    input  cell_count_t                 cells_free_i,
+    input  cell_count_t                 cells_held_i   [Classes],
+    output alloc_req_t                  alloc_req_o,
+    input  alloc_rsp_t                  alloc_rsp_i,
+    output row_wr_t                     row_wr_o,
+    input  logic                        row_wr_ready_i,
+    output commit_t                     commit_o,
+    output logic                        abort_o,
+    output drop_event_t                 drop_event_o,
+    output logic                        orphan_word_o
+);
+
+  localparam int unsigned WordCountWidth = LenWidth - 1;
+  localparam int unsigned WordByteBits = $clog2(WordBytes);
+  localparam int unsigned FrameBytesWidth = WordCountWidth + WordByteBits;
+  localparam int unsigned CellWordBits = $clog2(CellBytes / WordBytes);
+  localparam int unsigned KeepCountWidth = $clog2(KeepWidth + 1);
+  localparam int unsigned ShortfallWidth = CellCountWidth + $clog2(Classes);
+  localparam int unsigned RowBuffers = 3;
+  localparam int unsigned RingWidth = 2;
+  localparam int unsigned AllocSlots = 8;
+  localparam int unsigned AllocSlotWidth = $clog2(AllocSlots);
+  localparam int unsigned CellSlots = 4;
+  localparam int unsigned CellSlotWidth = $clog2(CellSlots);
+
+  typedef logic [WordCountWidth-1:0] word_count_t;
+  typedef logic [FrameBytesWidth-1:0] frame_bytes_t;
+  typedef logic [RingWidth-1:0] ring_index_t;
+  typedef logic [AllocSlotWidth-1:0] alloc_slot_t;
+  typedef logic [CellSlotWidth-1:0] cell_slot_t;
+
+  typedef struct packed {
+    logic                      valid;       // word of a frame
+    logic                      orphan;
+    logic                      start;
+    logic                      last;
+    logic                      opens_cell;
+    logic [RowInCellWidth-1:0] row;
+    logic [WordInRowWidth-1:0] slot;
+    logic                      keep_error;
+    logic                      too_long;
+    logic                      too_short;
+    class_t                    tclass;
+    logic [Classes-1:0]        class_hot;
+    len_t                      length;      // bytes up to and including this word
+    logic [DataWidth-1:0]      data;
+  } word_t;
+
+  typedef struct packed {
+    logic                      new_cell;
+    logic [RowInCellWidth-1:0] row;
+    logic                      last;
+    len_t                      length;
+  } row_meta_t;
+
+  // Classes beyond a reduced Classes parameter fold onto the highest one.
+  function automatic class_t class_index(class_t tclass);
+    if (int'(tclass) >= Classes) begin
+      return class_t'(Classes - 1);
+    end
+    return tclass;
+  endfunction
+
+  function automatic logic [KeepCountWidth-1:0] keep_count(logic [KeepWidth-1:0] keep);
+    logic [KeepCountWidth-1:0] count;
+    count = '0;
+    for (int i = 0; i < KeepWidth; i++) begin
+      count += KeepCountWidth'(keep[i]);
+    end
+    return count;
+  endfunction
+
+  function automatic logic gate_open(logic [Classes-1:0] gates, class_t tclass);
+    logic open;
+    open = 1'b0;
+    for (int c = 0; c < Classes; c++) begin
+      if (tclass == class_t'(c)) begin
+        open = gates[c];
+      end
+    end
+    return open;
+  endfunction
+
+  function automatic ring_index_t ring_next(ring_index_t index);
+    return (int'(index) == RowBuffers - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic ring_index_t ring_back(ring_index_t index, int unsigned amount);
+    int unsigned position;
+    position = int'(index) + RowBuffers - amount;
+    if (position >= RowBuffers) begin
+      position -= RowBuffers;
+    end
+    return ring_index_t'(position);
+  endfunction
+
+  // STAGE 0: FABRIC WORD
+  logic        ready_q;
+  logic        accept;
+  logic        start;
+  logic        frame_open_q;
+  word_count_t word_count_q;
+  len_t        max_frame_q;
+  class_t      frame_class_q;
+  logic        cqf_assigned_q;
+  logic        cqf_odd_q;  // last assignment went to the odd member
+
+  assign accept = s_axis_tvalid_i && ready_q;
+  assign start = s_axis_tuser_i[ClassWidth];
+  assign s_axis_tready_o = ready_q;
+
+  // CQF queue choice
+  class_t fabric_class;
+  class_t odd_class;
+  class_t even_class;
+  class_t queue_class;
+  logic   cqf_member;
+  logic   odd_closed;
+  logic   even_closed;
+  logic   cqf_decided;
+  logic   to_odd;
+
+  assign fabric_class = class_index(s_axis_tuser_i[ClassWidth-1:0]);
+  assign odd_class = class_index(global_cfg_i.cqf_odd);
+  assign even_class = class_index(global_cfg_i.cqf_even);
+  assign cqf_member = global_cfg_i.cqf_enable &&
+      (fabric_class == odd_class || fabric_class == even_class);
+  assign odd_closed = !gate_open(gate_now_i, odd_class);
+  assign even_closed = !gate_open(gate_now_i, even_class);
+  assign cqf_decided = odd_closed != even_closed;
+  assign to_odd = cqf_decided ? odd_closed : cqf_odd_q;
+
+  always_comb begin
+    queue_class = fabric_class;
+    if (cqf_member && (cqf_decided || cqf_assigned_q)) begin
+      queue_class = to_odd ? odd_class : even_class;
+    end
+  end
+
+  // Frame checks
+  word_count_t                       word_index;
+  len_t                              limit;
+  logic         [KeepCountWidth-1:0] word_bytes;
+  frame_bytes_t                      frame_bytes;
+  logic                              last_keep_legal;
+  logic                              keep_error;
+  logic                              too_long;
+  logic                              too_short;
+
+  assign word_index = start ? '0 : word_count_q;
+  assign limit = start ? global_cfg_i.max_frame : max_frame_q;
+  assign last_keep_legal = (s_axis_tkeep_i != '0) &&
+      ((s_axis_tkeep_i & (s_axis_tkeep_i + 1'b1)) == '0);
+  assign word_bytes = s_axis_tlast_i ? keep_count(s_axis_tkeep_i) : KeepCountWidth'(WordBytes);
+  assign frame_bytes = (frame_bytes_t'(word_index) << WordByteBits) + frame_bytes_t'(word_bytes);
+  assign keep_error = s_axis_tlast_i ? !last_keep_legal : (s_axis_tkeep_i != '1);
+  assign too_long = {1'b0, frame_bytes} + (FrameBytesWidth + 1)'(FcsBytes) >
+      (FrameBytesWidth + 1)'(limit);
+  assign too_short = s_axis_tlast_i && (frame_bytes < frame_bytes_t'(MinFabricBytes));
+
+  word_t               word_d;
+  word_t               word_q;
+  logic  [Classes-1:0] class_hot;
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      class_hot[c] = (start ? queue_class : frame_class_q) == class_t'(c);
+    end
+  end
+
+  always_comb begin
+    word_d            = '0;
+    word_d.valid      = accept && (start || frame_open_q);
+    word_d.orphan     = accept && !start && !frame_open_q;
+    word_d.start      = start;
+    word_d.last       = s_axis_tlast_i;
+    word_d.opens_cell = word_index[CellWordBits-1:0] == '0;
+    word_d.row        = word_index[CellWordBits-1-:RowInCellWidth];
+    word_d.slot       = word_index[WordInRowWidth-1:0];
+    word_d.keep_error = keep_error;
+    word_d.too_long   = too_long;
+    word_d.too_short  = too_short;
+    word_d.tclass     = start ? queue_class : frame_class_q;
+    word_d.length     = len_t'(frame_bytes);
+    word_d.class_hot  = class_hot;
+    word_d.data       = s_axis_tdata_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q        <= 1'b0;
+      frame_open_q   <= 1'b0;
+      word_count_q   <= '0;
+      max_frame_q    <= '0;
+      frame_class_q  <= '0;
+      cqf_assigned_q <= 1'b0;
+      cqf_odd_q      <= 1'b0;
+      word_q         <= '0;
+    end else begin
+      ready_q <= 1'b1;
+      word_q  <= word_d;
+
+      if (accept && start) begin
+        frame_open_q  <= !s_axis_tlast_i;
+        word_count_q  <= word_count_t'(1);
+        max_frame_q   <= global_cfg_i.max_frame;
+        frame_class_q <= queue_class;
+      end else if (accept && frame_open_q) begin
+        frame_open_q <= !s_axis_tlast_i;
+        if (word_count_q != '1) begin
+          word_count_q <= word_count_q + 1'b1;
+        end
+      end
+
+      if (accept && start && cqf_member && cqf_decided) begin
+        cqf_assigned_q <= 1'b1;
+        cqf_odd_q      <= odd_closed;
+      end
+    end
+  end
+
+  assign orphan_word_o = word_q.orphan;
+
+  // STAGE 1: ADMISSION
+  // Every term comes straight from a register, and the class select is a one-hot from stage 0,
+  // so the path to alloc_req_o is one narrow subtract and one masked sum with its compare.
+  logic        [       Classes-1:0] decide_hot;
+  logic        [       Classes-1:0] below_reserved;
+  logic        [       Classes-1:0] below_max;
+  cell_count_t                      shortfall       [Classes];
+  logic        [ShortfallWidth-1:0] other_shortfall;
+  logic                             shared_ok;
+  logic                             grant;
+
+  for (genvar c = 0; c < Classes; c++) begin : g_admit
+    /* verilator lint_off UNUSEDSIGNAL */
+    class_cfg_t  cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    cell_count_t reserved;
+    cell_count_t maximum;
+
+    assign cfg = class_cfg_i[c];
+    assign reserved = cfg.cells_reserved;
+    assign maximum = cfg.cells_max;
+    assign below_reserved[c] = cells_held_i[c] < reserved;
+    assign below_max[c] = cells_held_i[c] < maximum;
+    assign shortfall[c] = below_reserved[c] ? reserved - cells_held_i[c] : '0;
+  end
+
+  assign decide_hot = word_q.class_hot;
+
+  always_comb begin
+    other_shortfall = '0;
+    for (int c = 0; c < Classes; c++) begin
+      if (!decide_hot[c]) begin
+        other_shortfall += ShortfallWidth'(shortfall[c]);
+      end
+    end
+  end
+
+  assign shared_ok = ShortfallWidth'(cells_free_i) > other_shortfall;
+  assign grant = (cells_free_i != '0) &&
+      |(decide_hot & (below_reserved | (below_max & {Classes{shared_ok}})));
+
+  // Frame state
+  logic         live_q;  // frame in progress and not dropped
+  class_t       live_class_q;
+  logic         frame_start;
+  logic         frame_word;
+  logic         old_abort;
+  logic         cell_word;
+  logic         refused;
+  logic         alloc;
+  logic         drop_now;
+  logic         row_done;
+  drop_reason_e reason;
+
+  assign frame_start = word_q.valid && word_q.start;
+  assign frame_word = word_q.valid && (word_q.start || live_q);
+  assign old_abort = frame_start && live_q;
+  assign cell_word = frame_word && word_q.opens_cell && !word_q.keep_error && !word_q.too_long;
+  assign refused = cell_word && !grant;
+  assign drop_now = frame_word &&
+      (word_q.keep_error || word_q.too_long || refused || word_q.too_short);
+
+  // A one-word frame is always short, so its cell is decided for the reason but not requested.
+  assign alloc = cell_word && grant && !word_q.too_short;
+
+  // A frame past its first word always holds a cell.
+  assign abort_o = old_abort || (drop_now && !word_q.start);
+  assign row_done = frame_word && !drop_now && (word_q.last || word_q.slot == '1);
+
+  always_comb begin
+    if (word_q.keep_error) begin
+      reason = DropKeep;
+    end else if (word_q.too_long) begin
+      reason = DropLong;
+    end else if (refused) begin
+      reason = DropNoCell;
+    end else begin
+      reason = DropShort;
+    end
+  end
+
+  always_comb begin
+    alloc_req_o        = '0;
+    alloc_req_o.valid  = alloc;
+    alloc_req_o.first  = word_q.start;
+    alloc_req_o.tclass = word_q.tclass;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q       <= 1'b0;
+      live_class_q <= '0;
+    end else begin
+      if (frame_word) begin
+        live_q <= !drop_now && !word_q.last;
+      end
+      if (frame_start) begin
+        live_class_q <= word_q.tclass;
+      end
+    end
+  end
+
+  // DROP EVENTS
+  // A start word can end the old frame and fail its own checks in the same cycle. The second
+  // event waits one cycle, which never overflows because the new frame is then already dropped.
+  drop_event_t abort_event;
+  drop_event_t check_event;
+  drop_event_t drop_d;
+  drop_event_t drop_q;
+  drop_event_t pend_d;
+  drop_event_t pend_q;
+
+  always_comb begin
+    abort_event        = '0;
+    abort_event.valid  = old_abort;
+    abort_event.tclass = live_class_q;
+    abort_event.reason = DropAborted;
+    check_event        = '0;
+    check_event.valid  = drop_now;
+    check_event.tclass = word_q.tclass;
+    check_event.reason = reason;
+
+    drop_d             = '0;
+    pend_d             = '0;
+    if (pend_q.valid) begin
+      drop_d = pend_q;
+      pend_d = abort_event.valid ? abort_event : check_event;
+    end else if (abort_event.valid) begin
+      drop_d = abort_event;
+      pend_d = check_event;
+    end else begin
+      drop_d = check_event;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= '0;
+      pend_q <= '0;
+    end else begin
+      drop_q <= drop_d;
+      pend_q <= pend_d;
+    end
+  end
+
+  assign drop_event_o = drop_q;
+
+  // ALLOC RESPONSE TRACKING
+  // Responses come back in request order. Those of a frame that was aborted meanwhile are
+  // dropped here because the buffer manager has already returned their cells.
+  logic        [  AllocSlots-1:0] track_cur_q;
+  logic        [  AllocSlots-1:0] track_dead_q;
+  alloc_slot_t                    track_head_q;
+  alloc_slot_t                    track_tail_q;
+  logic        [AllocSlotWidth:0] track_count_q;
+  logic                           rsp_cur;
+  logic                           rsp_keep;
+  logic                           rsp_push_cur;
+
+  assign rsp_cur = track_cur_q[track_head_q];
+  assign rsp_keep = alloc_rsp_i.valid && !track_dead_q[track_head_q] && !(rsp_cur && abort_o);
+  assign rsp_push_cur = rsp_cur && !frame_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_cur_q   <= '0;
+      track_dead_q  <= '0;
+      track_head_q  <= '0;
+      track_tail_q  <= '0;
+      track_count_q <= '0;
+    end else begin
+      if (abort_o) begin
+        track_dead_q <= track_dead_q | track_cur_q;
+      end
+      if (abort_o || frame_start) begin
+        track_cur_q <= '0;
+      end
+      if (alloc) begin
+        track_cur_q[track_tail_q]  <= 1'b1;
+        track_dead_q[track_tail_q] <= 1'b0;
+        track_tail_q               <= track_tail_q + 1'b1;
+      end
+      if (alloc_rsp_i.valid) begin
+        track_head_q <= track_head_q + 1'b1;
+      end
+      track_count_q <= track_count_q + (AllocSlotWidth + 1)'(alloc) -
+          (AllocSlotWidth + 1)'(alloc_rsp_i.valid);
+    end
+  end
+
+  // CELLS WAITING FOR THEIR FIRST ROW
+  cell_t                       cell_q                                                 [CellSlots];
+  logic        [CellSlots-1:0] cell_valid_q;
+  logic        [CellSlots-1:0] cell_cur_q;
+  cell_slot_t                  cell_head_q;
+  cell_slot_t                  cell_tail_q;
+  cell_t                       write_cell_q;  // cell of the rows after a cell's first
+  logic                        cell_pop;
+  int unsigned                 cell_cur_count;
+  logic                        cell_all_cur;
+  cell_slot_t                  cell_tail_kept;
+
+  always_comb begin
+    cell_cur_count = 0;
+    for (int i = 0; i < CellSlots; i++) begin
+      cell_cur_count += int'(cell_valid_q[i] && cell_cur_q[i]);
+    end
+  end
+
+  assign cell_all_cur   = (cell_valid_q & ~cell_cur_q) == '0;
+  assign cell_tail_kept = abort_o ? cell_tail_q - cell_slot_t'(cell_cur_count) : cell_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_valid_q <= '0;
+      cell_cur_q   <= '0;
+      cell_head_q  <= '0;
+      cell_tail_q  <= '0;
+      write_cell_q <= '0;
+    end else begin
+      if (cell_pop) begin
+        cell_valid_q[cell_head_q] <= 1'b0;
+        cell_head_q               <= cell_head_q + 1'b1;
+        write_cell_q              <= cell_q[cell_head_q];
+      end
+
+      // The aborted frame owns the newest entries
+      if (abort_o) begin
+        for (int i = 0; i < CellSlots; i++) begin
+          if (cell_cur_q[i]) begin
+            cell_valid_q[i] <= 1'b0;
+          end
+        end
+        if (cell_all_cur) begin
+          cell_head_q <= cell_tail_kept;
+        end
+      end
+      if (abort_o || frame_start) begin
+        cell_cur_q <= '0;
+      end
+
+      if (rsp_keep) begin
+        cell_valid_q[cell_tail_kept] <= 1'b1;
+        cell_cur_q[cell_tail_kept]   <= rsp_push_cur;
+      end
+      cell_tail_q <= cell_tail_kept + cell_slot_t'(rsp_keep);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_keep) begin
+      cell_q[cell_tail_kept] <= alloc_rsp_i.cell_id;
+    end
+  end
+
+  // ROW BUFFERS
+  // One row of the ring gathers words while up to two full rows wait for a cell or for the RAM.
+  // A frame ending with a one-word row right after a full row needs all three.
+  row_t row_data_q[RowBuffers];
+  row_meta_t row_meta_q[RowBuffers];
+  row_meta_t gather_meta;
+  logic [RowBuffers-1:0] row_full_q;
+  logic [RowBuffers-1:0] row_cur_q;  // row of the frame now at the decision stage
+  ring_index_t ring_head_q;
+  ring_index_t ring_tail_q;
+  row_meta_t head_meta;
+  logic head_cell_ready;
+  logic row_accept;
+  int unsigned row_cur_count;
+  int unsigned row_full_count;
+  logic row_all_cur;
+  ring_index_t ring_tail_kept;
+  ring_index_t gather_index;
+
+  always_comb begin
+    row_cur_count  = 0;
+    row_full_count = 0;
+    for (int i = 0; i < RowBuffers; i++) begin
+      row_cur_count += int'(row_full_q[i] && row_cur_q[i]);
+      row_full_count += int'(row_full_q[i]);
+    end
+  end
+
+  assign row_all_cur = row_cur_count == row_full_count;
+  assign ring_tail_kept = abort_o ? ring_back(ring_tail_q, row_cur_count) : ring_tail_q;
+
+  // Only the abort by a start word can meet a stored word, so the data path avoids the grant.
+  assign gather_index = old_abort ? ring_back(ring_tail_q, row_cur_count) : ring_tail_q;
+
+  assign head_meta = row_meta_q[ring_head_q];
+  assign head_cell_ready = !head_meta.new_cell || cell_valid_q[cell_head_q];
+  assign cell_pop = row_accept && head_meta.new_cell;
+
+  always_comb begin
+    row_wr_o         = '0;
+    row_wr_o.valid   = row_full_q[ring_head_q] && head_cell_ready;
+    row_wr_o.cell_id = head_meta.new_cell ? cell_q[cell_head_q] : write_cell_q;
+    row_wr_o.row     = head_meta.row;
+    row_wr_o.data    = row_data_q[ring_head_q];
+  end
+
+  assign row_accept = row_wr_o.valid && row_wr_ready_i;
+
+  always_comb begin
+    gather_meta          = '0;
+    gather_meta.new_cell = word_q.row == '0;
+    gather_meta.row      = word_q.row;
+    gather_meta.last     = word_q.last;
+    gather_meta.length   = word_q.length;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < RowBuffers; i++) begin
+        row_meta_q[i] <= '0;
+      end
+      row_full_q  <= '0;
+      row_cur_q   <= '0;
+      ring_head_q <= '0;
+      ring_tail_q <= '0;
+    end else begin
+      if (row_accept) begin
+        row_full_q[ring_head_q] <= 1'b0;
+        ring_head_q             <= ring_next(ring_head_q);
+      end
+
+      // The aborted frame owns the newest rows, and a write of one of them is withdrawn
+      if (abort_o) begin
+        for (int i = 0; i < RowBuffers; i++) begin
+          if (row_cur_q[i]) begin
+            row_full_q[i] <= 1'b0;
+          end
+        end
+        if (row_all_cur) begin
+          ring_head_q <= ring_tail_kept;
+        end
+      end
+      if (abort_o || frame_start) begin
+        row_cur_q <= '0;
+      end
+
+      if (row_done) begin
+        row_full_q[gather_index] <= 1'b1;
+        row_cur_q[gather_index]  <= 1'b1;
+        row_meta_q[gather_index] <= gather_meta;
+        ring_tail_q              <= ring_next(gather_index);
+      end else begin
+        ring_tail_q <= ring_tail_kept;
+      end
+    end
+  end
+
+  // Words of a dropped frame land in the gathering row too, which is simply abandoned.
+  always_ff @(posedge clk_i) begin
+    if (frame_word) begin
+      row_data_q[gather_index][word_q.slot*DataWidth+:DataWidth] <= word_q.data;
+    end
+  end
+
+  // COMMIT
+  commit_t commit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= '0;
+    end else begin
+      commit_q.valid  <= row_accept && head_meta.last;
+      commit_q.length <= head_meta.length;
+    end
+  end
+
+  assign commit_o = commit_q;
+
+  // ASSERTIONS
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      head_cur;
+  logic [RowInCellWidth-1:0] commit_row;
+  len_t                      commit_last_byte;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head_cur = row_full_q[ring_head_q] && row_cur_q[ring_head_q];
+  assign commit_last_byte = commit_o.length - 1'b1;
+  assign commit_row = commit_last_byte[CellWordBits+WordByteBits-1-:RowInCellWidth];
+
+  `TUL_ASSERT(ReadyLowInReset, !rst_ni |-> !s_axis_tready_o, clk_i, 1'b1)
+  `TUL_ASSERT(ReadyHighAfterReset, $past(rst_ni) |-> s_axis_tready_o, clk_i, rst_ni)
+  `TUL_ASSERT(
+      RowWriteHeld,
+      row_wr_o.valid && !row_wr_ready_i && !(abort_o && head_cur) |=> row_wr_o.valid && $stable
+      (row_wr_o), clk_i, rst_ni)
+  `TUL_ASSERT(AllocPerAcceptedWord,
+              alloc_req_o.valid |-> $past(s_axis_tvalid_i && s_axis_tready_o), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(AllocWithoutFreeCell, alloc_req_o.valid && cells_free_i == '0, clk_i, rst_ni)
+  `TUL_ASSERT(CommitAfterLastRow, commit_o.valid |-> $past(row_wr_o.valid && row_wr_ready_i)
+                                  && $past(row_wr_o.row) == commit_row, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(AllocTrackOverflow,
+                    alloc && track_count_q == (AllocSlotWidth + 1)'(AllocSlots), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(ResponseWithoutRequest, alloc_rsp_i.valid && track_count_q == '0, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(CellSlotsOverflow, rsp_keep && cell_valid_q[cell_tail_kept] && !cell_pop,
+                    clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(RowRingOverflow, frame_word && row_full_q[gather_index] && !old_abort, clk_i,
+                    rst_ni)
+  `TUL_ASSERT_NEVER(DropEventOverflow, pend_q.valid && abort_event.valid && check_event.valid,
+                    clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(AbortWithAlloc, abort_o && alloc && !word_q.start, clk_i, rst_ni)
+
+endmodule
