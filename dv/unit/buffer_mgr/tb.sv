@@ -1,0 +1,934 @@
+module tb;
+
+  import tul_pkg::*;
+  import tul_buf_pkg::*;
+
+  // SETTINGS
+  localparam int Classes = NumClasses;
+  localparam int FrameSlots = 4096;
+  localparam int RandomFramesShort = 600;
+  localparam int RandomFramesLong = 4000;
+  localparam int LineRateFrames = 40;
+  localparam int WatchdogCycles = 2_000_000;
+  localparam int StallCycles = 20_000;
+  localparam int AllocLatencyMax = 4;
+  localparam int LineRateCycles = 21;
+
+  // DUT CONNECTIONS
+  logic clk;
+  logic rst_n;
+  alloc_req_t alloc_req;
+  alloc_rsp_t alloc_rsp;
+  row_wr_t row_wr;
+  logic row_wr_ready;
+  commit_t commit;
+  logic abort;
+  cell_count_t cells_free;
+  cell_count_t cells_held[Classes];
+  head_info_t head[Classes];
+  chan_reserve_t chan_reserve[2];
+  logic [1:0] chan_cancel;
+  logic [1:0] chan_start;
+  logic [1:0] chan_done;
+  chan_word_t chan_word[2];
+  logic [1:0] chan_word_valid;
+  logic [1:0] chan_word_ready;
+
+  tul_buffer_mgr #(
+      .Classes(Classes)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .alloc_req_i      (alloc_req),
+      .alloc_rsp_o      (alloc_rsp),
+      .row_wr_i         (row_wr),
+      .row_wr_ready_o   (row_wr_ready),
+      .commit_i         (commit),
+      .abort_i          (abort),
+      .cells_free_o     (cells_free),
+      .cells_held_o     (cells_held),
+      .head_o           (head),
+      .chan_reserve_i   (chan_reserve),
+      .chan_cancel_i    (chan_cancel),
+      .chan_start_i     (chan_start),
+      .chan_done_i      (chan_done),
+      .chan_word_o      (chan_word),
+      .chan_word_valid_o(chan_word_valid),
+      .chan_word_ready_i(chan_word_ready)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // PHASES
+  localparam int PhaseFill = 0;
+  localparam int PhaseOverflow = 1;
+  localparam int PhaseRunts = 2;
+  localparam int PhaseEmpty = 3;
+  localparam int PhaseLine = 4;
+  localparam int PhaseRandom = 5;
+  localparam int PhaseDrain = 6;
+  localparam int PhaseRefill = 7;
+  localparam int PhaseFinal = 8;
+  localparam int OverflowFrames = 64;
+  localparam int RuntFrames = 3000;
+
+  // RUN STATE
+  int seed;
+  int seed_state;
+  int random_frames;
+  string test_name;
+  int cycle;
+  int errors;
+  int phase;
+  int frames_done;
+  int last_progress;
+
+  // FRAME TABLE
+  int frame_length[FrameSlots];
+  int frame_class[FrameSlots];
+  int frame_requested[FrameSlots];
+  int frame_delivered[FrameSlots];
+  int frame_cell[FrameSlots][16];
+  int frame_rows[FrameSlots];
+  int frame_rows_written[FrameSlots];
+  bit frame_dropped[FrameSlots];
+  bit frame_aborted[FrameSlots];
+  int next_seq;
+
+  // CELL OWNERSHIP AND COUNTS
+  int owner[NumCells];
+  int model_free;
+  int model_held[Classes];
+
+  // CLASS QUEUES
+  int queue_seq[Classes][FrameSlots];
+  int queue_rd[Classes];
+  int queue_wr[Classes];
+  int head_since[Classes];
+
+  // ALLOCATION REQUESTS IN FLIGHT
+  int request_seq[1024];
+  int request_index[1024];
+  int request_cycle[1024];
+  int request_rd;
+  int request_wr;
+
+  // ROWS WAITING FOR THE RAM
+  int row_seq[FrameSlots];
+  int row_index[FrameSlots];
+  int row_rd;
+  int row_wr_ptr;
+  bit row_busy;
+
+  // COMMIT AND ABORT EVENTS IN ISSUE ORDER
+  int close_seq[FrameSlots];
+  bit close_abort[FrameSlots];
+  int close_rd;
+  int close_wr;
+
+  // FABRIC
+  bit fabric_active;
+  int fabric_seq;
+  int fabric_word;
+  int fabric_words;
+  int fabric_drop_at;
+  int fabric_idle;
+  int fabric_frames;
+
+  // TRANSMIT SIDE
+  int channel_count[2];
+  int channel_seq[2][2];
+  int channel_reserved_at[2][2];
+  bit channel_started[2][2];
+  int channel_popped[2][2];
+  int channel_first_pop[2][2];
+  int channel_last_pop[2][2];
+  int channel_first_valid[2][2];
+  int channel_prev_last[2];
+  int channel_mode[2];  // 0 full rate, 1 random, 2 held
+  int channel_hold[2];
+  bit class_reserved[Classes];
+  int class_free_at[Classes];
+  int worst_latency;
+  int worst_latency_idle;
+  int worst_wait[2];
+  int wait_now[2];
+  int wait_enqueue;
+  int worst_wait_enqueue;
+  int line_first_pop;
+  int line_worst_gap;
+  int line_frames;
+
+  // SCENARIO COUNTS
+  int seen_cancel;
+  int seen_abort;
+  int seen_abort_multi;
+  int seen_abort_with_alloc;
+  int seen_no_cell;
+  int seen_alloc_wait;
+  int seen_discard;
+  int seen_recycle;
+  int seen_append;
+  int seen_list_pop;
+
+  // WORD CONTENT
+  function automatic logic [31:0] word_data(int seq, int index);
+    logic [31:0] a;
+    a = 32'(seq) * 32'h9E37_79B1;
+    return a ^ (32'(index) * 32'h85EB_CA77) ^ {16'(index), 16'(seq)};
+  endfunction
+
+  function automatic logic [3:0] last_keep(int length);
+    case (length % 4)
+      1: return 4'b0001;
+      2: return 4'b0011;
+      3: return 4'b0111;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // MODEL CHECKS OF THE REGISTERED OUTPUTS
+  task automatic check_counts();
+    int total;
+    total = int'(cells_free);
+    if (int'(cells_free) != model_free) begin
+      fail($sformatf("cells_free %0d, model %0d", cells_free, model_free));
+    end
+    for (int c = 0; c < Classes; c++) begin
+      total += int'(cells_held[c]);
+      if (int'(cells_held[c]) != model_held[c]) begin
+        fail($sformatf("cells_held[%0d] %0d, model %0d", c, cells_held[c], model_held[c]));
+      end
+    end
+    if (total != NumCells) fail($sformatf("cells not conserved, total %0d", total));
+  endtask
+
+  task automatic check_heads();
+    for (int c = 0; c < Classes; c++) begin
+      head_info_t h;
+      h = head[c];
+      if (queue_rd[c] == queue_wr[c]) begin
+        if (h.valid) fail($sformatf("head_o[%0d] valid on an empty queue", c));
+      end else begin
+        int seq;
+        seq = queue_seq[c][queue_rd[c]%FrameSlots];
+        if (h.valid && int'(h.length) != frame_length[seq]) begin
+          fail($sformatf("head_o[%0d] length %0d, model %0d", c, h.length, frame_length[seq]));
+        end
+        if (!h.valid && cycle - head_since[c] > 6) begin
+          fail($sformatf(
+               "head_o[%0d] not valid %0d cycles after the frame reached the head",
+               c,
+               cycle - head_since[c]
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_alloc_rsp();
+    if (!alloc_rsp.valid && request_rd != request_wr &&
+        cycle - request_cycle[request_rd%1024] == AllocLatencyMax + 1) begin
+      fail($sformatf("no alloc_rsp %0d cycles after the request", AllocLatencyMax + 1));
+    end
+    if (!alloc_rsp.valid) return;
+    if (request_rd == request_wr) begin
+      fail("alloc_rsp without a request");
+      return;
+    end
+    begin
+      int seq;
+      int index;
+      seq   = request_seq[request_rd%1024];
+      index = request_index[request_rd%1024];
+      if (cycle - request_cycle[request_rd%1024] > AllocLatencyMax) begin
+        fail($sformatf(
+             "alloc_rsp %0d cycles after its request", cycle - request_cycle[request_rd%1024]));
+      end
+      request_rd++;
+      if (!frame_aborted[seq]) begin
+        int buffer_cell;
+        buffer_cell = int'(alloc_rsp.cell_id);
+        if (owner[buffer_cell] != -1) begin
+          fail($sformatf(
+               "cell %0d handed out while held by frame %0d", buffer_cell, owner[buffer_cell]));
+        end
+        owner[buffer_cell] = seq;
+        frame_cell[seq][index] = buffer_cell;
+        frame_delivered[seq]++;
+      end
+    end
+  endtask
+
+  task automatic release_cells(int seq, int count);
+    for (int k = 0; k < count; k++) begin
+      if (owner[frame_cell[seq][k]] != seq) begin
+        fail($sformatf("frame %0d returns cell %0d it does not own", seq, frame_cell[seq][k]));
+      end
+      owner[frame_cell[seq][k]] = -1;
+    end
+  endtask
+
+  // ENQUEUE SIDE
+  task automatic new_frame();
+    int seq;
+    int length;
+    int kind;
+    seq = next_seq % FrameSlots;
+    next_seq++;
+    kind = $urandom_range(0, 99);
+    if (phase == PhaseFill || phase == PhaseRefill) begin
+      length = 2044;
+    end else if (phase == PhaseRunts) begin
+      length = $urandom_range(1, 4);
+    end else if (phase == PhaseLine) begin
+      length = 60;
+    end else if (kind < 8) begin
+      length = $urandom_range(1, 59);
+    end else if (kind < 30) begin
+      length = $urandom_range(60, 128);
+    end else begin
+      length = $urandom_range(60, 2044);
+    end
+    frame_length[seq] = length;
+    frame_class[seq] = (phase == PhaseLine) ? Classes - 1 : $urandom_range(0, Classes - 1);
+    frame_requested[seq] = 0;
+    frame_delivered[seq] = 0;
+    frame_rows[seq] = ceil_div(length, RowBytes);
+    frame_rows_written[seq] = 0;
+    frame_dropped[seq] = 1'b0;
+    frame_aborted[seq] = 1'b0;
+    fabric_seq = seq;
+    fabric_word = 0;
+    fabric_words = ceil_div(length, 4);
+    fabric_drop_at = (phase == PhaseRandom && kind >= 8 && $urandom_range(0, 99) < 6) ?
+        $urandom_range(0, fabric_words - 1) : -1;
+    fabric_active = 1'b1;
+    fabric_frames++;
+  endtask
+
+  task automatic drop_frame(int seq);
+    frame_dropped[seq] = 1'b1;
+    fabric_active = 1'b0;
+    if (frame_requested[seq] != 0) begin
+      close_seq[close_wr%FrameSlots]   = seq;
+      close_abort[close_wr%FrameSlots] = 1'b1;
+      close_wr++;
+    end
+  endtask
+
+  task automatic drive_fabric();
+    int frames_target;
+    alloc_req = '0;
+    case (phase)
+      PhaseFill, PhaseRefill: frames_target = NumCells / 16;
+      PhaseOverflow: frames_target = OverflowFrames;
+      PhaseRunts: frames_target = RuntFrames;
+      PhaseLine: frames_target = LineRateFrames;
+      PhaseRandom: frames_target = random_frames;
+      default: frames_target = 0;
+    endcase
+    if (!fabric_active) begin
+      if (fabric_idle > 0) begin
+        fabric_idle--;
+        return;
+      end
+      if (fabric_frames >= frames_target) return;
+      new_frame();
+    end
+    begin
+      int seq;
+      seq = fabric_seq;
+      if (fabric_word == fabric_drop_at) begin
+        drop_frame(seq);
+        fabric_idle = $urandom_range(0, 2);
+        return;
+      end
+      if (fabric_word % 32 == 0) begin
+        if (cells_free == '0) begin
+          seen_no_cell++;
+          drop_frame(seq);
+          fabric_idle = $urandom_range(0, 2);
+          return;
+        end
+        alloc_req.valid = 1'b1;
+        alloc_req.first = (fabric_word == 0);
+        alloc_req.tclass = class_t'(frame_class[seq]);
+        request_seq[request_wr%1024] = seq;
+        request_index[request_wr%1024] = fabric_word / 32;
+        request_cycle[request_wr%1024] = cycle;
+        request_wr++;
+        frame_requested[seq]++;
+        model_free--;
+        model_held[frame_class[seq]]++;
+      end
+      if (fabric_word % WordsPerRow == WordsPerRow - 1 || fabric_word == fabric_words - 1) begin
+        row_seq[row_wr_ptr%FrameSlots]   = seq;
+        row_index[row_wr_ptr%FrameSlots] = fabric_word / WordsPerRow;
+        row_wr_ptr++;
+      end
+      fabric_word++;
+      if (fabric_word == fabric_words) begin
+        fabric_active = 1'b0;
+        if (frame_length[seq] < MinFabricBytes) begin
+          drop_frame(seq);
+        end else begin
+          close_seq[close_wr%FrameSlots]   = seq;
+          close_abort[close_wr%FrameSlots] = 1'b0;
+          close_wr++;
+        end
+        fabric_idle = (phase == PhaseRandom && $urandom_range(0, 3) == 0) ? $urandom_range(0, 40) :
+            0;
+      end
+    end
+  endtask
+
+  task automatic drive_rows();
+    if (row_busy) begin
+      if (row_wr_ready) begin
+        frame_rows_written[row_seq[row_rd%FrameSlots]]++;
+        row_rd++;
+        row_busy = 1'b0;
+      end else begin
+        return;
+      end
+    end
+    row_wr = '0;
+    while (row_rd != row_wr_ptr && frame_dropped[row_seq[row_rd%FrameSlots]]) row_rd++;
+    if (row_rd == row_wr_ptr) return;
+    begin
+      int   seq;
+      int   index;
+      int   cell_index;
+      row_t data;
+      seq = row_seq[row_rd%FrameSlots];
+      index = row_index[row_rd%FrameSlots];
+      cell_index = index / RowsPerCell;
+      if (frame_delivered[seq] <= cell_index) return;
+      row_wr.valid = 1'b1;
+      row_wr.cell_id = cell_t'(frame_cell[seq][cell_index]);
+      row_wr.row = 2'(index % RowsPerCell);
+      for (int w = 0; w < WordsPerRow; w++) begin
+        if (index * WordsPerRow + w < ceil_div(frame_length[seq], 4)) begin
+          data[w*32+:32] = word_data(seq, index * WordsPerRow + w);
+        end else begin
+          data[w*32+:32] = $urandom;
+        end
+      end
+      row_wr.data = data;
+      row_busy = 1'b1;
+    end
+  endtask
+
+  task automatic drive_close();
+    commit = '0;
+    abort  = 1'b0;
+    if (close_rd == close_wr) return;
+    begin
+      int seq;
+      int c;
+      seq = close_seq[close_rd%FrameSlots];
+      c   = frame_class[seq];
+      if (close_abort[close_rd%FrameSlots]) begin
+        abort = 1'b1;
+        seen_abort++;
+        if (frame_requested[seq] > 1) seen_abort_multi++;
+        if (alloc_req.valid) seen_abort_with_alloc++;
+        frame_aborted[seq] = 1'b1;
+        model_free += frame_requested[seq];
+        model_held[c] -= frame_requested[seq];
+        release_cells(seq, frame_delivered[seq]);
+        frames_done++;
+        close_rd++;
+      end else if (frame_rows_written[seq] == frame_rows[seq]) begin
+        commit.valid  = 1'b1;
+        commit.length = len_t'(frame_length[seq]);
+        if (queue_rd[c] == queue_wr[c]) head_since[c] = cycle + 1;
+        queue_seq[c][queue_wr[c]%FrameSlots] = seq;
+        queue_wr[c]++;
+        close_rd++;
+      end
+    end
+  endtask
+
+  // TRANSMIT SIDE
+  function automatic int pending_slot(int ch);
+    for (int k = 0; k < channel_count[ch]; k++) begin
+      if (!channel_started[ch][k]) return k;
+    end
+    return -1;
+  endfunction
+
+  task automatic remove_frame(int ch, int k);
+    for (int j = k; j < 1; j++) begin
+      channel_seq[ch][j] = channel_seq[ch][j+1];
+      channel_reserved_at[ch][j] = channel_reserved_at[ch][j+1];
+      channel_started[ch][j] = channel_started[ch][j+1];
+      channel_popped[ch][j] = channel_popped[ch][j+1];
+      channel_first_pop[ch][j] = channel_first_pop[ch][j+1];
+      channel_last_pop[ch][j] = channel_last_pop[ch][j+1];
+      channel_first_valid[ch][j] = channel_first_valid[ch][j+1];
+    end
+    channel_count[ch]--;
+  endtask
+
+  task automatic drive_channel(int ch);
+    int k;
+    chan_reserve[ch] = '0;
+    chan_cancel[ch] = 1'b0;
+    chan_start[ch] = 1'b0;
+    chan_done[ch] = 1'b0;
+    chan_word_ready[ch] = 1'b0;
+    if (phase == PhaseFill || phase == PhaseOverflow || phase == PhaseRefill) return;
+
+    // Done for a started frame whose last word went out two cycles ago
+    if (channel_count[ch] > 0 && channel_started[ch][0] && channel_last_pop[ch][0] >= 0 &&
+        cycle == channel_last_pop[ch][0] + 2) begin
+      int seq;
+      int c;
+      seq = channel_seq[ch][0];
+      c = frame_class[seq];
+      chan_done[ch] = 1'b1;
+      model_free += ceil_div(frame_length[seq], CellBytes);
+      model_held[c] -= ceil_div(frame_length[seq], CellBytes);
+      release_cells(seq, ceil_div(frame_length[seq], CellBytes));
+      frames_done++;
+      remove_frame(ch, 0);
+    end
+
+    // Start or cancel the reserved frame
+    k = pending_slot(ch);
+    if (k >= 0) begin
+      int seq;
+      int c;
+      bit popped_first;
+      seq = channel_seq[ch][k];
+      c = frame_class[seq];
+      popped_first = channel_first_pop[ch][k] >= 0;
+      if ((popped_first && cycle == channel_first_pop[ch][k] + 2 && phase == PhaseRandom &&
+           $urandom_range(
+              0, 9
+          ) == 0) || (!popped_first && phase == PhaseRandom && $urandom_range(
+              0, 199
+          ) == 0)) begin
+        chan_cancel[ch] = 1'b1;
+        seen_cancel++;
+        class_reserved[c] = 1'b0;
+        class_free_at[c]  = cycle + 3;
+        remove_frame(ch, k);
+      end else if (popped_first && cycle == channel_first_pop[ch][k] + 2) begin
+        chan_start[ch] = 1'b1;
+        channel_started[ch][k] = 1'b1;
+        class_reserved[c] = 1'b0;
+        class_free_at[c] = cycle + 3;
+        queue_rd[c]++;
+        head_since[c] = cycle + 1;
+      end
+    end
+
+    // New reservation
+    if (pending_slot(ch) < 0 && channel_count[ch] < 2 && $urandom_range(0, 3) != 0) begin
+      int start;
+      bit reserved_now;
+      reserved_now = 1'b0;
+      start = $urandom_range(0, Classes - 1);
+      for (int j = 0; j < Classes; j++) begin
+        int c;
+        c = (start + j) % Classes;
+        if ((c >= Classes / 2) == (ch == int'(ChanExpress)) && !class_reserved[c] &&
+            cycle >= class_free_at[c] && queue_rd[c] != queue_wr[c] && head_valid(
+                c
+            ) && !reserved_now) begin
+          reserved_now = 1'b1;
+          chan_reserve[ch] = {1'b1, class_t'(c)};
+          class_reserved[c] = 1'b1;
+          k = channel_count[ch];
+          channel_seq[ch][k] = queue_seq[c][queue_rd[c]%FrameSlots];
+          channel_reserved_at[ch][k] = cycle;
+          channel_started[ch][k] = 1'b0;
+          channel_popped[ch][k] = 0;
+          channel_first_pop[ch][k] = -1;
+          channel_last_pop[ch][k] = -1;
+          channel_first_valid[ch][k] = -1;
+          channel_count[ch]++;
+        end
+      end
+    end
+
+    // Consumer
+    k = -1;
+    for (int j = 0; j < channel_count[ch]; j++) begin
+      if (k < 0 && channel_last_pop[ch][j] < 0 && channel_reserved_at[ch][j] < cycle) k = j;
+    end
+    if (k >= 0) begin
+      int seq;
+      int words;
+      int base;
+      bit ready;
+      seq = channel_seq[ch][k];
+      words = ceil_div(frame_length[seq], 4);
+      base  = (channel_prev_last[ch] > channel_reserved_at[ch][k]) ? channel_prev_last[ch] : channel_reserved_at[ch][k];
+      if (channel_popped[ch][k] == 0) begin
+        int latency;
+        if (chan_word_valid[ch] && channel_first_valid[ch][k] < 0) begin
+          channel_first_valid[ch][k] = cycle;
+          latency = cycle - channel_reserved_at[ch][k];
+          if (channel_prev_last[ch] < channel_reserved_at[ch][k] && latency > worst_latency_idle) begin
+            worst_latency_idle = latency;
+          end
+          if (cycle - base > worst_latency) worst_latency = cycle - base;
+        end
+        if (!chan_word_valid[ch] && cycle >= base + ChanLatencyMax) begin
+          fail($sformatf(
+               "channel %0d: first word of frame %0d not valid %0d cycles after its reservation",
+               ch,
+               seq,
+               cycle - channel_reserved_at[ch][k]
+               ));
+        end
+        if (phase == PhaseLine) begin
+          ready = (cycle >= channel_reserved_at[ch][k] + ChanLatencyMax) &&
+              (line_first_pop < 0 || cycle >= line_first_pop + LineRateCycles);
+        end else begin
+          ready = (cycle >= channel_reserved_at[ch][k] + $urandom_range(1, ChanLatencyMax));
+        end
+      end else if (!channel_started[ch][k] && channel_popped[ch][k] >= 2) begin
+        ready = 1'b0;
+      end else if (channel_mode[ch] == 0) begin
+        ready = 1'b1;
+        if (!chan_word_valid[ch]) begin
+          fail($sformatf(
+               "channel %0d: underrun in frame %0d at word %0d", ch, seq, channel_popped[ch][k]));
+        end
+      end else if (channel_mode[ch] == 1) begin
+        ready = ($urandom_range(0, 2) == 0);
+      end else begin
+        if (channel_hold[ch] > 0) begin
+          channel_hold[ch]--;
+          ready = 1'b0;
+        end else begin
+          ready = 1'b1;
+          if ($urandom_range(0, 15) == 0) channel_hold[ch] = $urandom_range(1, 400);
+        end
+      end
+
+      chan_word_ready[ch] = ready;
+      if (ready && chan_word_valid[ch]) begin
+        int index;
+        bit last;
+        chan_word_t word;
+        index = channel_popped[ch][k];
+        last  = (index == words - 1);
+        word  = chan_word[ch];
+        if (word.data !== word_data(
+                seq, index
+            ) || word.last !== last || word.keep !== (last ? last_keep(
+                frame_length[seq]
+            ) : 4'b1111)) begin
+          fail($sformatf(
+               "channel %0d: frame %0d word %0d is %h keep %b last %b",
+               ch,
+               seq,
+               index,
+               word.data,
+               word.keep,
+               word.last
+               ));
+        end
+        if (index == 0) begin
+          channel_first_pop[ch][k] = cycle;
+          if (phase == PhaseLine) begin
+            if (line_first_pop >= 0 && cycle - line_first_pop > line_worst_gap) begin
+              line_worst_gap = cycle - line_first_pop;
+            end
+            line_first_pop = cycle;
+            line_frames++;
+          end
+        end
+        channel_popped[ch][k]++;
+        if (last) begin
+          channel_last_pop[ch][k] = cycle;
+          channel_prev_last[ch]   = cycle;
+        end
+      end
+    end
+  endtask
+
+  task automatic count_scenarios();
+    if (dut.serve_discard) seen_discard++;
+    if (dut.pending_push) seen_alloc_wait++;
+    if (dut.u_free_list.recycle) seen_recycle++;
+    if (dut.u_free_list.append) seen_append++;
+    if (dut.u_free_list.list_pop) seen_list_pop++;
+  endtask
+
+  task automatic measure_waits();
+    if (row_wr.valid && !row_wr_ready) begin
+      wait_enqueue++;
+      if (wait_enqueue > worst_wait_enqueue) worst_wait_enqueue = wait_enqueue;
+    end else begin
+      wait_enqueue = 0;
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      row_req_t request;
+      request = dut.read_req[ch];
+      if (request.valid && !dut.read_gnt[ch]) begin
+        wait_now[ch]++;
+        if (wait_now[ch] > worst_wait[ch]) worst_wait[ch] = wait_now[ch];
+      end else begin
+        wait_now[ch] = 0;
+      end
+    end
+  endtask
+
+  // MAIN LOOP
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "short";
+    seed_state = seed;
+    void'($urandom(seed_state));
+    if (test_name == "long") begin
+      random_frames = RandomFramesLong;
+    end else if (test_name == "short") begin
+      random_frames = RandomFramesShort;
+    end else begin
+      $display("ERROR unknown test %s", test_name);
+      $finish;
+    end
+    $display("test %s, seed %0d, %0d random frames", test_name, seed, random_frames);
+    errors = 0;
+    cycle = 0;
+    phase = 0;
+    next_seq = 0;
+    frames_done = 0;
+    last_progress = 0;
+    model_free = NumCells;
+    request_rd = 0;
+    request_wr = 0;
+    row_rd = 0;
+    row_wr_ptr = 0;
+    row_busy = 1'b0;
+    close_rd = 0;
+    close_wr = 0;
+    fabric_active = 1'b0;
+    fabric_idle = 0;
+    fabric_frames = 0;
+    worst_latency = 0;
+    seen_cancel = 0;
+    seen_abort = 0;
+    seen_abort_multi = 0;
+    seen_abort_with_alloc = 0;
+    seen_no_cell = 0;
+    seen_alloc_wait = 0;
+    seen_discard = 0;
+    seen_recycle = 0;
+    seen_append = 0;
+    seen_list_pop = 0;
+    wait_enqueue = 0;
+    worst_wait_enqueue = 0;
+    worst_latency_idle = 0;
+    line_first_pop = -1;
+    line_worst_gap = 0;
+    line_frames = 0;
+    for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) owner[buffer_cell] = -1;
+    for (int c = 0; c < Classes; c++) begin
+      model_held[c] = 0;
+      queue_rd[c] = 0;
+      queue_wr[c] = 0;
+      head_since[c] = 0;
+      class_reserved[c] = 1'b0;
+      class_free_at[c] = 0;
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      channel_count[ch] = 0;
+      channel_prev_last[ch] = -1;
+      channel_mode[ch] = 0;
+      channel_hold[ch] = 0;
+      worst_wait[ch] = 0;
+      wait_now[ch] = 0;
+      chan_reserve[ch] = '0;
+    end
+    alloc_req = '0;
+    row_wr = '0;
+    commit = '0;
+    abort = 1'b0;
+    chan_cancel = '0;
+    chan_start = '0;
+    chan_done = '0;
+    chan_word_ready = '0;
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      cycle++;
+
+      check_counts();
+      check_heads();
+      check_alloc_rsp();
+      measure_waits();
+      count_scenarios();
+
+      drive_close();
+      drive_rows();
+      drive_fabric();
+
+      // An abort may share the cycle of the frame's own cell request.
+      if (!commit.valid && !abort && close_rd != close_wr && close_abort[close_rd%FrameSlots]) begin
+        drive_close();
+      end
+      drive_channel(int'(ChanExpress));
+      drive_channel(int'(ChanPreemptable));
+
+      if (chan_done != 0 || abort || commit.valid) last_progress = cycle;
+
+      // PHASES
+      if ((phase == PhaseFill || phase == PhaseRefill) && fabric_frames == NumCells / 16 &&
+          !fabric_active && close_rd == close_wr) begin
+        if (cells_free != '0 || model_free != 0) begin
+          fail($sformatf("%0d cells free after the fill", cells_free));
+        end
+        for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) begin
+          if (owner[buffer_cell] < 0)
+            fail($sformatf("cell %0d not handed out by the fill", buffer_cell));
+        end
+        $display("fill: %0d cells handed out, each once, by cycle %0d", NumCells, cycle);
+        phase = (phase == PhaseFill) ? PhaseOverflow : PhaseFinal;
+        fabric_frames = 0;
+      end else if (phase == PhaseOverflow && fabric_frames == OverflowFrames && !fabric_active) begin
+        if (seen_no_cell != OverflowFrames) begin
+          fail($sformatf("%0d of %0d frames refused on a full buffer", seen_no_cell, OverflowFrames
+               ));
+        end
+        phase = PhaseRunts;
+        fabric_frames = 0;
+      end else if (phase == PhaseRunts && fabric_frames == RuntFrames && !fabric_active) begin
+        phase = PhaseEmpty;
+      end else if (phase == PhaseEmpty && idle_and_empty()) begin
+        phase = PhaseLine;
+        fabric_frames = 0;
+      end else if (phase == PhaseLine && fabric_frames == LineRateFrames && !fabric_active &&
+                   idle_and_empty()) begin
+        phase = PhaseRandom;
+        fabric_frames = 0;
+        channel_mode[ChanPreemptable] = 2;
+      end else if (phase == PhaseRandom && fabric_frames == random_frames && !fabric_active) begin
+        phase = PhaseDrain;
+      end else if (phase == PhaseDrain && idle_and_empty()) begin
+        phase = PhaseRefill;
+        fabric_frames = 0;
+      end else if (phase == PhaseFinal && idle_and_empty()) begin
+        @(negedge clk);
+        quiet_inputs();
+        repeat (4) @(negedge clk);
+        finish_run();
+      end
+
+      // A random phase change of the consumers keeps slow and held channels in the mix.
+      if (phase == PhaseRandom && $urandom_range(0, 999) == 0) begin
+        channel_mode[ChanExpress] = $urandom_range(0, 1);
+        channel_mode[ChanPreemptable] = $urandom_range(0, 2);
+      end
+
+      if (cycle - last_progress > StallCycles) begin
+        fail("no frame finished for too long");
+        for (int ch = 0; ch < 2; ch++) begin
+          $display("channel %0d holds %0d frames, first %0d popped %0d of %0d, valid %b", ch,
+                   channel_count[ch], channel_seq[ch][0], channel_popped[ch][0], ceil_div(
+                   frame_length[channel_seq[ch][0]], 4), chan_word_valid[ch]);
+        end
+        for (int c = 0; c < Classes; c++) begin
+          $display("class %0d queue %0d frames, head valid %b", c, queue_wr[c] - queue_rd[c],
+                   head_valid(c));
+        end
+        $display("phase %0d, frames %0d, row busy %b", phase, fabric_frames, row_busy);
+        $display("fabric active %b, requests waiting %0d, closes waiting %0d, rows waiting %0d",
+                 fabric_active, request_wr - request_rd, close_wr - close_rd, row_wr_ptr - row_rd);
+        finish_run();
+      end
+      if (cycle > WatchdogCycles) begin
+        fail("watchdog expired");
+        finish_run();
+      end
+    end
+  end
+
+  task automatic quiet_inputs();
+    alloc_req = '0;
+    row_wr = '0;
+    commit = '0;
+    abort = 1'b0;
+    chan_cancel = '0;
+    chan_start = '0;
+    chan_done = '0;
+    chan_word_ready = '0;
+    chan_reserve[0] = '0;
+    chan_reserve[1] = '0;
+  endtask
+
+  function automatic bit head_valid(int c);
+    head_info_t h;
+    h = head[c];
+    return h.valid;
+  endfunction
+
+  function automatic bit idle_and_empty();
+    if (fabric_active || close_rd != close_wr || row_rd != row_wr_ptr || row_busy) return 1'b0;
+    if (channel_count[0] != 0 || channel_count[1] != 0) return 1'b0;
+    for (int c = 0; c < Classes; c++) begin
+      if (queue_rd[c] != queue_wr[c]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic finish_run();
+    check_counts();
+    if (int'(cells_free) != NumCells) fail($sformatf("%0d cells free after the drain", cells_free));
+    for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) begin
+      if (owner[buffer_cell] >= 0)
+        fail($sformatf("cell %0d still held by frame %0d", buffer_cell, owner[buffer_cell]));
+    end
+    if (line_frames != LineRateFrames) begin
+      fail($sformatf("line rate phase sent %0d of %0d frames", line_frames, LineRateFrames));
+    end
+    if (line_worst_gap > LineRateCycles) begin
+      fail($sformatf("line rate gap %0d cycles", line_worst_gap));
+    end
+    $display("frames finished %0d, cycles %0d", frames_done, cycle);
+    $display("worst first-word latency %0d cycles (idle channel %0d)", worst_latency,
+             worst_latency_idle);
+    $display(
+        "worst data RAM wait: enqueue %0d, express channel %0d, preemptable channel %0d cycles",
+        worst_wait_enqueue, worst_wait[0], worst_wait[1]);
+    $display("line rate: %0d frames, worst first-word spacing %0d cycles", line_frames,
+             line_worst_gap);
+    $display(
+        "scenarios: cancel %0d, abort %0d (multi-cell %0d, with a request in the same cycle %0d)",
+        seen_cancel, seen_abort, seen_abort_multi, seen_abort_with_alloc);
+    $display("scenarios: no-cell drop %0d, waiting request %0d, discarded response %0d",
+             seen_no_cell, seen_alloc_wait, seen_discard);
+    $display("scenarios: recycled cell %0d, appended chain %0d, list pop %0d", seen_recycle,
+             seen_append, seen_list_pop);
+    if (seen_cancel == 0 || seen_abort == 0 || seen_abort_multi == 0 || seen_no_cell == 0 ||
+        seen_abort_with_alloc == 0 || seen_alloc_wait == 0 || seen_discard == 0 ||
+        seen_recycle == 0 || seen_append == 0 || seen_list_pop == 0) begin
+      fail("a required scenario was never exercised");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  endtask
+
+endmodule
