@@ -1,0 +1,6 @@
+rtl/tul_tx_select.sv
+rtl/tul_pc_chan.sv
+rtl/tul_pc_wire.sv
+rtl/tul_pc_output.sv
+rtl/tul_preempt_ctrl.sv
+dv/unit/tx_path/tb.sv

@@ -1,0 +1,142 @@
+// Transmission selection of the next express and preemptable candidates.
+`include "tul_assert.svh"
+
+module tul_tx_select
+  import tul_pkg::*;
+#(
+    parameter int unsigned Classes = NumClasses
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  head_info_t               head_i           [Classes],
+    input  gate_info_t               gate_info_i      [Classes],
+    input  logic       [Classes-1:0] shaper_eligible_i,
+    input  class_cfg_t               class_cfg_i      [Classes],
+    input  link_rate_e               link_rate_i,
+    input  logic                     hold_i,
+    input  logic                     preempt_active_i,
+    input  logic       [Classes-1:0] class_busy_i,
+    input  logic                     remainder_valid_i,
+    input  class_t                   remainder_class_i,
+    output cand_t                    express_cand_o,
+    output cand_t                    preempt_cand_o
+);
+
+  // FIT
+  // Both sides of 10 x time_left >= (length + 12) x deci_ns_per_byte(rate) are divided by 2, and by
+  // 10 at 1 Gb/s, so that the compare holds two adders and a constant shift.
+  localparam int unsigned FitWidth = TimeLeftWidth + 3;
+  typedef logic [FitWidth-1:0] fit_t;
+
+  function automatic logic frame_fits(time_left_t time_left, len_t length, link_rate_e rate);
+    fit_t time_scaled;
+    fit_t frame_bytes;
+    fit_t frame_scaled;
+    frame_bytes = fit_t'(length) + fit_t'(PreambleBytes + FcsBytes);
+    time_scaled = (rate == Rate1G) ? fit_t'(time_left) :
+        (fit_t'(time_left) << 2) + fit_t'(time_left);
+    case (rate)
+      Rate1G:  frame_scaled = frame_bytes << 3;
+      Rate2G5: frame_scaled = frame_bytes << 4;
+      Rate5G:  frame_scaled = frame_bytes << 3;
+      default: frame_scaled = frame_bytes << 2;
+    endcase
+    return time_scaled >= frame_scaled;
+  endfunction
+
+  // STAGE 1: ELIGIBILITY
+  logic [Classes-1:0] express_elig_d;
+  logic [Classes-1:0] express_elig_q;
+  logic [Classes-1:0] preempt_elig_d;
+  logic [Classes-1:0] preempt_elig_q;
+  len_t               length_q       [Classes];
+
+  for (genvar c = 0; c < Classes; c++) begin : g_class
+    head_info_t head;
+    gate_info_t gate;
+    /* verilator lint_off UNUSEDSIGNAL */
+    class_cfg_t cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic       fit;
+    logic       held;
+    logic       masked;
+    logic       eligible;
+
+    assign head = head_i[c];
+    assign gate = gate_info_i[c];
+    assign cfg = class_cfg_i[c];
+
+    assign fit = frame_fits(gate.time_left, head.length, link_rate_i);
+    assign held = preempt_active_i & cfg.preemptable & hold_i;
+    assign masked = remainder_valid_i & (remainder_class_i == class_t'(c));
+    assign eligible = head.valid & gate.open & shaper_eligible_i[c] & fit & ~class_busy_i[c] &
+        ~held & ~masked;
+
+    assign express_elig_d[c] = eligible & ~(preempt_active_i & cfg.preemptable);
+    assign preempt_elig_d[c] = eligible & preempt_active_i & cfg.preemptable;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        length_q[c] <= '0;
+      end else begin
+        length_q[c] <= head.length;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      express_elig_q <= '0;
+      preempt_elig_q <= '0;
+    end else begin
+      express_elig_q <= express_elig_d;
+      preempt_elig_q <= preempt_elig_d;
+    end
+  end
+
+  // STAGE 2: STRICT PRIORITY PICK
+  cand_t express_cand_d;
+  cand_t express_cand_q;
+  cand_t preempt_cand_d;
+  cand_t preempt_cand_q;
+
+  // The highest class index wins because later iterations override earlier ones.
+  always_comb begin
+    express_cand_d = '0;
+    preempt_cand_d = '0;
+    for (int c = 0; c < Classes; c++) begin
+      if (express_elig_q[c]) begin
+        express_cand_d.valid  = 1'b1;
+        express_cand_d.tclass = class_t'(c);
+        express_cand_d.length = length_q[c];
+      end
+      if (preempt_elig_q[c]) begin
+        preempt_cand_d.valid  = 1'b1;
+        preempt_cand_d.tclass = class_t'(c);
+        preempt_cand_d.length = length_q[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      express_cand_q <= '0;
+      preempt_cand_q <= '0;
+    end else begin
+      express_cand_q <= express_cand_d;
+      preempt_cand_q <= preempt_cand_d;
+    end
+  end
+
+  assign express_cand_o = express_cand_q;
+  assign preempt_cand_o = preempt_cand_q;
+
+  // ASSERTIONS
+  `TUL_ASSERT_NEVER(PreemptCandWhileInactive, preempt_cand_o.valid && !$past(preempt_active_i, 2),
+                    clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(
+      SameClassBothCands,
+      express_cand_o.valid && preempt_cand_o.valid && express_cand_o.tclass == preempt_cand_o.tclass,
+      clk_i, rst_ni)
+
+endmodule
