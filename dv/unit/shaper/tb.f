@@ -1,0 +1,3 @@
+rtl/tul_shaper_credit.sv
+rtl/tul_shaper_bank.sv
+dv/unit/shaper/tb.sv

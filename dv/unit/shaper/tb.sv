@@ -1,0 +1,397 @@
+// Unit testbench of the shaper bank, checked cycle by cycle against a credit model.
+`timescale 1ps / 1ps
+
+module tb;
+
+  import tul_pkg::*;
+
+  localparam int unsigned Classes = NumClasses;
+  localparam int unsigned Watchdog = 200_000;
+  localparam longint BitUnits = longint'(1) << CreditFracBits;
+  localparam longint CreditMax = (longint'(1) << (CreditWidth - 1)) - 1;
+  localparam longint CreditMin = -(longint'(1) << (CreditWidth - 1));
+  localparam longint LeadFactor = TxLeadCycles + 1;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int errors = 0;
+  int unsigned seed = 1;
+
+  always #1600 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("ERROR watchdog expired at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // DUT
+  class_cfg_t                class_cfg           [Classes];
+  link_rate_e                link_rate = Rate10G;
+  logic        [Classes-1:0] gate_now = '1;
+  gate_info_t                gate_info           [Classes];
+  head_info_t                head                [Classes];
+  frag_start_t               frag_start = '0;
+  credit_t                   credit              [Classes];
+  logic        [Classes-1:0] eligible;
+
+  tul_shaper_bank #(
+      .Classes(Classes)
+  ) u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .class_cfg_i (class_cfg),
+      .link_rate_i (link_rate),
+      .gate_now_i  (gate_now),
+      .gate_info_i (gate_info),
+      .head_i      (head),
+      .frag_start_i(frag_start),
+      .credit_o    (credit),
+      .eligible_o  (eligible)
+  );
+
+  function automatic int unsigned pick(int unsigned range);
+    return $urandom % range;
+  endfunction
+
+  task automatic fail(input string what);
+    $display("ERROR cycle %0d: %s", cycle, what);
+    errors++;
+  endtask
+
+  function automatic bit is_cbs(class_mode_e mode);
+    return mode == ModeCbs || mode == ModeGatedCbs;
+  endfunction
+
+  // Class configuration from an idle slope, worked out here from the port bits per cycle
+  function automatic class_cfg_t make_cfg(class_mode_e mode, longint unsigned slope);
+    class_cfg_t cfg;
+    cfg = '0;
+    cfg.mode = mode;
+    cfg.idle_slope = IdleSlopeWidth'(slope);
+    cfg.incr_10g = incr_t'(slope * 32);
+    cfg.incr_5g = incr_t'(slope * 16);
+    cfg.incr_2g5 = incr_t'(slope * 8);
+    cfg.incr_1g = incr_t'((slope * 32 + 5) / 10);
+    cfg.cells_max = cell_count_t'(NumCells);
+    return cfg;
+  endfunction
+
+  function automatic longint incr_of(class_cfg_t cfg, link_rate_e rate);
+    case (rate)
+      Rate10G: return longint'(cfg.incr_10g);
+      Rate5G:  return longint'(cfg.incr_5g);
+      Rate2G5: return longint'(cfg.incr_2g5);
+      default: return longint'(cfg.incr_1g);
+    endcase
+  endfunction
+
+  // Bits charged by the end of cycle k of a fragment, in credit units: the port bits per cycle
+  // times k, rounded up, never more than the fragment's own bits
+  function automatic longint charged(link_rate_e rate, longint k, longint total);
+    longint value;
+    case (rate)
+      Rate10G: value = k * 32 * BitUnits;
+      Rate5G:  value = k * 16 * BitUnits;
+      Rate2G5: value = k * 8 * BitUnits;
+      default: value = (k * 16 * BitUnits + 4) / 5;
+    endcase
+    return (value < total) ? value : total;
+  endfunction
+
+  function automatic int unsigned wire_cycles(link_rate_e rate, int unsigned wire_bytes);
+    int unsigned tenths;
+    tenths = 10 * wire_bytes;
+    case (rate)
+      Rate10G: return (tenths + 39) / 40;
+      Rate5G:  return (tenths + 19) / 20;
+      Rate2G5: return (tenths + 9) / 10;
+      default: return (tenths + 3) / 4;
+    endcase
+  endfunction
+
+  // MODEL
+  longint     model_credit  [Classes];
+  bit         model_eligible[Classes];
+  longint     model_lead    [Classes];
+  class_cfg_t model_cfg     [Classes];
+  bit         model_on      [Classes];
+  longint     model_k       [Classes];
+  longint     model_total   [Classes];
+  link_rate_e model_rate    [Classes];
+  longint     total_charged [Classes];
+
+  task automatic model_reset();
+    for (int c = 0; c < Classes; c++) begin
+      model_credit[c] = 0;
+      model_eligible[c] = 1'b1;
+      model_lead[c] = 0;
+      model_cfg[c] = '0;
+      model_on[c] = 1'b0;
+      model_k[c] = 0;
+      model_total[c] = 0;
+      model_rate[c] = Rate10G;
+      total_charged[c] = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        bit         start;
+        bit         sending;
+        bit         cbs;
+        bit         cbs_next;
+        bit         gaining;
+        longint     debit;
+        longint     owed;
+        longint     now_incr;
+        longint     sum;
+        longint     projected;
+        head_info_t hd;
+        class_cfg_t cf;
+        class_cfg_t held;
+
+        hd = head[c];
+        cf = class_cfg[c];
+        held = model_cfg[c];
+        start = frag_start.valid && frag_start.tclass == class_t'(c);
+        sending = model_on[c] || start;
+        debit = 0;
+        owed = 0;
+        if (model_on[c]) begin
+          debit = charged(model_rate[c], model_k[c], model_total[c]) -
+              charged(model_rate[c], model_k[c] - 1, model_total[c]);
+          owed = model_total[c] - charged(model_rate[c], model_k[c] - 1, model_total[c]);
+        end
+        total_charged[c] += debit;
+
+        cbs = is_cbs(held.mode);
+        cbs_next = sending ? cbs : is_cbs(cf.mode);
+        now_incr = incr_of(held, link_rate);
+        gaining = gate_now[c] && (hd.valid || sending || model_credit[c] < 0);
+
+        sum = model_credit[c] + (gaining ? now_incr : 0) - debit;
+        if (sum > CreditMax) sum = CreditMax;
+        if (sum < CreditMin) sum = CreditMin;
+        if (gate_now[c] && !hd.valid && !sending && sum > 0) sum = 0;
+        if (!cbs || !cbs_next) sum = 0;
+
+        projected = model_credit[c] + (gate_now[c] ? model_lead[c] : 0) - owed;
+        model_eligible[c] = !cbs || projected >= 0;
+        model_lead[c] = LeadFactor * now_incr;
+        model_credit[c] = sum;
+
+        if (!sending) begin
+          model_cfg[c] = cf;
+        end
+
+        if (model_on[c]) begin
+          if (charged(model_rate[c], model_k[c], model_total[c]) == model_total[c]) begin
+            model_on[c] = 1'b0;
+            if (total_charged[c] != model_total[c]) begin
+              fail($sformatf(
+                   "class %0d charged %0d tenths for %0d", c, total_charged[c], model_total[c]));
+            end
+          end
+          model_k[c]++;
+        end
+        if (start) begin
+          model_on[c] = 1'b1;
+          model_k[c] = 1;
+          model_total[c] = longint'(frag_start.wire_bytes) * 8 * BitUnits;
+          model_rate[c] = frag_start.rate;
+          total_charged[c] = 0;
+        end
+      end
+    end
+  end
+
+  // Outputs against the model, sampled between the edges
+  bit check_on = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && check_on) begin
+      for (int c = 0; c < Classes; c++) begin
+        if (longint'(credit[c]) != model_credit[c] || eligible[c] !== model_eligible[c]) begin
+          fail($sformatf(
+               "class %0d credit %0d eligible %b, model %0d %b",
+               c,
+               credit[c],
+               eligible[c],
+               model_credit[c],
+               model_eligible[c]
+               ));
+        end
+      end
+    end
+  end
+
+  // FRAGMENT SOURCE
+  int unsigned wire_free = 0;
+  int unsigned sent_bytes[Classes];
+
+  task automatic send(int unsigned c, int unsigned wire_bytes);
+    frag_start.valid = 1'b1;
+    frag_start.tclass = class_t'(c);
+    frag_start.wire_bytes = (LenWidth + 1)'(wire_bytes);
+    frag_start.rate = link_rate;
+    wire_free = cycle + wire_cycles(link_rate, wire_bytes);
+    sent_bytes[c] += wire_bytes;
+  endtask
+
+  function automatic int unsigned random_bytes();
+    case (pick(
+        4
+    ))
+      0: return MinFabricBytes + OverheadBytes;
+      1: return MaxFrameLimit - FcsBytes + OverheadBytes;
+      default: return MinFabricBytes + OverheadBytes + pick(1500);
+    endcase
+  endfunction
+
+  // TESTS
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    begin
+      int unsigned state;
+      state = seed;
+      void'($urandom(state));
+    end
+
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg[c] = make_cfg(ModeStrict, 0);
+      gate_info[c] = '0;
+      head[c] = '0;
+      sent_bytes[c] = 0;
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    check_on = 1'b1;
+
+    // Random traffic, gates, modes and rates
+    for (int n = 0; n < 60_000; n++) begin
+      @(negedge clk);
+      #1;
+      frag_start.valid = 1'b0;
+      if (pick(6000) == 0) begin
+        link_rate = link_rate_e'(pick(4));
+      end
+      for (int c = 0; c < Classes; c++) begin
+        head_info_t h;
+        h = head[c];
+        if (pick(40) == 0) gate_now[c] = !gate_now[c];
+        if (pick(30) == 0) h.valid = !h.valid;
+        h.length = len_t'(pick(1500));
+        head[c]  = h;
+        if (pick(4000) == 0) begin
+          class_mode_e mode;
+          mode = (pick(3) == 0) ?
+              class_mode_e'(pick(5)) : ((pick(2) == 0) ? ModeCbs : ModeGatedCbs);
+          class_cfg[c] = make_cfg(mode, (pick(4) == 0) ? 64'(pick(1 << 20)) : 64'(pick(1 << 18)));
+        end
+        gate_info[c] = gate_info_t'($urandom);
+      end
+      if (cycle >= wire_free && pick(3) == 0) begin
+        send(pick(Classes), random_bytes());
+      end
+    end
+
+    // Bandwidth of one backlogged class at a quarter of the port rate
+    @(negedge clk);
+    #1;
+    frag_start.valid = 1'b0;
+    link_rate = Rate10G;
+    for (int c = 0; c < Classes; c++) begin
+      head_info_t h;
+      class_cfg[c] = make_cfg(ModeStrict, 0);
+      gate_now[c] = 1'b1;
+      h = '0;
+      head[c] = h;
+    end
+    repeat (3000) @(negedge clk);
+    begin
+      head_info_t  h;
+      int unsigned start;
+      int unsigned bytes_before;
+      longint      expected_bits;
+      longint      sent_bits;
+
+      h.valid = 1'b1;
+      h.length = len_t'(1000);
+      head[7] = h;
+      class_cfg[7] = make_cfg(ModeCbs, 1 << 18);
+      repeat (20) @(negedge clk);
+      start = cycle;
+      bytes_before = sent_bytes[7];
+      for (int n = 0; n < 40_000; n++) begin
+        @(negedge clk);
+        #1;
+        frag_start.valid = 1'b0;
+        if (cycle >= wire_free && eligible[7]) begin
+          send(7, 1000 + OverheadBytes);
+        end
+      end
+      sent_bits = longint'(sent_bytes[7] - bytes_before) * 8;
+      expected_bits = longint'(cycle - start) * 32 / 4;
+      if (sent_bits * 100 < expected_bits * 97 || sent_bits * 100 > expected_bits * 103) begin
+        fail($sformatf(
+             "CBS class sent %0d bits in %0d cycles, expected about %0d",
+             sent_bits,
+             cycle - start,
+             expected_bits
+             ));
+      end
+    end
+
+    // Saturation at both limits
+    @(negedge clk);
+    #1;
+    frag_start.valid = 1'b0;
+    class_cfg[7] = make_cfg(ModeStrict, 0);
+    repeat (600) @(negedge clk);
+    class_cfg[6] = make_cfg(ModeGatedCbs, (1 << 20) - 1);
+    begin
+      head_info_t h;
+      h.valid  = 1'b1;
+      h.length = len_t'(100);
+      head[6]  = h;
+    end
+    repeat (17_000) @(negedge clk);
+    if (longint'(credit[6]) != CreditMax) fail("credit did not saturate at the upper limit");
+    gate_now[6] = 1'b0;
+    for (int n = 0; n < 34_000; n++) begin
+      @(negedge clk);
+      #1;
+      frag_start.valid = 1'b0;
+      if (cycle >= wire_free) begin
+        send(6, MaxFrameLimit - FcsBytes + OverheadBytes);
+      end
+    end
+    if (longint'(credit[6]) != CreditMin) fail("credit did not saturate at the lower limit");
+    @(negedge clk);
+    #1;
+    frag_start.valid = 1'b0;
+    gate_now[6] = 1'b1;
+    class_cfg[6] = make_cfg(ModeStrict, 0);
+    repeat (600) @(negedge clk);
+    if (credit[6] != '0 || !eligible[6]) fail("leaving CBS did not clear the credit");
+
+    if (errors == 0) begin
+      $display("TEST PASSED seed %0d, %0d cycles", seed, cycle);
+    end else begin
+      $display("ERROR %0d checks failed", errors);
+    end
+    $finish;
+  end
+
+endmodule

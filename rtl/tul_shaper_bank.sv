@@ -1,0 +1,71 @@
+// Credit-based shapers of every class.
+module tul_shaper_bank
+  import tul_pkg::*;
+#(
+    parameter int unsigned Classes = NumClasses
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input class_cfg_t                class_cfg_i [Classes],
+    input link_rate_e                link_rate_i,
+    input logic        [Classes-1:0] gate_now_i,
+    input gate_info_t                gate_info_i [Classes],
+    input head_info_t                head_i      [Classes],
+    input frag_start_t               frag_start_i,
+
+    output credit_t               credit_o  [Classes],
+    output logic    [Classes-1:0] eligible_o
+);
+
+  `include "tul_assert.svh"
+
+  for (genvar c = 0; c < Classes; c++) begin : gen_class
+    head_info_t head;
+    logic       frag_start;
+    credit_t    credit;
+    logic       eligible;
+
+    assign head = head_i[c];
+    assign frag_start = frag_start_i.valid && frag_start_i.tclass == class_t'(c);
+
+    tul_shaper_credit u_credit (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_i       (class_cfg_i[c]),
+        .link_rate_i (link_rate_i),
+        .gate_open_i (gate_now_i[c]),
+        .head_valid_i(head.valid),
+        .frag_start_i(frag_start),
+        .frag_bytes_i(frag_start_i.wire_bytes),
+        .frag_rate_i (frag_start_i.rate),
+        .credit_o    (credit),
+        .eligible_o  (eligible)
+    );
+
+    assign credit_o[c]   = credit;
+    assign eligible_o[c] = eligible;
+
+    // Only the valid bit of the head is needed
+    logic unused_head;
+    assign unused_head = ^head.length;
+  end
+
+  // The gate at the transmit instant is applied by selection
+  logic unused_gate_info;
+  always_comb begin
+    unused_gate_info = 1'b0;
+    for (int c = 0; c < Classes; c++) begin
+      unused_gate_info = unused_gate_info ^ (^gate_info_i[c]);
+    end
+  end
+
+  // ASSERTIONS
+  `TUL_ASSERT(FragStartClassKnown, frag_start_i.valid |-> (32'(frag_start_i.tclass) < Classes),
+              clk_i, rst_ni)
+  `TUL_ASSERT(
+      FragStartHasOverhead,
+      frag_start_i.valid |-> (32'(frag_start_i.wire_bytes) >= OverheadBytes + MinFabricBytes),
+      clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,238 @@
+// Credit-based shaper of one class (IEEE 802.1Q, clause 8.6.8.2).
+module tul_shaper_credit
+  import tul_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input class_cfg_t cfg_i,
+    input link_rate_e link_rate_i,
+    input logic       gate_open_i,
+    input logic       head_valid_i,
+
+    // FRAGMENT STARTS OF THIS CLASS
+    input logic                    frag_start_i,
+    input logic       [LenWidth:0] frag_bytes_i,  // wire bytes, overhead included
+    input link_rate_e              frag_rate_i,
+
+    output credit_t credit_o,
+    output logic    eligible_o
+);
+
+  `include "tul_assert.svh"
+
+  // DEBIT AMOUNTS
+  // Credit is in bits with CreditFracBits fraction bits. A byte is worth 8 bits, and the debit
+  // per cycle is the port bits per cycle of the fragment's rate.
+  localparam int unsigned DebitWidth = IncrWidth;
+  localparam int unsigned CountWidth = LenWidth + 3;
+  localparam int unsigned ByteShift = CreditFracBits + 3;
+  localparam int unsigned RemWidth = LenWidth + 1 + ByteShift;
+  localparam int unsigned LeadGainWidth = IncrWidth + 4;
+  localparam int unsigned SumWidth = CreditWidth + 1;
+  localparam int unsigned LeadFactor = TxLeadCycles + 1;
+
+  typedef logic [DebitWidth-1:0] debit_t;
+
+  localparam debit_t Debit10G = debit_t'(32) << CreditFracBits;
+  localparam debit_t Debit5G = debit_t'(16) << CreditFracBits;
+  localparam debit_t Debit2G5 = debit_t'(8) << CreditFracBits;
+
+  // At 1 Gb/s a cycle is 3.2 bits, which is not a whole number of credit units. Five cycles
+  // make exactly 16 bits, so the first cycle of every five carries the extra unit, and a
+  // fragment of an odd number of bytes ends with a partial cycle of 1.6 bits less that unit.
+  localparam debit_t Debit1GFirst = debit_t'(3355444);
+  localparam debit_t Debit1GOther = debit_t'(3355443);
+  localparam debit_t Debit1GTail = debit_t'(1677721);
+
+  localparam credit_t CreditMax = {1'b0, {(CreditWidth - 1) {1'b1}}};
+  localparam credit_t CreditMin = {1'b1, {(CreditWidth - 1) {1'b0}}};
+
+  function automatic logic is_cbs(class_mode_e mode);
+    return mode == ModeCbs || mode == ModeGatedCbs;
+  endfunction
+
+  // FRAGMENT LENGTH IN CYCLES
+  logic   [CountWidth-1:0] start_count;
+  debit_t                  start_tail;
+  logic   [  CountWidth:0] five_bytes;
+
+  assign five_bytes = (CountWidth + 1)'({frag_bytes_i, 2'b00}) + (CountWidth + 1)'(frag_bytes_i);
+
+  always_comb begin
+    case (frag_rate_i)
+      Rate10G: begin
+        start_count = CountWidth'(frag_bytes_i[LenWidth:2]);
+        start_tail  = debit_t'(frag_bytes_i[1:0]) << ByteShift;
+      end
+      Rate5G: begin
+        start_count = CountWidth'(frag_bytes_i[LenWidth:1]);
+        start_tail  = debit_t'(frag_bytes_i[0]) << ByteShift;
+      end
+      Rate2G5: begin
+        start_count = CountWidth'(frag_bytes_i);
+        start_tail  = '0;
+      end
+      default: begin
+        start_count = five_bytes[CountWidth:1];
+        start_tail  = frag_bytes_i[0] ? Debit1GTail : '0;
+      end
+    endcase
+  end
+
+  // DEBIT SEQUENCE
+  logic       [CountWidth-1:0] count_q;  // full cycles left
+  debit_t                      tail_q;  // partial last cycle, 0 when none
+  link_rate_e                  rate_q;
+  logic       [           2:0] phase_q;  // cycle within five at 1 Gb/s
+  logic       [  RemWidth-1:0] rem_q;  // debit not yet applied
+  debit_t                      debit;
+  logic                        debiting;
+  logic                        transmitting;
+
+  assign debiting = count_q != '0 || tail_q != '0;
+  assign transmitting = debiting || frag_start_i;
+
+  always_comb begin
+    debit = tail_q;
+    if (count_q != '0) begin
+      case (rate_q)
+        Rate10G: debit = Debit10G;
+        Rate5G:  debit = Debit5G;
+        Rate2G5: debit = Debit2G5;
+        default: debit = (phase_q == 3'd0) ? Debit1GFirst : Debit1GOther;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      tail_q  <= '0;
+      rate_q  <= Rate10G;
+      phase_q <= '0;
+      rem_q   <= '0;
+    end else begin
+      rem_q <= rem_q - RemWidth'(debit)
+          + (frag_start_i ? RemWidth'(frag_bytes_i) << ByteShift : '0);
+      if (frag_start_i) begin
+        count_q <= start_count;
+        tail_q  <= start_tail;
+        rate_q  <= frag_rate_i;
+        phase_q <= '0;
+      end else if (count_q != '0) begin
+        count_q <= count_q - 1'b1;
+        phase_q <= (phase_q == 3'd4) ? 3'd0 : phase_q + 3'd1;
+      end else begin
+        tail_q <= '0;
+      end
+    end
+  end
+
+  // CONFIGURATION
+  // Mode and slope are taken at a frame boundary only, so a frame on the wire keeps its rules.
+  class_mode_e mode_q;
+  incr_t       incr_q   [4];
+  logic        cbs_q;
+  logic        cbs_next;
+  incr_t       incr_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= ModeStrict;
+      for (int r = 0; r < 4; r++) begin
+        incr_q[r] <= '0;
+      end
+    end else if (!transmitting) begin
+      mode_q <= cfg_i.mode;
+      incr_q[Rate1G] <= cfg_i.incr_1g;
+      incr_q[Rate2G5] <= cfg_i.incr_2g5;
+      incr_q[Rate5G] <= cfg_i.incr_5g;
+      incr_q[Rate10G] <= cfg_i.incr_10g;
+    end
+  end
+
+  assign cbs_q = is_cbs(mode_q);
+  assign cbs_next = transmitting ? cbs_q : is_cbs(cfg_i.mode);
+  assign incr_now = incr_q[link_rate_i];
+
+  // CREDIT
+  credit_t credit_q;
+  credit_t credit_d;
+  logic    gaining;
+  logic    idle;
+  logic [SumWidth-1:0] sum;
+  credit_t limited;
+
+  assign gaining = gate_open_i && (head_valid_i || transmitting || credit_q[CreditWidth-1]);
+  assign idle = gate_open_i && !head_valid_i && !transmitting;
+
+  assign sum = {credit_q[CreditWidth-1], credit_q}
+      + (gaining ? SumWidth'(incr_now) : '0) - SumWidth'(debit);
+
+  always_comb begin
+    limited = sum[CreditWidth-1:0];
+    if (sum[SumWidth-1] != sum[SumWidth-2]) begin
+      limited = sum[SumWidth-1] ? CreditMin : CreditMax;
+    end
+
+    credit_d = limited;
+    if (idle && !limited[CreditWidth-1]) begin
+      credit_d = '0;
+    end
+    if (!cbs_q || !cbs_next) begin
+      credit_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  // ELIGIBILITY
+  // The credit is projected to the release of a frame picked from the next selection sample,
+  // TxLeadCycles + 1 cycles ahead because this result is registered, less everything still owed
+  // for the fragment on the wire.
+  logic [LeadGainWidth-1:0] lead_gain_q;
+  logic [     SumWidth-1:0] projected;
+  logic                     eligible_q;
+
+  assign projected = {credit_q[CreditWidth-1], credit_q}
+      + (gate_open_i ? SumWidth'(lead_gain_q) : '0) - SumWidth'(rem_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_gain_q <= '0;
+      eligible_q  <= 1'b1;
+    end else begin
+      lead_gain_q <= LeadGainWidth'(incr_now) * LeadGainWidth'(LeadFactor);
+      eligible_q  <= !cbs_q || !projected[SumWidth-1];
+    end
+  end
+
+  assign credit_o = credit_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{cfg_i.preemptable, cfg_i.idle_slope, cfg_i.cells_reserved, cfg_i.cells_max,
+                         five_bytes[0]};
+  assign eligible_o = eligible_q;
+
+  // ASSERTIONS
+  // An idle debit sequence has charged exactly 8 bits for every wire byte.
+  `TUL_ASSERT(DebitExact, !debiting |-> rem_q == '0, clk_i, rst_ni)
+  `TUL_ASSERT(FragmentAfterWire,
+              frag_start_i |-> (count_q == '0 || (count_q == 1 && tail_q == '0)), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(CreditWrapsDown,
+                    credit_q[CreditWidth-1:CreditWidth-2] == 2'b01 && credit_d[CreditWidth-1],
+                    clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(
+      CreditWrapsUp,
+      credit_q[CreditWidth-1:CreditWidth-2] == 2'b10 && !credit_d[CreditWidth-1] && credit_d != '0,
+      clk_i, rst_ni)
+  `TUL_ASSERT(CreditZeroOutsideCbs, !cbs_q |-> credit_q == '0, clk_i, rst_ni)
+
+endmodule
