@@ -1,0 +1,90 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+# Yosys's abc hangs with a long TMPDIR
+export TMPDIR := /tmp
+FLOW_HOME ?= /opt/orfs/flow
+
+TOP      ?= tul_sched_top
+FILELIST ?= rtl/tul_sched.f
+JOBS     ?= $(shell nproc)
+TIMEOUT  ?= 300
+TEST     ?=
+SIM      ?=
+SEED     ?=
+UNIT     ?=
+
+TEST_ARGS = --jobs $(JOBS) --timeout $(TIMEOUT) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
+
+.PHONY: help lint filelist-check waiver-check elab test unit mutants clean
+
+help:
+	@echo "make lint            Verilator -Wall and slang on $(FILELIST) (top $(TOP)), with the waivers in lint/"
+	@echo "make filelist-check  fail when an rtl/*.sv or rtl/macros/*.sv file is in no rtl/*.f list"
+	@echo "make elab            Yosys read_slang of the whole design, no latch, loop, undriven or multiply driven net"
+	@echo "make test            build both testbenches and run dv/tests/regress.list in parallel"
+	@echo "make test TEST=name  one test (SEED=n, SIM=verilator or icarus also work, and on the whole list)"
+	@echo "make unit UNIT=name  the unit testbench dv/unit/name/tb.f (top tb) with rtl/tul_units.f"
+	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
+	@echo "make clean           remove build/"
+	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
+	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test)"
+	@echo "dv/tests/regress.list        NAME SEED [verilator] [icarus], or unit:NAME SEED ..."
+	@echo "dv/tests/known_failing.list  NAME reason"
+	@echo "mutants/table.tsv            drawn by scripts/mutant_draw.py UNIT; test is NAME [SEED],"
+	@echo "                             status is active, dropped-build or dropped-line-gone"
+	@echo "mutants/waivers.tsv          ID<tab>reason, at most two"
+
+# LINT
+SLANG_WAIVERS = $(shell sed -e 's@//.*@@' lint/slang.waivers)
+# The library list finds every module but the top by name
+LINT_FILES = -f $(FILELIST) $(if $(filter rtl/tul_units.f,$(FILELIST)),rtl/$(TOP).sv)
+
+lint: filelist-check waiver-check
+	verilator --lint-only --quiet-stats -Wall -DTUL_SVA --top-module $(TOP) lint/verilator.vlt $(LINT_FILES)
+	slang -q -Werror --error-limit=0 -DTUL_SVA $(SLANG_WAIVERS) --top $(TOP) $(LINT_FILES)
+	@echo "lint: $(TOP) clean"
+
+filelist-check:
+	scripts/filelist_check.sh
+
+waiver-check:
+	scripts/waiver_check.sh lint/*
+
+# ELABORATION
+# The fakeram7 models are left out here and each macro is read as a blackbox from its ASAP7
+# Liberty file, as synthesis sees it, so the models' port names are checked against the macros.
+ELAB_DIR   := build/elab
+MACRO_LIBS  = $(patsubst rtl/macros/%.sv,$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib,$(shell grep '^rtl/macros/' $(FILELIST)))
+ELAB_SCRIPT = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
+  read_slang -f $(ELAB_DIR)/elab.f --top $(TOP); \
+  hierarchy -check -top $(TOP); proc; opt_clean; flatten; opt_clean; \
+  check -assert -nolatches; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  scc -expect 0; \
+  write_rtlil $(ELAB_DIR)/design.il
+
+elab: filelist-check
+	mkdir -p $(ELAB_DIR)
+	grep -v '^rtl/macros/' $(FILELIST) > $(ELAB_DIR)/elab.f
+	yosys -q -l $(ELAB_DIR)/yosys.log -p '$(ELAB_SCRIPT)'
+	@# read_slang drives a net that nothing assigns with x, so such nets show up as constant x
+	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(ELAB_DIR)/design.il; then \
+	  echo "elab: the nets above have no driver (x in $(ELAB_DIR)/design.il)"; exit 1; fi
+	@echo "elab: $(TOP) clean, log in $(ELAB_DIR)/yosys.log"
+
+# SIMULATION
+test:
+	scripts/run_tests.py $(TEST_ARGS) $(if $(TEST),--test $(TEST))
+
+unit:
+	@test -n "$(UNIT)" || { echo "usage: make unit UNIT=name"; exit 2; }
+	scripts/run_tests.py $(TEST_ARGS) --test unit:$(UNIT)
+
+# MUTANTS
+mutants:
+	scripts/mutant_run.py --jobs $(JOBS) --timeout $(TIMEOUT)
+
+clean:
+	rm -rf build
