@@ -1,0 +1,188 @@
+Tullow-TSN design notes
+=======================
+
+The block is built from seven units around a single-ported 64 KiB cell buffer. Enqueue checks and
+admits frames and writes them to the buffer a row at a time. The buffer manager keeps the cells as
+per-class lists of frames and runs two read channels. Selection picks a frame per cycle from what
+the gate engine and the shapers allow, and the preemption controller owns the wire, releases the
+chosen frame at a fixed lead and drives the transmit stream. The register file holds the
+configuration and the counters.
+
+.. code-block:: text
+
+   fabric --> tul_enqueue --rows--> tul_buffer_mgr --words--> tul_preempt_ctrl --> encoder
+                 ^  cells              |  head frames             ^   |
+                 |                     v                          |   | fragment starts
+                 |               tul_tx_select -----candidates----+   v
+                 |                 ^       ^                    tul_shaper_bank
+                 |  gate now       |gates  | eligibility              |
+                 +------------ tul_gate_engine <-- 1588 time          |
+                                   ^                                   |
+   APB -------------------------> tul_regfile <------- counters -------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - job
+   * - ``tul_enqueue``
+     - frame checks, start-of-frame tracking, CQF queue choice, per-cell admission, row gathering,
+       commit or abort
+   * - ``tul_buffer_mgr``
+     - data RAM and its arbiter, link and descriptor memories, free list, per-class frame queues,
+       two read channels
+   * - ``tul_gate_engine``
+     - time base, admin and operational lists, compiler, change time, executor, step resync, gate
+       state and time left per class
+   * - ``tul_shaper_bank``
+     - eight credit machines and their eligibility
+   * - ``tul_tx_select``
+     - eligibility and the strict-priority pick, one selector for express and one for preemptable
+       classes
+   * - ``tul_preempt_ctrl``
+     - wire tracking, reservation and release, output stream and sideband, fragmentation
+   * - ``tul_regfile``
+     - APB4 slave, registers, list windows, counters and the interrupt
+
+The shared definitions live in ``tul_pkg``. RAMs go through ``tul_ram_sp``, which maps a depth and
+width onto the ASAP7 ``fakeram7`` macros, and the reset is released through ``tul_reset_sync``.
+Every unit has a ``Classes`` parameter so that the formal proofs can run at 4 classes.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - memory
+     - size
+     - built from
+   * - data
+     - 2,048 rows x 256 bits
+     - eight ``fakeram7_256x256``. A 128-byte cell is four consecutive rows, so a cell lives in
+       one macro.
+   * - link
+     - 512 x next cell
+     - ``tul_ram_sp``
+   * - descriptor
+     - 512 x frame fields
+     - ``tul_ram_sp``. Written for the first cell of a frame.
+   * - gate list
+     - 2,048 entries (two banks)
+     - ``fakeram7_2048x39`` macros side by side
+
+The data RAM is single-ported and one row is accessed per cycle. At 10 Gb/s the load is one row
+write and one row read every eight cycles. The arbiter has a fixed order (enqueue write, then the
+channel whose frame is on the wire, then the other channel), so no client waits more than two
+cycles. Each cell belongs to one frame, so a partial last row is written whole and no write mask is
+needed.
+
+Enqueue
+-------
+
+A fabric word accepted in cycle a is registered, and its checks and its cell decision are made in
+cycle a+1 on the registered cell counts of the buffer manager. A grant raises ``alloc_req`` in the
+same cycle and the buffer manager updates the counts at that edge, so the next word's decision
+already sees it. This gives the exact admission rule of the interface specification. The per-class
+unused reservations are kept in registers next to the counts so that the decision holds about two
+adder delays.
+
+Words are gathered into a 256-bit row buffer. A row is written when it is full or the frame ends.
+A second row buffer holds the next row while a write waits for the RAM, so ``tready`` never drops.
+A frame is committed once its last row is written. A dropped frame is aborted and the buffer
+manager returns every cell it was given in one step. Rows of a dropped frame that were not yet
+written are discarded.
+
+Buffer manager
+--------------
+
+Each class is a list of frames and each frame a chain of cells. The class keeps its head frame and
+the frame after it in registers, so selection always knows the head frame's length and frames of
+one class leave back to back. The free list is a linked list with a small prefetch. After reset
+cells are handed out by a fill counter, so no initialisation sweep is needed and the fabric can send
+in the first cycle after reset.
+
+A read channel is reserved for a class's head frame without popping it. It prefetches rows into its
+own FIFO and delivers the first word no later than ``ChanLatencyMax`` = 8 cycles after the
+reservation. The frame is popped when its first word is transferred at the port, and its chain
+returns to the free list when its final word is transferred. A cancelled reservation leaves the
+frame at the head. A channel may hold a started frame and one reserved frame behind it, because at
+10 Gb/s the next frame is reserved while the current one is still on the wire.
+
+Cells are conserved: free cells plus the cells held by frames in reception, in the queues and on the
+wire always make 512. The buffer manager asserts this every cycle.
+
+Selection and the lead
+----------------------
+
+Selection is two registered stages. Stage 1 computes per class whether the head frame is present,
+its gate is open, its shaper allows it, it is not already reserved, no hold blocks it, and it fits
+the time left. The fit compare is ``10 x time_left >= (length + 12) x tenths of a ns per byte``,
+with constant multiplies. Stage 2 picks the highest eligible class.
+
+The preemption controller sees the candidate two cycles after the sample. It reserves it when the
+planned start, the sample cycle plus ``TxLeadCycles`` = 12, is not before the wire is free and the
+channel has no other reserved frame. It pops the first word from the channel one cycle before the
+planned start and presents it at the port in exactly that cycle. The counted path is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - cycle
+     - step
+   * - t
+     - gate state for instant t + 12 and head frames sampled, eligibility registered
+   * - t+1
+     - priority pick registered
+   * - t+2
+     - reservation decided and registered
+   * - t+3
+     - buffer manager channel starts its row reads
+   * - t+11
+     - latest cycle for the first word at the channel output (``ChanLatencyMax``), popped
+   * - t+12
+     - first word at the port
+
+A frame that arrives early waits in the channel FIFO, so arbitration jitter never reaches the port.
+The reservation is cancelled, and the frame stays at its head, if ``tx_ready_i`` is low at the
+planned start, the link rate changes inside the lead, or a time step is seen inside the lead.
+
+Wire tracking
+-------------
+
+The controller counts wire time in tenths of a byte time, so every rate drains a whole number of
+units per cycle (40, 20, 10 and 4). A fragment of D data bytes costs (D + 24) x 10 units. The output
+presents one word per slot, every 1, 2, 4 or 10 cycles. A 64-byte frame at 10 Gb/s costs 840 units,
+which is 21 cycles, so back-to-back minimum frames keep the line full when commit, pop and the head
+update each repeat within 21 cycles.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - invariant
+     - where it is checked
+   * - no byte of a class leaves while its gate is closed
+     - selection fit rule, top-level monitor, gate exclusion proof
+   * - an express frame starts only if it finishes before its gate closes
+     - fit rule in selection, top-level monitor
+   * - frames of one class leave in arrival order
+     - buffer manager queues, scoreboard
+   * - cells are conserved
+     - buffer manager assertion, drain check at the top level
+   * - the first word leaves at exactly sample + 12
+     - controller assertion, unit testbench
+   * - ``tx_ready_i`` is high in every slot of a fragment after its first word
+     - controller assertion
+
+The preemptable invariants (yield at the first legal boundary, minimum fragment size) and the
+credit bounds belong to the preemption controller and the shaper and are listed in the test plan.

@@ -1,0 +1,157 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete
+cases through it. A second set of cases came later from a reading of the plan and the requirements.
+Each row gives the failing case, its severity, the fix now in the design or the reason for none, and
+the test or run that covers it. A row whose test does not exist yet says so.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - Close times counted from an entry's start and saturated at 65.5 us refuse a class for most
+       of a 450 us entry, or, read as "far", let a 1,518-byte frame start 0.5 us before the close.
+       CQF with a 125 us cycle fails the same way.
+     - high
+     - Close times are stored from the entry's end (0 when the gate closes there), and the time
+       left is the time to the next entry start plus the stored value, saturated.
+     - Not written yet: top-level test with entries of 100 us to 1 ms at 1 and 10 Gb/s.
+   * - R2
+     - Popping and charging at commit lose or misplace a frame when the rate drops inside the
+       lead, ``tx_ready_i`` is low at the start, or the time steps.
+     - high
+     - Reservation without pop. The pop happens when the first word is transferred, and a slipped
+       start, a rate change or a step cancels the reservation with the frame left at its head.
+     - ``rate_change`` and ``random_traffic`` (tx_ready low between fragments) at the top level,
+       cancellation cases in the transmit path unit testbench. Step inside the lead: not written
+       yet.
+   * - R3
+     - The background copy-back overwrites admin entries that software writes after the completion
+       interrupt, so the next change installs a list software never wrote.
+     - high
+     - Admin writes and ``CONFIG_CHANGE`` are refused until the copy-back ends, and the completion
+       interrupt is raised only then.
+     - Gate engine unit testbench (copy-back case). Top-level test not written yet.
+   * - R4
+     - A class overtakes its own preempted frame when ``mac_verified_i`` falls or the class becomes
+       express while a remainder is pending.
+     - high
+     - A class with a pending remainder is masked from both selectors, and express or preemptable
+       changes apply only when the class has nothing on the wire or pending.
+     - Not written yet: preemption tests with a verified drop and a status change while a
+       remainder is pending.
+   * - R5
+     - A lump charge at commit breaks the credit bounds, stalls remainders and misses fragment
+       overhead.
+     - high
+     - Credit is charged at the port rate as bytes are sent, fragment overhead included, and
+       remainders need no credit.
+     - Shaper unit testbench. Credit-bounds proof and CBS bandwidth test not written yet.
+   * - R6
+     - An idleSlope in bits per second exceeds the port rate after a rate drop, and credit grows
+       without bound.
+     - high
+     - idleSlope is a fraction of the port rate with four precomputed increments, and credit
+       saturates.
+     - Shaper unit testbench. Top-level rate change with negative credit not written yet.
+   * - R7
+     - A hold does not stop preemptable frames or remainders starting, so an express window opens
+       late.
+     - high
+     - No hold in force is part of preemptable eligibility.
+     - Not written yet: hold ahead of an express window.
+   * - R8
+     - The express blocking bound ignores ``ADD_FRAG_SIZE`` and the output rounding.
+     - medium
+     - The largest uncuttable frame is 119 + 64 x ``ADD_FRAG_SIZE`` fabric bytes, and the bound is
+       stated in cycles per rate.
+     - Not written yet: express blocking test at four rates and four ``ADD_FRAG_SIZE`` values.
+   * - R9
+     - A lead of about 4 cycles cannot meet the 2-cycle gate accuracy target.
+     - high
+     - The lead is the counted worst case, 12 cycles, and the first word is released at exactly
+       the sample plus the lead.
+     - Transmit path unit testbench (release cycle at four rates), ``release_timing`` at the top
+       level. Gate accuracy test not written yet.
+   * - R10
+     - The list compile and copy-back cost is understated, so a base time set 15 us ahead slips a
+       cycle.
+     - medium
+     - Budget of 8 accesses per entry, worst-case compile time stated, and a change time before it
+       moves forward by whole cycles.
+     - Gate engine unit testbench (base time just inside and outside the compile time).
+   * - R11
+     - Raising a reservation while the pool is full lets a class take a cell that does not exist.
+     - medium
+     - Every grant needs a free cell, and shared cells are counted net of other classes' unused
+       reservations.
+     - ``buffer_full`` at the top level, enqueue unit testbench.
+   * - R12
+     - The entry cut by the cycle time can be shorter than the executor's pace.
+     - medium
+     - Entry 0 of the operational list is held in registers, and only the cut entry can be short.
+     - Gate engine unit testbench (last entry cut to 1 to 3 cycles).
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - S1
+     - A list change made while an uncuttable express frame is on the wire at 1 Gb/s can close its
+       gate under it, because the fit was checked before the change time existed.
+     - high
+     - The change time is at least the lead plus the wire time of a ``MaxFrame`` frame at
+       1 Gb/s after the request, otherwise it moves forward by whole cycles.
+     - Not written yet: change requested just after a long frame starts at 1 Gb/s.
+   * - S2
+     - A frame longer than every window of its class, or one that no longer fits after a rate drop,
+       blocks its class forever.
+     - high
+     - The compiler records each class's longest window, and a head frame that cannot fit it at the
+       current rate is dropped and counted. Not built yet.
+     - Not written yet: a 1,500-byte frame in a 1 us window.
+   * - S3
+     - A hold left by the old list, or kept across a time step, blocks preemptable traffic forever or
+       leaves a protected window without its hold.
+     - high
+     - The hold state is stored in every entry, carried cyclically, and loaded at each entry, swap
+       and resync. It is cleared when the list is disabled.
+     - Not written yet: change during a hold entry, and a step onto a plain entry after a hold.
+   * - S4
+     - After a reset in mid-frame the tail of the frame is accepted as a new frame and sent with a
+       good FCS.
+     - high
+     - ``s_axis_tuser_i`` carries a start-of-frame bit. Words without it outside a frame are
+       discarded and counted.
+     - ``reset_mid_traffic`` and ``bad_frames`` at the top level, enqueue unit testbench.
+   * - S5
+     - A preempted remainder whose gate never reopens stops every preemptable class.
+     - high
+     - A remainder with no usable window is discarded and counted, and the encoder treats the next
+       start fragment as abandoning it. Not built yet.
+     - Not written yet: list change that never reopens a preempted class.
+   * - S6
+     - A pending change cannot be cancelled, so a time step far back locks scheduling out for a day.
+     - high
+     - The admin list is locked only from the swap to the end of the copy-back. Before the swap, a
+       new ``CONFIG_CHANGE`` replaces the pending change, as in IEEE 802.1Q, and an admin write
+       cancels it.
+     - Gate engine unit testbench, where built. Top-level test not written yet.

@@ -1,0 +1,739 @@
+Tullow-TSN interface specification
+==================================
+
+Tullow-TSN is the egress scheduler of one Ethernet port. Frames arrive from the switch fabric on a
+32-bit AXI4-Stream, are stored whole in a 64 KiB cell buffer, and leave on a 32-bit stream toward the
+MAC merge encoder. Eight traffic classes compete for the port under strict priority, a time-aware
+gate list, a credit-based shaper per class, a CQF queue pair and the frame preemption rules. This
+note gives what is seen at the ports and registers, and every rule that a testbench needs to predict
+the block. The internal units are described in the design notes.
+
+We count frame sizes the way Ethernet does, with the FCS. Fabric frames carry no FCS, so a fabric
+frame of 60 bytes becomes a 64-byte frame on the wire. "Length" below always means fabric bytes
+(data bytes without the FCS), and ``MaxFrame`` is in frame bytes.
+
+One clock, ``clk_i``, runs at 312.5 MHz (3.2 ns). At 10 Gb/s the port moves exactly one 32-bit word
+per cycle. All ports are synchronous to ``clk_i``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 312.5 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_tvalid_i``
+     - in
+     - 1
+     - fabric word valid
+   * - ``s_axis_tready_o``
+     - out
+     - 1
+     - fabric ready, low only in reset
+   * - ``s_axis_tdata_i``
+     - in
+     - 32
+     - fabric data, byte 0 of the word in bits 7:0
+   * - ``s_axis_tkeep_i``
+     - in
+     - 4
+     - byte enables
+   * - ``s_axis_tlast_i``
+     - in
+     - 1
+     - last word of a frame
+   * - ``s_axis_tuser_i``
+     - in
+     - 4
+     - bit 3 start of frame, bits 2:0 traffic class
+   * - ``ptp_sec_i``
+     - in
+     - 48
+     - IEEE 1588 seconds
+   * - ``ptp_nsec_i``
+     - in
+     - 30
+     - IEEE 1588 nanoseconds, below 10^9
+   * - ``ptp_frac_i``
+     - in
+     - 16
+     - fraction of a nanosecond, 2^-16 ns
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready, low in reset and during list window wait states
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error
+   * - ``mac_link_rate_i``
+     - in
+     - 2
+     - link rate: 0 is 1 Gb/s, 1 is 2.5 Gb/s, 2 is 5 Gb/s, 3 is 10 Gb/s
+   * - ``mac_verified_i``
+     - in
+     - 1
+     - preemption verified by the MAC merge sublayer
+   * - ``tx_valid_o``
+     - out
+     - 1
+     - transmit word valid, high only in slot cycles
+   * - ``tx_ready_i``
+     - in
+     - 1
+     - encoder ready
+   * - ``tx_data_o``
+     - out
+     - 32
+     - transmit data, byte 0 in bits 7:0
+   * - ``tx_keep_o``
+     - out
+     - 4
+     - byte enables
+   * - ``tx_last_o``
+     - out
+     - 1
+     - last word of a fragment
+   * - ``tx_express_o``
+     - out
+     - 1
+     - fragment belongs to an express frame
+   * - ``tx_start_o``
+     - out
+     - 1
+     - first fragment of a frame (start SMD)
+   * - ``tx_frame_cnt_o``
+     - out
+     - 2
+     - frame count modulo 4 of a preemptable frame
+   * - ``tx_frag_cnt_o``
+     - out
+     - 2
+     - fragment count modulo 4 of a continuation fragment
+   * - ``tx_final_o``
+     - out
+     - 1
+     - last fragment of a frame (FCS rather than mCRC)
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, level, high while any enabled status bit is set
+
+Reset
+-----
+
+The block has one clock domain and one reset. ``rst_ni`` is asserted asynchronously and released
+through a two-stage synchronizer. Reset empties every queue, returns every cell to the free pool,
+clears every counter, disables the gate list (every gate open), restores the register defaults and
+drops any frame in reception or transmission. While the block is in reset:
+
+- ``s_axis_tready_o``, ``pready_o``, ``tx_valid_o`` and ``irq_o`` are low.
+- No transfer is accepted on any port.
+
+``s_axis_tready_o`` and ``pready_o`` rise within 3 cycles after ``rst_ni`` rises. A fabric word or
+an APB access in the first cycle in which they are high is handled like any other. Words of a frame
+that was cut by the reset arrive without the start bit and are discarded (see below).
+
+Fabric input
+------------
+
+A transfer happens in a cycle where ``s_axis_tvalid_i`` and ``s_axis_tready_o`` are both high.
+``s_axis_tready_o`` is high in every cycle outside reset. The block never stalls the fabric, also
+not when the buffer is full.
+
+Bit 3 of ``s_axis_tuser_i`` marks the first word of a frame, and bits 2:0 give its traffic class,
+which is sampled on that word only. The start bit makes the stream self-synchronizing:
+
+- A word with the start bit always begins a new frame. If the previous frame had not ended with
+  ``tlast``, that frame is dropped with reason ``aborted``, unless it was already dropped for another
+  reason.
+- A word without the start bit while no frame is in progress is discarded and counted in
+  ``ORPHAN_WORDS``. This happens after a reset that cut a frame.
+
+Frame checks
+~~~~~~~~~~~~
+
+Every word but the last must have ``tkeep`` 4'b1111. The last word must have 4'b0001, 4'b0011,
+4'b0111 or 4'b1111. The length of a frame is 4 x (words - 1) plus the number of ones in the last
+``tkeep``. A frame is dropped and counted against its class when:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - reason
+     - condition
+     - detected at
+   * - ``keep``
+     - a ``tkeep`` value not allowed above
+     - the word that carries it
+   * - ``long``
+     - length + 4 > ``MaxFrame`` (the value in force at the start word)
+     - the first word past the limit
+   * - ``nocell``
+     - a cell is refused (see admission)
+     - the word that needed the cell
+   * - ``short``
+     - length < 60
+     - the ``tlast`` word
+   * - ``aborted``
+     - a start word arrives before ``tlast``
+     - the new start word
+
+A frame has one reason, the first one detected. Where two are detected at the same word the order
+is ``keep``, ``long``, ``nocell``, ``short``. The rest of a dropped frame is consumed and discarded,
+and its cells return to the free pool.
+
+Admission
+~~~~~~~~~
+
+The buffer has 512 cells of 128 bytes. A frame takes one cell for each started 128 bytes, so the
+words with index 0, 32, 64 and so on within the frame each need a cell. Per class c, software sets a
+reservation R[c] and a maximum M[c], and the block keeps H[c], the cells held by frames of class c
+that are being received, queued or transmitted, and F, the free cells. A cell for class c is granted
+when
+
+- F >= 1, and
+- H[c] < R[c], or H[c] < M[c] and F > U, where U is the sum over every other class d of
+  max(0, R[d] - H[d]).
+
+The decision for a word accepted in cycle a uses the counts that include every transfer at both
+ports in the cycles before a, and the limits written by APB accesses that completed in cycle a or
+earlier. A cell granted for a word counts from the next word on. The cells of a frame are returned
+when its final word is transferred at the transmit port, or when it is dropped at the fabric port.
+These rules make every admission decision exact, so a testbench can predict every drop.
+
+The class of a frame is its queue. For classes of the CQF pair the queue is chosen at the start
+word (see CQF below).
+
+Store and forward
+~~~~~~~~~~~~~~~~~
+
+A frame becomes eligible for transmission no later than 16 cycles after its ``tlast`` word is
+accepted (``StoreLatencyMax``). Frames of one class leave in the order their ``tlast`` words were
+accepted. A dropped frame never leaves.
+
+Transmit output
+---------------
+
+The block sends fragments. An express frame, or any frame while preemption is not active, is one
+fragment. The words of a fragment are transferred in slot cycles. The first word's cycle S is the
+fragment's port time, and word i of the fragment is presented in cycle S + i x P, where P is the
+slot period of the link rate in force for the fragment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - ``mac_link_rate_i``
+     - rate
+     - slot period P (cycles)
+     - wire units per cycle
+   * - 3
+     - 10 Gb/s
+     - 1
+     - 40
+   * - 2
+     - 5 Gb/s
+     - 2
+     - 20
+   * - 1
+     - 2.5 Gb/s
+     - 4
+     - 10
+   * - 0
+     - 1 Gb/s
+     - 10
+     - 4
+
+``tx_valid_o`` is high exactly in the slot cycles of a fragment and low in every other cycle.
+``tx_data_o``, ``tx_keep_o`` and ``tx_last_o`` are meaningful when ``tx_valid_o`` is high.
+``tx_keep_o`` is 4'b1111 except on the last word of a fragment, ``tx_last_o`` marks that word, and
+the sideband outputs are held from the first to the last word of the fragment.
+
+The encoder must hold ``tx_ready_i`` high in every slot of a fragment after its first word. The block
+asserts this rule and its behaviour is undefined otherwise. If ``tx_ready_i`` is low in the cycle of
+a fragment's first word, that word is not transferred, ``tx_valid_o`` falls in the next cycle, and
+the frame is not started. It stays at the head of its queue and is selected again, and the block
+may choose a different frame. The link rate is sampled when a fragment starts and held for it.
+
+Wire time
+~~~~~~~~~
+
+We count wire time in units of a tenth of a byte time. A fragment of D data bytes occupies the wire
+for (8 + D + 4 + 12) x 10 units from its port time: preamble and SMD, data, FCS or mCRC, and the
+interframe gap. The encoder adds the preamble, SMD, FCS or mCRC and gap, and none of them appear at
+this port. The wire drains the per-cycle units of the table above. The next fragment may start in
+the first cycle at or after the instant the wire becomes free, and a fraction of a cycle is not
+carried over. At 10 Gb/s a 64-byte frame (60 fabric bytes) therefore occupies exactly 21 cycles,
+and a 61-byte fabric frame 22.
+
+Release instant and selection lead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Selection samples the queues, the gates and the shapers every cycle and looks ahead by the
+selection lead of ``TxLeadCycles`` = 12 cycles. A frame chosen from the sample of cycle t is
+released with its first word at exactly cycle t + 12. The gate state and time left that the sample
+uses are those of the instant t + 12 x 3.2 ns. The block releases a frame in the first cycle at which
+the wire is free and a frame was eligible 12 cycles earlier. When frames are waiting and the link is
+idle, the first word therefore leaves 12 cycles after the frame became eligible.
+
+Eligibility
+~~~~~~~~~~~
+
+A class's head frame is eligible when, at the transmit instant:
+
+- its gate is open,
+- its shaper allows it (classes in a CBS mode only),
+- for a preemptable class while preemption is active, no hold is in force,
+- it fits: (8 + D + 4) byte times from its port time end no later than the instant its gate closes.
+
+Among eligible classes the highest class number wins (class 7 has the highest priority). Express
+and preemptable classes are chosen separately when preemption is active.
+
+Sideband
+~~~~~~~~
+
+An unfragmented frame is sent with ``tx_express_o`` = 1, ``tx_start_o`` = 1, ``tx_final_o`` = 1 and
+both counts 0. The fragment rules for preemptable frames are given under Preemption.
+
+Time of day
+-----------
+
+``ptp_sec_i``, ``ptp_nsec_i`` and ``ptp_frac_i`` carry the time of the port's time-sync unit. The
+block converts them to a 64-bit nanosecond count. The time advances every cycle by about 3.2 ns and
+may step. A change from one cycle to the next that is negative, or larger than 3.2 ns plus
+``StepThresholdNs`` = 8 ns, is a step. While the gate list is disabled a step has no effect on
+transmission.
+
+Gate control list
+-----------------
+
+The list, its change flow and its timing follow IEEE 802.1Q, clause 8.6.9. While ``GATE_ENABLED``
+is 0 (the reset state) every gate is open and a gate never closes. Classes in strict or CBS mode
+see their gate open at all times. Classes in CQF, gated, and gated with CBS mode follow the
+operational list when it is enabled.
+
+An admin entry holds the gate states of the eight classes, an operation and an interval in
+nanoseconds. The operations are SetGateStates (0), Set-And-Hold-MAC (1) and Set-And-Release-MAC
+(2). An interval below ``MinIntervalNs`` = 32 ns and operation 3 are refused when written.
+
+These rules settle cases that the standard leaves open:
+
+- The hold state is a property of each entry, carried cyclically from the last hold or release
+  entry of the list (released if the list has neither). It is loaded at every entry start, at a
+  list change and after a time step, and cleared when the list is disabled.
+- A change time is never earlier than the end of compilation, and never earlier than the selection
+  lead plus the wire time of a ``MaxFrame`` frame at 1 Gb/s after ``CONFIG_CHANGE`` is written.
+  An earlier change time moves forward by whole cycle times. A frame admitted under the old list
+  can therefore never run through a gate that the new list closes.
+- A ``CONFIG_CHANGE`` written while a change is pending and before its swap has begun replaces the
+  pending change, and an admin write in that time cancels it.
+- A head frame that cannot fit the longest open window of its class at the current link rate is
+  dropped from the head of its queue and counted, so that one frame never blocks its class. The
+  compiler records each class's longest window for this check.
+
+The gate list engine is described with its own tests in the design notes, and the known-issues
+list in the README says which of its features are built.
+
+Preemption
+----------
+
+Preemption is active while ``CTRL.PREEMPT_EN`` is 1 and ``mac_verified_i`` is high. While it is not
+active, every frame is sent express and unfragmented. The fragment rules, which follow IEEE 802.3br,
+are:
+
+- A non-final fragment carries at least 60 data bytes (64 with its mCRC), plus 64 bytes for each
+  step of ``ADD_FRAG_SIZE``. A cut is legal only on a 4-byte word boundary where the remainder carries
+  at least 60 data bytes. A frame of fewer than 120 fabric bytes (124 with the FCS) is never cut.
+- The first fragment has ``tx_start_o`` = 1 and the frame count. Continuation fragments have
+  ``tx_start_o`` = 0, the same frame count, and a fragment count that is 0 for the first
+  continuation and increments modulo 4. The last fragment has ``tx_final_o`` = 1.
+- A preempted frame resumes before any other preemptable frame starts, and its class is masked from
+  selection until it has finished.
+- A preempted remainder that the operational list or the link rate leaves with no usable window is
+  discarded and counted, and its cells return to the free pool. The encoder treats the next start
+  fragment as abandoning the incomplete frame.
+
+The known-issues list in the README says which of these are built.
+
+Registers
+---------
+
+The register file is an APB4 slave. Plain registers answer without wait states, and accesses to the
+gate list windows take wait states. A read or write of an unmapped address, a write to a read-only
+register, a write with ``pstrb_i`` other than 4'b1111, and every invalid write named below return
+``PSLVERR``. They change nothing, set ``IRQ_STATUS.CONFIG_ERROR`` and record the address in
+``ERROR_ADDR``. Unused bits read 0 and are ignored on writes. Counters are 32 bits wide, read only,
+wrap modulo 2^32 and are cleared by reset. A read in the cycle a counter increments returns the
+value before the increment. ``pprot_i`` is ignored.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 50 12
+
+   * - offset
+     - name
+     - access
+     - fields
+     - reset
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x54534E31
+     - 0x54534E31
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - [0] ``PREEMPT_EN``
+     - 0
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - [0] ``CONFIG_PENDING``, [1] ``LIST_LOCKED``, [2] ``MAC_VERIFIED``, [5:4] ``LINK_RATE``,
+       [6] ``PREEMPT_ACTIVE``, [7] ``GATE_ENABLED``
+     - 0
+   * - 0x000C
+     - ``IRQ_STATUS``
+     - RW1C
+     - [0] ``LIST_DONE``, [1] ``CONFIG_ERROR``
+     - 0
+   * - 0x0010
+     - ``IRQ_ENABLE``
+     - RW
+     - [0] ``LIST_DONE``, [1] ``CONFIG_ERROR``
+     - 0
+   * - 0x0014
+     - ``ERROR_ADDR``
+     - RO
+     - [15:0] address of the last refused access
+     - 0
+   * - 0x0018
+     - ``MAX_FRAME``
+     - RW
+     - [11:0] frame bytes with FCS, valid from 64 to 2048
+     - 1522
+   * - 0x001C
+     - ``ADD_FRAG_SIZE``
+     - RW
+     - [1:0]
+     - 0
+   * - 0x0020
+     - ``CQF_PAIR``
+     - RW
+     - [0] ``ENABLE``, [6:4] ``ODD``, [10:8] ``EVEN``, invalid if ``ENABLE`` is set and
+       ``ODD`` equals ``EVEN``
+     - 0
+   * - 0x0024
+     - ``FREE_CELLS``
+     - RO
+     - [9:0]
+     - 512
+   * - 0x0028
+     - ``HOLD_ADVANCE``
+     - RO
+     - [15:0] ns
+     - 
+   * - 0x002C
+     - ``RELEASE_ADVANCE``
+     - RO
+     - [15:0] ns
+     - 
+   * - 0x0030
+     - ``ORPHAN_WORDS``
+     - RO
+     - counter
+     - 0
+
+``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. ``STATUS.LINK_RATE`` and
+``STATUS.MAC_VERIFIED`` show the inputs.
+
+Gate list registers
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 8 44 12
+
+   * - offset
+     - name
+     - access
+     - fields
+     - reset
+   * - 0x0040
+     - ``GATE_CTRL``
+     - RW
+     - [0] ``GATE_ENABLED``, [1] ``CONFIG_CHANGE`` (write 1 to request, reads 0)
+     - 0
+   * - 0x0044
+     - ``ADMIN_GATE_STATES``
+     - RW
+     - [7:0]
+     - 0xFF
+   * - 0x0048
+     - ``ADMIN_LIST_LEN``
+     - RW
+     - [10:0], valid from 1 to 1024
+     - 1
+   * - 0x004C
+     - ``ADMIN_CYCLE_TIME``
+     - RW
+     - ns, valid when not 0
+     - 1000000
+   * - 0x0050
+     - ``ADMIN_CYCLE_EXT``
+     - RW
+     - ns
+     - 0
+   * - 0x0054
+     - ``ADMIN_BASE_NSEC``
+     - RW
+     - [29:0], valid below 10^9
+     - 0
+   * - 0x0058
+     - ``ADMIN_BASE_SEC_LO``
+     - RW
+     - seconds [31:0]
+     - 0
+   * - 0x005C
+     - ``ADMIN_BASE_SEC_HI``
+     - RW
+     - [15:0] seconds [47:32]
+     - 0
+   * - 0x0060
+     - ``OPER_GATE_STATES``
+     - RO
+     - [7:0]
+     - 0xFF
+   * - 0x0064
+     - ``OPER_LIST_LEN``
+     - RO
+     - [10:0]
+     - 0
+   * - 0x0068
+     - ``OPER_CYCLE_TIME``
+     - RO
+     - ns
+     - 0
+   * - 0x006C
+     - ``OPER_CYCLE_EXT``
+     - RO
+     - ns
+     - 0
+   * - 0x0070
+     - ``OPER_BASE_NSEC``
+     - RO
+     - [29:0]
+     - 0
+   * - 0x0074
+     - ``OPER_BASE_SEC_LO``
+     - RO
+     - seconds [31:0]
+     - 0
+   * - 0x0078
+     - ``OPER_BASE_SEC_HI``
+     - RO
+     - [15:0] seconds [47:32]
+     - 0
+   * - 0x007C
+     - ``CHANGE_TIME_LO``
+     - RO
+     - ``ConfigChangeTime`` in ns, [31:0]
+     - 0
+   * - 0x0080
+     - ``CHANGE_TIME_HI``
+     - RO
+     - [63:32]
+     - 0
+   * - 0x0084
+     - ``CHANGE_ERRORS``
+     - RO
+     - [15:0] ``ConfigChangeError`` counter
+     - 0
+
+Writes to 0x0044 to 0x005C, writes to the admin list window and a write of ``CONFIG_CHANGE`` are
+refused while ``STATUS.LIST_LOCKED`` is set, which is from the cycle the bank swap begins until the
+new list has been copied back into the admin bank. ``IRQ_STATUS.LIST_DONE`` is set at that moment.
+While a change is pending and its swap has not begun, an admin write is accepted and cancels the
+pending change (``CONFIG_PENDING`` clears), and a new ``CONFIG_CHANGE`` restarts the change with the
+admin values then in force. A write in the cycle the swap begins is refused.
+
+Per-class registers
+~~~~~~~~~~~~~~~~~~~
+
+Class c has a block of registers at 0x0100 + 0x40 x c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 52 12
+
+   * - offset
+     - name
+     - access
+     - fields
+     - reset
+   * - +0x00
+     - ``CLASS_MODE``
+     - RW
+     - [2:0] ``MODE``: 0 strict, 1 CBS, 2 CQF member, 3 gated, 4 gated with CBS (5 to 7 invalid),
+       [4] ``PREEMPTABLE``
+     - 0
+   * - +0x04
+     - ``IDLE_SLOPE``
+     - RW
+     - [19:0] fraction of the port rate, unsigned Q0.20
+     - 0
+   * - +0x08
+     - ``CELL_LIMITS``
+     - RW
+     - [9:0] ``RESERVED``, [25:16] ``MAX``, invalid if ``RESERVED`` > ``MAX``, ``MAX`` > 512, or
+       the sum of ``RESERVED`` over all classes > 512
+     - ``MAX`` 512
+   * - +0x0C
+     - ``CELLS_HELD``
+     - RO
+     - [9:0] H[c]
+     - 0
+   * - +0x10
+     - ``CREDIT_LO``
+     - RO
+     - credit [31:0], bits with 20 fraction bits, two's complement
+     - 0
+   * - +0x14
+     - ``CREDIT_HI``
+     - RO
+     - credit [39:32], sign-extended
+     - 0
+   * - +0x18
+     - ``TX_FRAMES``
+     - RO
+     - frames whose final word was transferred
+     - 0
+   * - +0x1C
+     - ``DROP_SHORT``
+     - RO
+     - counter
+     - 0
+   * - +0x20
+     - ``DROP_LONG``
+     - RO
+     - counter
+     - 0
+   * - +0x24
+     - ``DROP_KEEP``
+     - RO
+     - counter
+     - 0
+   * - +0x28
+     - ``DROP_NOCELL``
+     - RO
+     - counter
+     - 0
+   * - +0x2C
+     - ``DROP_ABORTED``
+     - RO
+     - counter
+     - 0
+   * - +0x30
+     - ``CQF_OVERRUN``
+     - RO
+     - counter
+     - 0
+
+Gate list windows
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 8 48
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x4000 + 8 x i
+     - ``ADMIN_ENTRY_CTRL``
+     - RW
+     - [7:0] gate states, [9:8] operation, 3 invalid
+   * - 0x4004 + 8 x i
+     - ``ADMIN_ENTRY_INTERVAL``
+     - RW
+     - ns, valid from 32
+   * - 0x6000 + 8 x i
+     - ``OPER_ENTRY_CTRL``
+     - RO
+     - as the admin entry
+   * - 0x6004 + 8 x i
+     - ``OPER_ENTRY_INTERVAL``
+     - RO
+     - as the admin entry
+
+The index i runs from 0 to 1023.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - requests
+     - outcome
+   * - a cell decision and a return in the same cycle
+     - the decision does not see the return (see Admission)
+   * - a frame's ``tlast`` and the transmission of the class's head
+     - both proceed; the new frame joins the tail of its class
+   * - a write of ``CELL_LIMITS`` and a cell decision in the same cycle
+     - the decision uses the new limits
+   * - a write of ``MAX_FRAME`` during a frame
+     - the frame keeps the value in force at its start word
+   * - a write of ``CLASS_MODE`` or ``IDLE_SLOPE`` while the class transmits
+     - the new value takes effect at the class's next frame boundary
+   * - a counter read and its increment in the same cycle
+     - the read returns the value before the increment
+   * - ``tx_ready_i`` low at a planned start and a frame of higher priority becoming eligible
+     - the order is free: either frame may be the next one sent
+   * - two frames of different classes eligible in the same sample
+     - the higher class number is sent first
+   * - the data RAM, the list RAM and the link memories
+     - internal, with a fixed priority. No access at any port ever waits for them except the
+       gate list windows, which take wait states.
