@@ -101,11 +101,28 @@ module tul_regfile
 
   // APB PHASES
   logic setup;
+  logic late_decode;
+  logic decode;
   logic access_done;
+  logic access_decoded_q;  // access state holds the decode of the transfer in progress
   logic pready_q;
 
+  // An access phase with no decode behind it has its setup phase in reset. It is decoded in its
+  // first access cycle, where pready_q is still low from reset, and answered one cycle later.
   assign setup = psel_i && !penable_i;
+  assign late_decode = psel_i && penable_i && !access_decoded_q;
+  assign decode = setup || late_decode;
   assign access_done = psel_i && penable_i && pready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_decoded_q <= 1'b0;
+    end else if (decode) begin
+      access_decoded_q <= 1'b1;
+    end else if (access_done) begin
+      access_decoded_q <= 1'b0;
+    end
+  end
 
   // CONFIGURATION STATE
   logic preempt_enable_q;
@@ -298,7 +315,7 @@ module tul_regfile
       access_class_index_q <= '0;
       access_class_reg_q <= '0;
       access_reserved_total_q <= '0;
-    end else if (setup) begin
+    end else if (decode) begin
       access_write_q <= pwrite_i;
       access_addr_q <= paddr_i;
       access_wdata_q <= pwdata_i;
@@ -320,7 +337,7 @@ module tul_regfile
   logic             list_error_q;
   logic      [31:0] list_rdata_q;
 
-  assign list_pending_d = (setup && setup_list && !setup_error)
+  assign list_pending_d = (decode && setup_list && !setup_error)
       || (list_req_q.valid && !list_rsp_i.done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,7 +348,7 @@ module tul_regfile
       list_rdata_q <= '0;
     end else begin
       pready_q <= !list_pending_d;
-      if (setup && setup_list && !setup_error) begin
+      if (decode && setup_list && !setup_error) begin
         list_req_q.valid <= 1'b1;
         list_req_q.write <= pwrite_i;
         list_req_q.oper  <= paddr_i[13];
@@ -665,8 +682,10 @@ module tul_regfile
               (list_req_o.valid && !list_rsp_i.done) |=> (list_req_o.valid && $stable(list_req_o)),
               clk_i, rst_ni)
   `TUL_ASSERT(ListDoneOnlyWhenRequested, list_rsp_i.done |-> list_req_o.valid, clk_i, rst_ni)
-  `TUL_ASSERT(WaitOnlyForList, (psel_i && penable_i && !pready_o) |-> list_req_o.valid, clk_i,
+  `TUL_ASSERT(WaitOnlyForList,
+              (psel_i && penable_i && !pready_o) |-> (list_req_o.valid || late_decode), clk_i,
               rst_ni)
+  `TUL_ASSERT(LateDecodeWaits, late_decode |-> !pready_o, clk_i, rst_ni)
   `TUL_ASSERT(ReservedWithinBuffer, 32'(reserved_total_q) <= NumCells, clk_i, rst_ni)
   `TUL_ASSERT(ConfigChangeIsPulse, config_change_o |=> !config_change_o, clk_i, rst_ni)
 

@@ -246,10 +246,15 @@ module tb;
 
   // APB MASTER
   // Signals change at the falling edge and the result is sampled in the access cycle.
-  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    int unsigned waits;
-    @(negedge clk);
+  typedef enum int unsigned {
+    StartIdle,           // setup phase out of reset
+    StartSetupInReset,   // psel held through reset, penable rises as reset ends
+    StartAccessInReset,  // psel and penable both high when reset ends
+    StartAtResetExit     // setup phase in the first cycle after reset
+  } start_e;
+
+  task automatic apb_setup(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -257,7 +262,48 @@ module tb;
     pwdata = data;
     pstrb = write ? strb : 4'h0;
     pprot = 3'(pick(8));
+  endtask
+
+  task automatic reset_cycles(input int unsigned count);
+    repeat (count) begin
+      @(negedge clk);
+      if (pready !== 1'b0) fail("pready_o high in reset");
+    end
+  endtask
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, input start_e start, output logic [31:0] rdata,
+                     output logic err, output int unsigned waits);
     @(negedge clk);
+    if (start != StartIdle) begin
+      rst_n = 1'b0;
+      reset_cycles(1 + pick(3));
+    end
+
+    case (start)
+      StartSetupInReset: begin
+        apb_setup(write, addr, data, strb);
+        reset_cycles(1 + pick(3));
+        rst_n = 1'b1;
+      end
+      StartAccessInReset: begin
+        apb_setup(write, addr, data, strb);
+        reset_cycles(1 + pick(2));
+        penable = 1'b1;
+        reset_cycles(1 + pick(2));
+        rst_n = 1'b1;
+      end
+      StartAtResetExit: begin
+        rst_n = 1'b1;
+        apb_setup(write, addr, data, strb);
+        @(negedge clk);
+      end
+      default: begin
+        apb_setup(write, addr, data, strb);
+        @(negedge clk);
+      end
+    endcase
+
     penable = 1'b1;
     waits   = 0;
     #1;
@@ -491,16 +537,24 @@ module tb;
 
   // One checked access. The expected outcome is worked out before the access.
   task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] data,
-                         input logic [3:0] strb);
-    int          kind;
-    bit          refuse;
-    logic [31:0] rdata;
-    logic        err;
-    logic [31:0] expect_data;
-    logic [31:0] list_expect;
-    bit          list_fail;
+                         input logic [3:0] strb, input start_e start = StartIdle);
+    int                 kind;
+    bit                 refuse;
+    logic        [31:0] rdata;
+    logic               err;
+    logic        [31:0] expect_data;
+    logic        [31:0] list_expect;
+    bit                 list_fail;
+    int unsigned        waits;
+    int unsigned        decode_waits;
 
-    kind   = kind_of(addr);
+    // The access completes after the reset, so it sees the reset values
+    if (start != StartIdle) begin
+      model_reset();
+    end
+    decode_waits = (start == StartSetupInReset || start == StartAccessInReset) ? 1 : 0;
+
+    kind = kind_of(addr);
     refuse = kind == 0;
     if (write && kind != 0) begin
       refuse = strb != 4'hF || kind == 1 || !write_valid(addr, data);
@@ -512,7 +566,21 @@ module tb;
     end
 
     last_refused = refuse;
-    apb(write, addr, data, strb, rdata, err);
+    apb(write, addr, data, strb, start, rdata, err, waits);
+
+    // Wait states
+    if ((kind != 3 || refuse) && waits != decode_waits) begin
+      fail($sformatf(
+           "%s %h: %0d wait states, expected %0d",
+           write ? "write" : "read",
+           addr,
+           waits,
+           decode_waits
+           ));
+    end
+    if (kind == 3 && !refuse && waits < decode_waits + 1) begin
+      fail($sformatf("list access %h: %0d wait states", addr, waits));
+    end
 
     if (!write && kind != 0 && kind != 3) begin
       expect_data = expected_read(addr);
@@ -936,6 +1004,52 @@ module tb;
     repeat (3) @(posedge clk);
     read_all();
     check_outputs();
+
+    // Accesses in progress when reset ends
+    access (1'b0, 16'h0000, '0, '0, StartSetupInReset);
+    access (1'b1, 16'h0018, 32'd1000, 4'hF, StartSetupInReset);
+    read_check(16'h0018);
+    access (1'b0, 16'h0000, '0, '0, StartAccessInReset);
+    access (1'b1, 16'h0020, 32'h0000_0231, 4'hF, StartAccessInReset);
+    read_check(16'h0020);
+    access (1'b1, 16'h0008, 32'h1, 4'hF, StartSetupInReset);
+    read_check(16'h0014);
+    read_check(16'h000C);
+    access (1'b0, 16'h0000, '0, '0, StartAtResetExit);
+    access (1'b1, 16'h0004, 32'h1, 4'hF, StartAtResetExit);
+    read_check(16'h0004);
+    access (1'b1, class_addr(3, 4), 32'h0_1234, 4'hF, StartAccessInReset);
+    repeat (SlopeLatency) @(posedge clk);
+    check_outputs();
+    access (1'b0, 16'h4010, '0, '0, StartSetupInReset);
+    access (1'b1, 16'h4014, 32'd777, 4'hF, StartAccessInReset);
+    read_check(16'h4014);
+
+    events_on = 1'b1;
+    for (int n = 0; n < 200; n++) begin
+      logic [15:0] addr;
+      start_e start;
+      bit write;
+      int unsigned region;
+      start  = start_e'(1 + pick(3));
+      write  = pick(2) == 0;
+      region = pick(3);
+      if (region == 0) addr = plain_addrs[pick(plain_addrs.size())];
+      else if (region == 1) addr = rw_addrs[pick(rw_addrs.size())];
+      else addr = 16'h4000 + 16'(pick(4096)) * 4;
+      list_max_delay = 1 + pick(4);
+      access (write, addr, random_data(addr), write ? 4'hF : 4'h0, start);
+      if (write && !last_refused) begin
+        read_check(addr);
+      end
+      if (pick(4) == 0) begin
+        read_check(plain_addrs[pick(plain_addrs.size())]);
+      end
+    end
+    events_on = 1'b0;
+    repeat (SlopeLatency) @(posedge clk);
+    check_outputs();
+    read_all();
 
     if (errors == 0) begin
       $display("TEST PASSED seed %0d, %0d cycles", seed, cycle);
