@@ -78,8 +78,9 @@ Memories
 
 The data RAM is single-ported and one row is accessed per cycle. At 10 Gb/s the load is one row
 write and one row read every eight cycles. The arbiter has a fixed order (enqueue write, then the
-channel whose frame is on the wire, then the other channel), so no client waits more than two
-cycles. Each cell belongs to one frame, so a partial last row is written whole and no write mask is
+channel whose frame is on the wire, then the other channel). An enqueue write never waits. The
+measured worst wait is 3 cycles for a read of the frame on the wire and 5 cycles for any other
+read. Each cell belongs to one frame, so a partial last row is written whole and no write mask is
 needed.
 
 Enqueue

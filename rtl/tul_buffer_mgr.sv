@@ -35,12 +35,15 @@ module tul_buffer_mgr
 
   localparam int unsigned Records = 4;
   localparam int unsigned RecordPtrWidth = 2;
+  localparam int unsigned OpenMax = 2;
+  localparam int unsigned OpenCountWidth = 2;
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned PendingPtrWidth = 2;
   localparam int unsigned ReturnPorts = 3;
   localparam int unsigned MaxFrameCells = 16;  // a 2044-byte frame
 
   typedef logic [RecordPtrWidth-1:0] record_ptr_t;
+  typedef logic [OpenCountWidth-1:0] open_count_t;
 
   // Frame on the enqueue side, from its first cell request to its commit or abort
   typedef struct packed {
@@ -54,20 +57,29 @@ module tul_buffer_mgr
   // RECORDS
   record_t [Records-1:0] record_q;
   record_t [Records-1:0] record_d;
-  record_ptr_t record_rd_q;
-  record_ptr_t record_wr_q;
-  logic [RecordPtrWidth:0] record_count_q;
+  record_ptr_t [OpenMax-1:0] open_slot_q;  // oldest first
+  record_ptr_t [OpenMax-1:0] open_slot_d;
+  open_count_t open_count_q;
+  open_count_t open_count_d;
+  open_count_t open_left;
+  logic [Records-1:0] slot_busy;
+  record_ptr_t spare_slot;
+  record_ptr_t oldest_slot;
+  record_ptr_t newest_slot;
   record_ptr_t request_slot;
-  record_t closing;
+  logic opening;
+  class_t commit_class;
+  cell_t commit_cell;
+  record_t aborted;
 
   // PENDING REQUESTS
   record_ptr_t pending_q[PendingDepth];
+  logic [PendingDepth-1:0] pending_dead_q;  // request of an aborted frame
   logic [PendingPtrWidth-1:0] pending_rd_q;
   logic [PendingPtrWidth-1:0] pending_wr_q;
   logic [PendingPtrWidth:0] pending_count_q;
   logic [PendingPtrWidth:0] pending_age_q;
-  frame_cells_t discard_q;
-  frame_cells_t discard_d;
+  logic pending_any;
   logic serve_valid;
   record_ptr_t serve_slot;
   logic serve;
@@ -116,19 +128,66 @@ module tul_buffer_mgr
   row_t read_rdata;
   logic read_first;
 
-  // ALLOCATION SERVICE
-  // Waiting requests are served oldest first, and a request that finds none waiting is served in
-  // its own cycle. Requests left over from an aborted frame are answered without taking a cell.
-  assign request_slot = alloc_req_i.first ? record_wr_q : record_wr_q - 1'b1;
+  // OPEN FRAMES
+  // A commit closes the oldest open frame and an abort the newest one opened before this cycle.
+  // The enqueue commits only after the last row write, so the next frame can be aborted first.
+  assign opening = alloc_req_i.valid && alloc_req_i.first;
+  assign oldest_slot = open_slot_q[0];
+  assign newest_slot = (open_count_q == open_count_t'(OpenMax)) ? open_slot_q[1] : open_slot_q[0];
 
   always_comb begin
-    serve_valid = (pending_count_q != '0) || alloc_req_i.valid;
-    serve_slot = (pending_count_q != '0) ? pending_q[pending_rd_q] : request_slot;
-    serve_discard = serve_valid && (discard_q != '0);
-    serve_take = serve_valid && (discard_q == '0) && free_cell_valid;
+    slot_busy = '0;
+    if (open_count_q != '0) begin
+      slot_busy[open_slot_q[0]] = 1'b1;
+    end
+    if (open_count_q == open_count_t'(OpenMax)) begin
+      slot_busy[open_slot_q[1]] = 1'b1;
+    end
+
+    spare_slot = '0;
+    for (int s = Records - 1; s >= 0; s--) begin
+      if (!slot_busy[s]) begin
+        spare_slot = record_ptr_t'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    open_slot_d = open_slot_q;
+    open_left   = open_count_q;
+    if (commit_i.valid) begin
+      open_slot_d[0] = open_slot_q[1];
+      open_left = open_left - 1'b1;
+    end
+    if (abort_i) begin
+      open_left = open_left - 1'b1;
+    end
+
+    open_count_d = open_left;
+    if (opening) begin
+      if (open_left == '0) begin
+        open_slot_d[0] = spare_slot;
+      end else begin
+        open_slot_d[1] = spare_slot;
+      end
+      open_count_d = open_left + 1'b1;
+    end
+  end
+
+  // ALLOCATION SERVICE
+  // Waiting requests are served oldest first, and a request that finds none waiting is served in
+  // its own cycle. Waiting requests of an aborted frame are answered without taking a cell.
+  assign request_slot = alloc_req_i.first ? spare_slot : newest_slot;
+  assign pending_any  = pending_count_q != '0;
+
+  always_comb begin
+    serve_valid = pending_any || alloc_req_i.valid;
+    serve_slot = pending_any ? pending_q[pending_rd_q] : request_slot;
+    serve_discard = pending_any && pending_dead_q[pending_rd_q];
+    serve_take = serve_valid && !serve_discard && free_cell_valid;
     serve = serve_discard || serve_take;
-    pending_pop = serve && (pending_count_q != '0);
-    pending_push = alloc_req_i.valid && ((pending_count_q != '0) || !serve);
+    pending_pop = serve && pending_any;
+    pending_push = alloc_req_i.valid && (pending_any || !serve);
   end
 
   // RECORD UPDATE
@@ -169,49 +228,37 @@ module tul_buffer_mgr
       record_d[serve_slot] = served;
     end
 
-    closing = record_d[record_rd_q];
+    // A new frame always takes a spare slot, so neither read sees it
+    commit_class = record_d[oldest_slot].tclass;
+    commit_cell = record_d[oldest_slot].first;
+    aborted = record_d[newest_slot];
   end
 
   // COMMIT AND ABORT
   always_comb begin
     queue_push.valid = commit_i.valid;
-    queue_push.tclass = closing.tclass;
-    queue_push.cell_id = closing.first;
+    queue_push.tclass = commit_class;
+    queue_push.cell_id = commit_cell;
     queue_push.length = commit_i.length;
 
-    abort_return.valid = abort_i && (closing.delivered != '0);
-    abort_return.first = closing.first;
-    abort_return.last = closing.last;
-    abort_return.count = closing.delivered;
+    abort_return.valid = abort_i && (aborted.delivered != '0);
+    abort_return.first = aborted.first;
+    abort_return.last = aborted.last;
+    abort_return.count = aborted.delivered;
     returns[0] = abort_return;
     returns[1] = chan_return[0];
     returns[2] = chan_return[1];
-
-    discard_d = discard_q - frame_cells_t'(serve_discard);
-    if (abort_i) begin
-      discard_d = discard_d + (closing.requested - closing.delivered);
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_rd_q    <= '0;
-      record_wr_q    <= '0;
-      record_count_q <= '0;
-      discard_q      <= '0;
-      record_q       <= '0;
+      record_q     <= '0;
+      open_slot_q  <= '0;
+      open_count_q <= '0;
     end else begin
-      record_q  <= record_d;
-      discard_q <= discard_d;
-      if (alloc_req_i.valid && alloc_req_i.first) begin
-        record_wr_q <= record_wr_q + 1'b1;
-      end
-      if (commit_i.valid || abort_i) begin
-        record_rd_q <= record_rd_q + 1'b1;
-      end
-      record_count_q <= record_count_q +
-          (RecordPtrWidth + 1)'(alloc_req_i.valid && alloc_req_i.first) -
-          (RecordPtrWidth + 1)'(commit_i.valid || abort_i);
+      record_q     <= record_d;
+      open_count_q <= open_count_d;
+      open_slot_q  <= open_slot_d;
     end
   end
 
@@ -224,12 +271,24 @@ module tul_buffer_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pending_dead_q  <= '0;
       pending_rd_q    <= '0;
       pending_wr_q    <= '0;
       pending_count_q <= '0;
       pending_age_q   <= '0;
       alloc_rsp_q     <= '0;
     end else begin
+      // Slots of open frames differ, so a match on the aborted slot is one of its requests or a
+      // stale entry that the next push rewrites.
+      for (int i = 0; i < PendingDepth; i++) begin
+        if (abort_i && pending_q[i] == newest_slot) begin
+          pending_dead_q[i] <= 1'b1;
+        end
+      end
+      if (pending_push) begin
+        pending_dead_q[pending_wr_q] <= 1'b0;
+      end
+
       if (pending_push) begin
         pending_wr_q <= pending_wr_q + 1'b1;
       end
@@ -238,7 +297,7 @@ module tul_buffer_mgr
       end
       pending_count_q <= pending_count_q + (PendingPtrWidth + 1)'(pending_push) -
           (PendingPtrWidth + 1)'(pending_pop);
-      if (pending_count_q != '0 && !pending_pop) begin
+      if (pending_any && !pending_pop) begin
         pending_age_q <= pending_age_q + 1'b1;
       end else begin
         pending_age_q <= '0;
@@ -279,7 +338,7 @@ module tul_buffer_mgr
       free_d = free_d - 1'b1;
     end
     if (abort_i) begin
-      free_d = free_d + cell_count_t'(closing.requested);
+      free_d = free_d + cell_count_t'(aborted.requested);
     end
     for (int unsigned ch = 0; ch < 2; ch++) begin
       if (done_return[ch].valid) begin
@@ -292,8 +351,8 @@ module tul_buffer_mgr
       if (alloc_req_i.valid && alloc_req_i.tclass == class_t'(c)) begin
         held_d[c] = held_d[c] + 1'b1;
       end
-      if (abort_i && closing.tclass == class_t'(c)) begin
-        held_d[c] = held_d[c] - cell_count_t'(closing.requested);
+      if (abort_i && aborted.tclass == class_t'(c)) begin
+        held_d[c] = held_d[c] - cell_count_t'(aborted.requested);
       end
       for (int unsigned ch = 0; ch < 2; ch++) begin
         if (done_return[ch].valid && chan_return_class[ch] == class_t'(c)) begin
@@ -403,6 +462,12 @@ module tul_buffer_mgr
 
   // ASSERTIONS
   logic [CellCountWidth+ClassWidth:0] cells_total;
+  frame_cells_t commit_requested;
+  frame_cells_t commit_delivered;
+
+  assign commit_requested = record_d[oldest_slot].requested;
+  assign commit_delivered = record_d[oldest_slot].delivered;
+
   always_comb begin
     cells_total = (CellCountWidth + ClassWidth + 1)'(free_q);
     for (int unsigned c = 0; c < Classes; c++) begin
@@ -413,27 +478,20 @@ module tul_buffer_mgr
   `TUL_ASSERT(Conservation, cells_total == (CellCountWidth + ClassWidth + 1)'(NumCells), clk_i,
               rst_ni)
   `TUL_ASSERT(AllocNeedsCell, alloc_req_i.valid |-> free_q != '0, clk_i, rst_ni)
-  `TUL_ASSERT(AllocFirstOpen, alloc_req_i.valid && !alloc_req_i.first |-> record_count_q != '0,
+  `TUL_ASSERT(AllocFirstOpen, alloc_req_i.valid && !alloc_req_i.first |-> open_count_q != '0,
               clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(
-      AllocIntoAbort,
-      alloc_req_i.valid && !alloc_req_i.first && abort_i && record_count_q == (RecordPtrWidth + 1)'(1),
-      clk_i, rst_ni)
-  `TUL_ASSERT(RecordNoOverflow, record_count_q <= (RecordPtrWidth + 1)'(Records), clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(
-      RecordFull,
-      alloc_req_i.valid && alloc_req_i.first && record_count_q == (RecordPtrWidth + 1)'(Records) && !commit_i.valid && !abort_i,
-      clk_i, rst_ni)
-  `TUL_ASSERT(
-      CloseOpen,
-      commit_i.valid || abort_i |-> record_count_q != '0 || (alloc_req_i.valid && alloc_req_i.first),
-      clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(CommitAndAbort, commit_i.valid && abort_i, clk_i, rst_ni)
-  `TUL_ASSERT(CommitDelivered, commit_i.valid |-> closing.delivered == closing.requested, clk_i,
+  `TUL_ASSERT_NEVER(AllocIntoAbort, alloc_req_i.valid && !alloc_req_i.first && abort_i, clk_i,
+                    rst_ni)
+  `TUL_ASSERT(OpenBound, open_count_q <= open_count_t'(OpenMax), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(OpenOverflow, opening && open_left == open_count_t'(OpenMax), clk_i, rst_ni)
+  `TUL_ASSERT(CloseOpen, commit_i.valid || abort_i |-> open_count_q != '0, clk_i, rst_ni)
+  `TUL_ASSERT(CommitAndAbort, commit_i.valid && abort_i |-> open_count_q == open_count_t'(OpenMax),
+              clk_i, rst_ni)
+  `TUL_ASSERT(CommitDelivered, commit_i.valid |-> commit_delivered == commit_requested, clk_i,
               rst_ni)
   `TUL_ASSERT(
       CommitLength,
-      commit_i.valid |-> ((commit_i.length + len_t'(CellBytes - 1)) >> 7) == len_t'(closing.requested),
+      commit_i.valid |-> (commit_i.length + len_t'(CellBytes - 1)) >> 7 == len_t'(commit_requested),
       clk_i, rst_ni)
   `TUL_ASSERT(
       FrameCells,
@@ -443,7 +501,9 @@ module tul_buffer_mgr
       PendingOverflow,
       pending_push && !pending_pop && pending_count_q == (PendingPtrWidth + 1)'(PendingDepth),
       clk_i, rst_ni)
-  `TUL_ASSERT(DiscardPending, discard_q <= frame_cells_t'(pending_count_q), clk_i, rst_ni)
+  `TUL_ASSERT(PendingLive,
+              pending_any && !pending_dead_q[pending_rd_q] |-> slot_busy[pending_q[pending_rd_q]],
+              clk_i, rst_ni)
   `TUL_ASSERT(AllocLatency, pending_age_q <= (PendingPtrWidth + 1)'(3), clk_i, rst_ni)
   `TUL_ASSERT_NEVER(StartSameClass, chan_start_i == 2'b11 && start_class[0] == start_class[1],
                     clk_i, rst_ni)

@@ -66,12 +66,21 @@ module tb;
   localparam int PhaseRunts = 2;
   localparam int PhaseEmpty = 3;
   localparam int PhaseLine = 4;
-  localparam int PhaseRandom = 5;
-  localparam int PhaseDrain = 6;
-  localparam int PhaseRefill = 7;
-  localparam int PhaseFinal = 8;
+  localparam int PhaseCrossing = 5;
+  localparam int PhaseCrossingEnd = 6;
+  localparam int PhaseRandom = 7;
+  localparam int PhaseDrain = 8;
+  localparam int PhaseRefill = 9;
+  localparam int PhaseFinal = 10;
   localparam int OverflowFrames = 64;
   localparam int RuntFrames = 3000;
+  localparam int CrossingPairs = 12;
+  localparam int CrossingFrames = 2 * CrossingPairs + 1;  // ends with a frame that is sent
+  localparam int CrossingLength = 91;
+  localparam int CrossingSentClass = 4;
+  localparam int CrossingDroppedClass = 7;
+  localparam int CommitDelayMax = 2;
+  localparam int OpenMax = 2;
 
   // RUN STATE
   int seed;
@@ -94,7 +103,10 @@ module tb;
   int frame_rows_written[FrameSlots];
   bit frame_dropped[FrameSlots];
   bit frame_aborted[FrameSlots];
+  int frame_request_cycle[FrameSlots];
+  int frame_commit_delay[FrameSlots];
   int next_seq;
+  int open_frames;  // requested a cell and not yet committed or aborted
 
   // CELL OWNERSHIP AND COUNTS
   int owner[NumCells];
@@ -121,11 +133,13 @@ module tb;
   int row_wr_ptr;
   bit row_busy;
 
-  // COMMIT AND ABORT EVENTS IN ISSUE ORDER
-  int close_seq[FrameSlots];
-  bit close_abort[FrameSlots];
-  int close_rd;
-  int close_wr;
+  // FRAMES WAITING FOR THEIR COMMIT OR ABORT
+  int commit_seq[FrameSlots];
+  int commit_rd;
+  int commit_wr;
+  int abort_seq[FrameSlots];
+  int abort_rd;
+  int abort_wr;
 
   // FABRIC
   bit fabric_active;
@@ -133,6 +147,7 @@ module tb;
   int fabric_word;
   int fabric_words;
   int fabric_drop_at;
+  int fabric_cut_at;  // word at which the next frame starts
   int fabric_idle;
   int fabric_frames;
 
@@ -159,12 +174,16 @@ module tb;
   int line_first_pop;
   int line_worst_gap;
   int line_frames;
+  int crossing_sent;
+  int settle;
 
   // SCENARIO COUNTS
   int seen_cancel;
   int seen_abort;
   int seen_abort_multi;
   int seen_abort_with_alloc;
+  int seen_abort_before_commit;
+  int seen_commit_with_abort;
   int seen_no_cell;
   int seen_alloc_wait;
   int seen_discard;
@@ -211,6 +230,17 @@ module tb;
       end
     end
     if (total != NumCells) fail($sformatf("cells not conserved, total %0d", total));
+  endtask
+
+  task automatic check_empty(input string where);
+    if (int'(cells_free) != NumCells) begin
+      fail($sformatf("%s: cells_free %0d with no frame left", where, cells_free));
+    end
+    for (int c = 0; c < Classes; c++) begin
+      if (cells_held[c] != '0) begin
+        fail($sformatf("%s: cells_held[%0d] %0d with no frame left", where, c, cells_held[c]));
+      end
+    end
   endtask
 
   task automatic check_heads();
@@ -284,10 +314,26 @@ module tb;
     int seq;
     int length;
     int kind;
+    int pair;
     seq = next_seq % FrameSlots;
     next_seq++;
     kind = $urandom_range(0, 99);
-    if (phase == PhaseFill || phase == PhaseRefill) begin
+    pair = fabric_frames / 2;
+    fabric_cut_at = -1;
+    frame_commit_delay[seq] = 0;
+    if (phase == PhaseCrossing) begin
+      // Pairs of a sent frame and a dropped one, with the commit of the first moved against the
+      // abort of the second
+      if (fabric_frames % 2 == 0) begin
+        length = CrossingLength;
+        frame_commit_delay[seq] = pair % (CommitDelayMax + 1);
+      end else if ((pair / (CommitDelayMax + 1)) % 2 == 0) begin
+        length = $urandom_range(5, 8);
+      end else begin
+        length = CrossingLength;
+        fabric_cut_at = 1;
+      end
+    end else if (phase == PhaseFill || phase == PhaseRefill) begin
       length = 2044;
     end else if (phase == PhaseRunts) begin
       length = $urandom_range(1, 4);
@@ -301,18 +347,32 @@ module tb;
       length = $urandom_range(60, 2044);
     end
     frame_length[seq] = length;
-    frame_class[seq] = (phase == PhaseLine) ? Classes - 1 : $urandom_range(0, Classes - 1);
+    if (phase == PhaseCrossing) begin
+      frame_class[seq] = (fabric_frames % 2 == 0) ? CrossingSentClass : CrossingDroppedClass;
+    end else if (phase == PhaseLine) begin
+      frame_class[seq] = Classes - 1;
+    end else begin
+      frame_class[seq] = $urandom_range(0, Classes - 1);
+    end
     frame_requested[seq] = 0;
     frame_delivered[seq] = 0;
     frame_rows[seq] = ceil_div(length, RowBytes);
     frame_rows_written[seq] = 0;
     frame_dropped[seq] = 1'b0;
     frame_aborted[seq] = 1'b0;
+    frame_request_cycle[seq] = -1;
     fabric_seq = seq;
     fabric_word = 0;
     fabric_words = ceil_div(length, 4);
     fabric_drop_at = (phase == PhaseRandom && kind >= 8 && $urandom_range(0, 99) < 6) ?
         $urandom_range(0, fabric_words - 1) : -1;
+    if (fabric_drop_at > 0 && $urandom_range(0, 1) == 0) begin
+      fabric_cut_at  = fabric_drop_at;
+      fabric_drop_at = -1;
+    end
+    if (phase == PhaseRandom && $urandom_range(0, 3) == 0) begin
+      frame_commit_delay[seq] = $urandom_range(1, CommitDelayMax + 1);
+    end
     fabric_active = 1'b1;
     fabric_frames++;
   endtask
@@ -321,11 +381,16 @@ module tb;
     frame_dropped[seq] = 1'b1;
     fabric_active = 1'b0;
     if (frame_requested[seq] != 0) begin
-      close_seq[close_wr%FrameSlots]   = seq;
-      close_abort[close_wr%FrameSlots] = 1'b1;
-      close_wr++;
+      abort_seq[abort_wr%FrameSlots] = seq;
+      abort_wr++;
     end
   endtask
+
+  // The enqueue keeps at most two frames between their first cell and their commit or abort, and
+  // a frame whose abort is queued closes no later than the next frame's first request.
+  function automatic bit may_open();
+    return open_frames - (abort_wr - abort_rd) < OpenMax;
+  endfunction
 
   task automatic drive_fabric();
     int frames_target;
@@ -335,15 +400,19 @@ module tb;
       PhaseOverflow: frames_target = OverflowFrames;
       PhaseRunts: frames_target = RuntFrames;
       PhaseLine: frames_target = LineRateFrames;
+      PhaseCrossing: frames_target = CrossingFrames;
       PhaseRandom: frames_target = random_frames;
       default: frames_target = 0;
     endcase
+    if (fabric_active && fabric_word == fabric_cut_at) begin
+      drop_frame(fabric_seq);
+    end
     if (!fabric_active) begin
       if (fabric_idle > 0) begin
         fabric_idle--;
         return;
       end
-      if (fabric_frames >= frames_target) return;
+      if (fabric_frames >= frames_target || !may_open()) return;
       new_frame();
     end
     begin
@@ -368,7 +437,9 @@ module tb;
         request_index[request_wr%1024] = fabric_word / 32;
         request_cycle[request_wr%1024] = cycle;
         request_wr++;
+        if (frame_requested[seq] == 0) open_frames++;
         frame_requested[seq]++;
+        frame_request_cycle[seq] = cycle;
         model_free--;
         model_held[frame_class[seq]]++;
       end
@@ -383,9 +454,8 @@ module tb;
         if (frame_length[seq] < MinFabricBytes) begin
           drop_frame(seq);
         end else begin
-          close_seq[close_wr%FrameSlots]   = seq;
-          close_abort[close_wr%FrameSlots] = 1'b0;
-          close_wr++;
+          commit_seq[commit_wr%FrameSlots] = seq;
+          commit_wr++;
         end
         fabric_idle = (phase == PhaseRandom && $urandom_range(0, 3) == 0) ? $urandom_range(0, 40) :
             0;
@@ -393,16 +463,16 @@ module tb;
     end
   endtask
 
-  task automatic drive_rows();
-    if (row_busy) begin
-      if (row_wr_ready) begin
-        frame_rows_written[row_seq[row_rd%FrameSlots]]++;
-        row_rd++;
-        row_busy = 1'b0;
-      end else begin
-        return;
-      end
+  task automatic account_rows();
+    if (row_busy && row_wr_ready) begin
+      frame_rows_written[row_seq[row_rd%FrameSlots]]++;
+      row_rd++;
+      row_busy = 1'b0;
     end
+  endtask
+
+  task automatic drive_rows();
+    if (row_busy) return;
     row_wr = '0;
     while (row_rd != row_wr_ptr && frame_dropped[row_seq[row_rd%FrameSlots]]) row_rd++;
     if (row_rd == row_wr_ptr) return;
@@ -430,34 +500,55 @@ module tb;
     end
   endtask
 
-  task automatic drive_close();
+  // The enqueue commits a frame in the cycle after its last row write, here delayed further by
+  // the frame's own commit delay.
+  task automatic drive_commit();
     commit = '0;
-    abort  = 1'b0;
-    if (close_rd == close_wr) return;
+    if (commit_rd == commit_wr) return;
     begin
       int seq;
       int c;
-      seq = close_seq[close_rd%FrameSlots];
+      seq = commit_seq[commit_rd%FrameSlots];
       c   = frame_class[seq];
-      if (close_abort[close_rd%FrameSlots]) begin
-        abort = 1'b1;
-        seen_abort++;
-        if (frame_requested[seq] > 1) seen_abort_multi++;
-        if (alloc_req.valid) seen_abort_with_alloc++;
-        frame_aborted[seq] = 1'b1;
-        model_free += frame_requested[seq];
-        model_held[c] -= frame_requested[seq];
-        release_cells(seq, frame_delivered[seq]);
-        frames_done++;
-        close_rd++;
-      end else if (frame_rows_written[seq] == frame_rows[seq]) begin
-        commit.valid  = 1'b1;
-        commit.length = len_t'(frame_length[seq]);
-        if (queue_rd[c] == queue_wr[c]) head_since[c] = cycle + 1;
-        queue_seq[c][queue_wr[c]%FrameSlots] = seq;
-        queue_wr[c]++;
-        close_rd++;
+      if (frame_rows_written[seq] != frame_rows[seq]) return;
+      if (frame_commit_delay[seq] > 0) begin
+        frame_commit_delay[seq]--;
+        return;
       end
+      commit.valid  = 1'b1;
+      commit.length = len_t'(frame_length[seq]);
+      if (queue_rd[c] == queue_wr[c]) head_since[c] = cycle + 1;
+      queue_seq[c][queue_wr[c]%FrameSlots] = seq;
+      queue_wr[c]++;
+      commit_rd++;
+      open_frames--;
+    end
+  endtask
+
+  // An abort never shares the cycle of its own frame's cell request, as in the enqueue, where
+  // such a frame is a runt whose cell is not requested.
+  task automatic drive_abort();
+    abort = 1'b0;
+    if (abort_rd == abort_wr) return;
+    begin
+      int seq;
+      int c;
+      seq = abort_seq[abort_rd%FrameSlots];
+      c   = frame_class[seq];
+      if (frame_request_cycle[seq] == cycle) return;
+      abort = 1'b1;
+      seen_abort++;
+      if (frame_requested[seq] > 1) seen_abort_multi++;
+      if (alloc_req.valid) seen_abort_with_alloc++;
+      if (commit.valid) seen_commit_with_abort++;
+      if (commit_rd != commit_wr) seen_abort_before_commit++;
+      frame_aborted[seq] = 1'b1;
+      model_free += frame_requested[seq];
+      model_held[c] -= frame_requested[seq];
+      release_cells(seq, frame_delivered[seq]);
+      frames_done++;
+      abort_rd++;
+      open_frames--;
     end
   endtask
 
@@ -499,6 +590,7 @@ module tb;
       seq = channel_seq[ch][0];
       c = frame_class[seq];
       chan_done[ch] = 1'b1;
+      if (phase == PhaseCrossing || phase == PhaseCrossingEnd) crossing_sent++;
       model_free += ceil_div(frame_length[seq], CellBytes);
       model_held[c] -= ceil_div(frame_length[seq], CellBytes);
       release_cells(seq, ceil_div(frame_length[seq], CellBytes));
@@ -718,8 +810,13 @@ module tb;
     row_rd = 0;
     row_wr_ptr = 0;
     row_busy = 1'b0;
-    close_rd = 0;
-    close_wr = 0;
+    commit_rd = 0;
+    commit_wr = 0;
+    abort_rd = 0;
+    abort_wr = 0;
+    open_frames = 0;
+    crossing_sent = 0;
+    settle = 0;
     fabric_active = 1'b0;
     fabric_idle = 0;
     fabric_frames = 0;
@@ -728,6 +825,8 @@ module tb;
     seen_abort = 0;
     seen_abort_multi = 0;
     seen_abort_with_alloc = 0;
+    seen_abort_before_commit = 0;
+    seen_commit_with_abort = 0;
     seen_no_cell = 0;
     seen_alloc_wait = 0;
     seen_discard = 0;
@@ -781,14 +880,12 @@ module tb;
       measure_waits();
       count_scenarios();
 
-      drive_close();
+      account_rows();
+      drive_commit();
       drive_rows();
       drive_fabric();
-
-      // An abort may share the cycle of the frame's own cell request.
-      if (!commit.valid && !abort && close_rd != close_wr && close_abort[close_rd%FrameSlots]) begin
-        drive_close();
-      end
+      drive_abort();
+      if (abort_wr - abort_rd > 1) fail("two aborts waiting");
       drive_channel(int'(ChanExpress));
       drive_channel(int'(ChanPreemptable));
 
@@ -796,7 +893,7 @@ module tb;
 
       // PHASES
       if ((phase == PhaseFill || phase == PhaseRefill) && fabric_frames == NumCells / 16 &&
-          !fabric_active && close_rd == close_wr) begin
+          !fabric_active && commit_rd == commit_wr && abort_rd == abort_wr) begin
         if (cells_free != '0 || model_free != 0) begin
           fail($sformatf("%0d cells free after the fill", cells_free));
         end
@@ -821,9 +918,28 @@ module tb;
         fabric_frames = 0;
       end else if (phase == PhaseLine && fabric_frames == LineRateFrames && !fabric_active &&
                    idle_and_empty()) begin
-        phase = PhaseRandom;
+        phase = PhaseCrossing;
         fabric_frames = 0;
-        channel_mode[ChanPreemptable] = 2;
+      end else if (phase == PhaseCrossing && fabric_frames == CrossingFrames && !fabric_active &&
+                   idle_and_empty()) begin
+        phase  = PhaseCrossingEnd;
+        settle = 0;
+      end else if (phase == PhaseCrossingEnd) begin
+        // Every frame is gone, so the counters must read empty once the last return has landed
+        settle++;
+        if (settle == 3) begin
+          check_empty("crossing");
+          if (crossing_sent != CrossingPairs + 1) begin
+            fail($sformatf("crossing phase sent %0d of %0d frames", crossing_sent, CrossingPairs + 1
+                 ));
+          end
+          $display(
+              "crossing: %0d frames sent, %0d dropped, %0d aborts ahead of a commit, %0d together",
+              crossing_sent, CrossingPairs, seen_abort_before_commit, seen_commit_with_abort);
+          phase = PhaseRandom;
+          fabric_frames = 0;
+          channel_mode[ChanPreemptable] = 2;
+        end
       end else if (phase == PhaseRandom && fabric_frames == random_frames && !fabric_active) begin
         phase = PhaseDrain;
       end else if (phase == PhaseDrain && idle_and_empty()) begin
@@ -854,8 +970,9 @@ module tb;
                    head_valid(c));
         end
         $display("phase %0d, frames %0d, row busy %b", phase, fabric_frames, row_busy);
-        $display("fabric active %b, requests waiting %0d, closes waiting %0d, rows waiting %0d",
-                 fabric_active, request_wr - request_rd, close_wr - close_rd, row_wr_ptr - row_rd);
+        $display("fabric active %b, waiting: requests %0d, commits %0d, aborts %0d, rows %0d",
+                 fabric_active, request_wr - request_rd, commit_wr - commit_rd,
+                 abort_wr - abort_rd, row_wr_ptr - row_rd);
         finish_run();
       end
       if (cycle > WatchdogCycles) begin
@@ -885,7 +1002,8 @@ module tb;
   endfunction
 
   function automatic bit idle_and_empty();
-    if (fabric_active || close_rd != close_wr || row_rd != row_wr_ptr || row_busy) return 1'b0;
+    if (fabric_active || commit_rd != commit_wr || abort_rd != abort_wr) return 1'b0;
+    if (row_rd != row_wr_ptr || row_busy) return 1'b0;
     if (channel_count[0] != 0 || channel_count[1] != 0) return 1'b0;
     for (int c = 0; c < Classes; c++) begin
       if (queue_rd[c] != queue_wr[c]) return 1'b0;
@@ -921,9 +1039,12 @@ module tb;
              seen_no_cell, seen_alloc_wait, seen_discard);
     $display("scenarios: recycled cell %0d, appended chain %0d, list pop %0d", seen_recycle,
              seen_append, seen_list_pop);
+    $display("scenarios: abort ahead of an older commit %0d, commit and abort together %0d",
+             seen_abort_before_commit, seen_commit_with_abort);
     if (seen_cancel == 0 || seen_abort == 0 || seen_abort_multi == 0 || seen_no_cell == 0 ||
         seen_abort_with_alloc == 0 || seen_alloc_wait == 0 || seen_discard == 0 ||
-        seen_recycle == 0 || seen_append == 0 || seen_list_pop == 0) begin
+        seen_recycle == 0 || seen_append == 0 || seen_list_pop == 0 ||
+        seen_abort_before_commit == 0 || seen_commit_with_abort == 0) begin
       fail("a required scenario was never exercised");
     end
     if (errors == 0) $display("TEST PASSED");
