@@ -16,6 +16,7 @@ rtl/tul_gate_ram_arb.sv
 rtl/tul_gate_modreduce.sv
 rtl/tul_gate_compiler.sv
 rtl/tul_gate_change.sv
+rtl/tul_gate_timeleft.sv
 rtl/tul_gate_executor.sv
 rtl/tul_gate_resync.sv
 rtl/tul_gate_output.sv

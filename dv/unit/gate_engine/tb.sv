@@ -1,0 +1,973 @@
+// Unit testbench of the gate control engine, checked against its own schedule model.
+`timescale 1ps / 1ps
+
+module tb;
+
+  import tul_pkg::*;
+
+  localparam int unsigned Classes = NumClasses;
+  localparam int unsigned GateLatency = 15;  // 1588 input to gate_info_o, in cycles
+  localparam int unsigned TimeLatency = 11;  // 1588 input to the internal instant
+  localparam int unsigned History = 64;
+  localparam longint unsigned FracPerNs = 65536;
+  localparam longint unsigned LeadUnits =
+      longint'(TxLeadCycles + GateLatency) * 3200 * 65536 / 1000;
+  localparam longint unsigned StepUnits = longint'(3200 + 8000) * 65536 / 1000;
+  localparam longint unsigned Watchdog = 4_000_000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int errors = 0;
+
+  always #1600 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("ERROR watchdog expired at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // DUT
+  logic         [ PtpSecWidth-1:0] ptp_sec;
+  logic         [PtpNsecWidth-1:0] ptp_nsec;
+  logic         [PtpFracWidth-1:0] ptp_frac;
+  gate_cfg_t                       gate_cfg;
+  logic                            config_change;
+  class_cfg_t                      class_cfg        [Classes];
+  list_req_t                       list_req;
+  list_rsp_t                       list_rsp;
+  gate_status_t                    gate_status;
+  logic                            list_change_done;
+  gate_info_t                      gate_info        [Classes];
+  logic         [     Classes-1:0] gate_now;
+  logic                            hold;
+  logic                            step;
+
+  tul_gate_engine #(
+      .Classes(Classes)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ptp_sec_i         (ptp_sec),
+      .ptp_nsec_i        (ptp_nsec),
+      .ptp_frac_i        (ptp_frac),
+      .gate_cfg_i        (gate_cfg),
+      .config_change_i   (config_change),
+      .class_cfg_i       (class_cfg),
+      .list_req_i        (list_req),
+      .list_rsp_o        (list_rsp),
+      .gate_status_o     (gate_status),
+      .list_change_done_o(list_change_done),
+      .gate_info_o       (gate_info),
+      .gate_now_o        (gate_now),
+      .hold_o            (hold),
+      .step_o            (step)
+  );
+
+  // TIME SOURCE
+  // The time is held as whole ns and 2^-16 ns. Five cycles advance exactly 16 ns.
+  longint unsigned now_ns = 64'd1_700_000_000_000_000_000;
+  int unsigned     now_frac = 0;
+  int unsigned     phase = 0;
+  longint unsigned hist_ns                                [History];
+  int unsigned     hist_frac                              [History];
+  logic            hist_en                                [History];
+  longint unsigned since_reset = 0;
+
+  function automatic void advance(longint signed extra_ns);
+    int unsigned add;
+    add = (phase == 4) ? 13108 : 13107;
+    phase = (phase + 1) % 5;
+    now_frac = now_frac + add;
+    now_ns = now_ns + 3 + extra_ns + (now_frac >> 16);
+    now_frac = now_frac & 16'hFFFF;
+  endfunction
+
+  function automatic void drive_time();
+    ptp_sec  = PtpSecWidth'(now_ns / 1_000_000_000);
+    ptp_nsec = PtpNsecWidth'(now_ns % 1_000_000_000);
+    ptp_frac = PtpFracWidth'(now_frac);
+  endfunction
+
+  // Instant seen by the outputs of cycle c: the time of cycle c - GateLatency plus the full lead
+  function automatic longint unsigned instant_of(longint unsigned c, int unsigned latency);
+    longint unsigned idx;
+    longint unsigned total;
+    idx   = (c - latency) % History;
+    total = longint'(hist_frac[idx]) + LeadUnits;
+    return hist_ns[idx] + total / FracPerNs;
+  endfunction
+
+  function automatic bit is_step(longint unsigned c);
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned a_units;
+    longint unsigned b_units;
+    a = c % History;
+    b = (c - 1) % History;
+    if (hist_ns[a] < hist_ns[b] || (hist_ns[a] == hist_ns[b] && hist_frac[a] < hist_frac[b])) begin
+      return 1'b1;
+    end
+    if (hist_ns[a] - hist_ns[b] > 64'd1000) begin
+      return 1'b1;
+    end
+    a_units = (hist_ns[a] - hist_ns[b]) * FracPerNs + hist_frac[a];
+    b_units = hist_frac[b];
+    return (a_units - b_units) > StepUnits;
+  endfunction
+
+  // Inputs for cycle c are driven at its falling edge.
+  longint signed pending_jump = 0;
+
+  always @(negedge clk) begin
+    advance(pending_jump);
+    pending_jump = 0;
+    drive_time();
+    hist_ns[cycle%History]   = now_ns;
+    hist_frac[cycle%History] = now_frac;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 0;
+    else since_reset <= since_reset + 1;
+  end
+
+  // SCHEDULE MODEL
+  // Slot 0 is the operational list, slot 1 the pending one. Both are compiled here from the admin
+  // entries the testbench wrote, following the list rules rather than the hardware passes.
+  localparam int unsigned Entries = ListEntries;
+  localparam longint signed LeftMax = 262143;
+  localparam longint signed CloseSat = 65535;
+
+  logic [7:0] adm_gates[Entries];
+  logic [1:0] adm_op[Entries];
+  longint signed adm_interval[Entries];
+
+  bit m_valid[2];
+  longint signed m_base[2];
+  longint signed m_cycle[2];
+  longint signed m_ext[2];
+  int m_len[2];
+  int m_eff[2];
+  longint signed m_start[2][Entries];
+  longint signed m_end[2][Entries];
+  logic [7:0] m_gates[2][Entries];
+  bit m_hold[2][Entries];
+  int m_close[2][Entries][Classes];
+
+  logic [7:0] m_initial;  // admin gate states at the enable
+  int m_pend;  // 0 none, 1 requested, 2 change time known, 3 either
+  longint signed m_change;
+
+  task automatic compile_slot(input int slot, input longint signed base, input longint signed cycle,
+                              input longint signed ext, input int len);
+    longint signed acc;
+    int last_op;
+    m_valid[slot] = 1'b1;
+    m_base[slot] = base;
+    m_cycle[slot] = cycle;
+    m_ext[slot] = ext;
+    m_len[slot] = len;
+    acc = 0;
+    m_eff[slot] = 0;
+    for (int i = 0; i < len; i++) begin
+      if (acc >= cycle) break;
+      m_start[slot][i] = acc;
+      m_end[slot][i] = (acc + adm_interval[i] >= cycle || i == len - 1) ? cycle
+                                                                         : acc + adm_interval[i];
+      m_gates[slot][i] = adm_gates[i];
+      m_eff[slot] = i + 1;
+      acc = acc + adm_interval[i];
+    end
+    // hold: the latest hold or release entry at or before i, cyclically
+    last_op = 0;
+    for (int i = 0; i < m_eff[slot]; i++) begin
+      if (adm_op[i] != 0) last_op = adm_op[i];
+    end
+    for (int i = 0; i < m_eff[slot]; i++) begin
+      if (adm_op[i] != 0) last_op = adm_op[i];
+      m_hold[slot][i] = last_op == 1;
+    end
+    // close time from the end of each entry, walking the successors
+    for (int i = 0; i < m_eff[slot]; i++) begin
+      for (int c = 0; c < Classes; c++) begin
+        longint signed sum;
+        int j;
+        bit found;
+        sum = 0;
+        found = 1'b0;
+        j = i;
+        for (int step = 0; step < m_eff[slot] && !found && sum < CloseSat; step++) begin
+          j = (j + 1) % m_eff[slot];
+          if (!m_gates[slot][j][c]) found = 1'b1;
+          else sum = sum + m_end[slot][j] - m_start[slot][j];
+        end
+        m_close[slot][i][c] = (!found || sum > CloseSat) ? CloseSat : sum;
+      end
+    end
+  endtask
+
+  function automatic longint signed floor_div(longint signed a, longint signed b);
+    longint signed q;
+    q = a / b;
+    if (a % b != 0 && a < 0) q = q - 1;
+    return q;
+  endfunction
+
+  // Entry in force at instant t of a list slot whose cycles start at origin, with an optional
+  // last cycle that ends at the change time.
+  task automatic locate(input int slot, input longint signed origin, input longint signed t,
+                        input bit cut, output int index, output longint signed entry_end);
+    longint signed start;
+    longint signed cycle_end;
+    int low;
+    int high;
+    start = origin + floor_div(t - origin, m_cycle[slot]) * m_cycle[slot];
+    cycle_end = start + m_cycle[slot];
+    if (cut && m_change <= start + m_ext[slot] && start - m_cycle[slot] >= origin) begin
+      start = start - m_cycle[slot];
+      cycle_end = m_change;
+    end else if (cut && m_change <= start + m_cycle[slot] + m_ext[slot]) begin
+      cycle_end = m_change;
+    end
+    low  = 0;
+    high = m_eff[slot] - 1;
+    while (low < high) begin
+      int mid;
+      mid = (low + high + 1) / 2;
+      if (m_start[slot][mid] <= t - start) low = mid;
+      else high = mid - 1;
+    end
+    index = low;
+    entry_end = (index == m_eff[slot] - 1 || start + m_end[slot][index] >= cycle_end)
+              ? cycle_end : start + m_end[slot][index];
+  endtask
+
+  // Expected state of every class at instant t. left_loose is the value before the change time
+  // is known to the executor, which is also accepted while the model is in state 1.
+  longint signed left[Classes];
+  longint signed left_loose[Classes];
+
+  task automatic model_at(input longint signed t, output logic [7:0] open, output bit hold_out);
+    int index;
+    longint signed entry_end;
+    bit known;
+    known = m_pend == 2 || m_pend == 3;
+    if (known && t >= m_change) begin
+      locate(1, m_change, t, 1'b0, index, entry_end);
+      open = m_gates[1][index];
+      hold_out = m_hold[1][index];
+      for (int c = 0; c < Classes; c++) begin
+        left[c] = (m_eff[1] == 1) ? LeftMax : entry_end + m_close[1][index][c] - t;
+        left_loose[c] = left[c];
+      end
+    end else if (!m_valid[0]) begin
+      open = m_initial;
+      hold_out = 1'b0;
+      for (int c = 0; c < Classes; c++) begin
+        left[c] = known ? m_change - t + extra_of(c) : LeftMax;
+        left_loose[c] = LeftMax;
+      end
+    end else begin
+      locate(0, m_base[0], t, known, index, entry_end);
+      open = m_gates[0][index];
+      hold_out = m_hold[0][index];
+      for (int c = 0; c < Classes; c++) begin
+        longint signed close_at;
+        close_at = (m_eff[0] == 1) ? 64'sh7FFF_FFFF_FFFF_FFFF : entry_end + m_close[0][index][c];
+        left_loose[c] = (m_eff[0] == 1) ? LeftMax : close_at - t;
+        left[c] = (known && close_at >= m_change) ? m_change - t + extra_of(c) : left_loose[c];
+      end
+    end
+    for (int c = 0; c < Classes; c++) begin
+      if (left[c] > LeftMax) left[c] = LeftMax;
+      if (left_loose[c] > LeftMax) left_loose[c] = LeftMax;
+    end
+  endtask
+
+  function automatic longint signed extra_of(int c);
+    longint signed value;
+    if (!m_gates[1][0][c]) return 0;
+    value = m_end[1][0] + m_close[1][0][c];
+    return value > LeftMax ? LeftMax : value;
+  endfunction
+
+  // CHECKS ON EVERY CYCLE
+  logic check_time = 1'b1;
+  logic check_gates = 1'b0;
+  longint unsigned time_checks = 0;
+  longint unsigned gate_checks = 0;
+  longint unsigned steps_seen = 0;
+  longint signed loose_until = 0;  // instants before this accept closed gates (resync)
+  logic [7:0] expected_open_hist[History];
+  bit open_known_hist[History];
+
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors > 20) begin
+      $display("ERROR too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  function automatic bit class_gated(int c);
+    class_cfg_t cfg;
+    cfg = class_cfg[c];
+    return gate_cfg.gate_enabled && (cfg.mode == ModeCqf || cfg.mode == ModeGated
+                                     || cfg.mode == ModeGatedCbs);
+  endfunction
+
+  // The enable reaches the outputs over a few cycles, which are not checked.
+  int   settle = 0;
+  logic enabled_seen = 1'b0;
+
+  // Sampled just before the rising edge that ends cycle c, with cycle still equal to c.
+  always @(posedge clk) begin
+    hist_en[cycle%History] = gate_cfg.gate_enabled;
+    if (gate_cfg.gate_enabled != enabled_seen) settle = 0;
+    else if (settle < 1000) settle++;
+    enabled_seen = gate_cfg.gate_enabled;
+    open_known_hist[cycle%History] = 1'b0;
+    if (rst_n && since_reset > 20 && check_time) begin
+      longint unsigned expected;
+      bit expected_step;
+      expected = instant_of(cycle, TimeLatency);
+      if (u_dut.time_ns !== expected) begin
+        fail($sformatf("instant %0d, expected %0d", u_dut.time_ns, expected));
+      end
+      time_checks++;
+      expected_step = hist_en[(cycle-1)%History] && is_step(cycle - 12);
+      if (step !== expected_step) begin
+        fail($sformatf("step_o %0b, expected %0b", step, expected_step));
+      end
+      if (step) steps_seen++;
+    end
+    if (rst_n && since_reset > 40 && check_gates && settle > 20) begin
+      longint signed t;
+      logic [7:0] open;
+      bit hold_exp;
+      bit loose;
+      t = longint'(instant_of(cycle, GateLatency));
+      loose = t < loose_until;
+      if (gate_cfg.gate_enabled) begin
+        model_at(t, open, hold_exp);
+      end else begin
+        open = 8'hFF;
+        hold_exp = 1'b0;
+        for (int c = 0; c < Classes; c++) begin
+          left[c] = LeftMax;
+          left_loose[c] = LeftMax;
+        end
+      end
+      for (int c = 0; c < Classes; c++) begin
+        gate_info_t info;
+        bit exp_open;
+        longint signed exp_left;
+        bit closed_ok;
+        info = gate_info[c];
+        exp_open = !class_gated(c) || open[c];
+        exp_left = !class_gated(c) ? LeftMax : open[c] ? left[c] : 0;
+        closed_ok = loose && class_gated(c) && !info.open && info.time_left == 0;
+        if (!closed_ok) begin
+          if (info.open !== exp_open) begin
+            fail($sformatf(
+                 "class %0d at instant %0d: open %0b, expected %0b", c, t, info.open, exp_open));
+          end else if (longint'(info.time_left) != exp_left
+                       && !((m_pend == 1 || m_pend == 3) && class_gated(
+                  c
+              ) && open[c] && longint'(info.time_left) == left_loose[c])) begin
+            fail($sformatf(
+                 "class %0d at instant %0d: time left %0d, expected %0d (loose %0d)",
+                 c,
+                 t,
+                 info.time_left,
+                 exp_left,
+                 left_loose[c]
+                 ));
+          end
+        end
+      end
+      if (!loose && hold !== hold_exp && gate_cfg.gate_enabled) begin
+        fail($sformatf("hold_o %0b at instant %0d, expected %0b", hold, t, hold_exp));
+      end
+      expected_open_hist[cycle%History] = open;
+      open_known_hist[cycle%History] = !loose;
+      if (open_known_hist[(cycle-12)%History] && gate_cfg.gate_enabled && settle > 40) begin
+        for (int c = 0; c < Classes; c++) begin
+          if (class_gated(c) && gate_now[c] !== expected_open_hist[(cycle-12)%History][c]) begin
+            fail($sformatf("gate_now class %0d is %0b", c, gate_now[c]));
+          end
+        end
+      end
+      gate_checks++;
+    end
+  end
+
+  // LIST WINDOW
+  task automatic list_access(input bit write, input bit oper, input int unsigned index,
+                             input bit word, input logic [31:0] wdata, output bit error,
+                             output logic [31:0] rdata);
+    int unsigned waited;
+    @(negedge clk);
+    list_req.valid = 1'b1;
+    list_req.write = write;
+    list_req.oper = oper;
+    list_req.index = ListIndexWidth'(index);
+    list_req.word = word;
+    list_req.wdata = wdata;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      #1;
+      waited++;
+      if (waited > 200) begin
+        fail("list window never answered");
+        $fatal(1);
+      end
+    end while (!list_rsp.done);
+    error = list_rsp.error;
+    rdata = list_rsp.rdata;
+    @(negedge clk);
+    list_req = '0;
+  endtask
+
+  task automatic write_entry(input int unsigned index, input logic [7:0] gates,
+                             input logic [1:0] op, input logic [31:0] interval);
+    bit error;
+    logic [31:0] rdata;
+    list_access(1'b1, 1'b0, index, 1'b0, {22'd0, op, gates}, error, rdata);
+    if (error) fail($sformatf("admin write of entry %0d refused", index));
+    list_access(1'b1, 1'b0, index, 1'b1, interval, error, rdata);
+    if (error) fail($sformatf("admin interval write of entry %0d refused", index));
+  endtask
+
+  task automatic expect_access(input bit write, input bit oper, input int unsigned index,
+                               input bit word, input logic [31:0] wdata, input bit error_exp,
+                               input logic [31:0] rdata_exp, input string what);
+    bit error;
+    logic [31:0] rdata;
+    list_access(write, oper, index, word, wdata, error, rdata);
+    if (error !== error_exp) fail($sformatf("%s: error %0b, expected %0b", what, error, error_exp));
+    if (!write && !error && rdata !== rdata_exp) begin
+      fail($sformatf("%s: read %h, expected %h", what, rdata, rdata_exp));
+    end
+  endtask
+
+  // OUTPUT CHECKS FOR A FIXED STATE
+  task automatic expect_static(input logic [7:0] states, input string what);
+    for (int c = 0; c < Classes; c++) begin
+      bit open;
+      gate_info_t info;
+      info = gate_info[c];
+      open = !class_gated(c) || states[c];
+      if (info.open !== open) begin
+        fail($sformatf("%s: class %0d open %0b, expected %0b", what, c, info.open, open));
+      end
+      if (info.time_left !== (open ? TimeLeftMax : '0)) begin
+        fail($sformatf("%s: class %0d time left %0d", what, c, info.time_left));
+      end
+      if (gate_now[c] !== open) begin
+        fail($sformatf("%s: class %0d gate_now %0b, expected %0b", what, c, gate_now[c], open));
+      end
+    end
+    if (hold !== 1'b0) fail($sformatf("%s: hold_o set", what));
+  endtask
+
+  function automatic class_mode_e mode_of(int m);
+    case (m)
+      0: return ModeStrict;
+      1: return ModeCbs;
+      2: return ModeCqf;
+      3: return ModeGated;
+      default: return ModeGatedCbs;
+    endcase
+  endfunction
+
+  // TESTS
+  task automatic test_reset_state();
+    $display("test: reset state");
+    repeat (30) @(negedge clk);
+    expect_static(8'hFF, "reset");
+    if (gate_status.gate_enabled || gate_status.config_pending || gate_status.list_locked) begin
+      fail("status not idle after reset");
+    end
+  endtask
+
+  task automatic test_steps();
+    $display("test: time steps");
+    @(negedge clk);
+    pending_jump = -1000;
+    repeat (20) @(negedge clk);
+    pending_jump = 8;  // 11.2 ns in total: not a step
+    repeat (20) @(negedge clk);
+    pending_jump = 9;  // about 12.2 ns: a step
+    repeat (20) @(negedge clk);
+    pending_jump = -1;  // about 2.2 ns: not a step
+    repeat (20) @(negedge clk);
+    pending_jump = -4;  // backward
+    repeat (20) @(negedge clk);
+    now_ns = now_ns + 64'd3_000_000_000;  // seconds carry
+    repeat (20) @(negedge clk);
+  endtask
+
+  task automatic test_list_window();
+    $display("test: list window");
+    write_entry(0, 8'hA5, 2'd1, 32'd1000);
+    write_entry(1023, 8'h3C, 2'd2, 32'd32);
+    write_entry(512, 8'h01, 2'd0, 32'hFFFF_FFFF);
+    expect_access(1'b0, 1'b0, 0, 1'b0, 0, 1'b0, 32'h1A5, "read entry 0 ctrl");
+    expect_access(1'b0, 1'b0, 0, 1'b1, 0, 1'b0, 32'd1000, "read entry 0 interval");
+    expect_access(1'b0, 1'b0, 1023, 1'b0, 0, 1'b0, 32'h23C, "read entry 1023 ctrl");
+    expect_access(1'b0, 1'b0, 1023, 1'b1, 0, 1'b0, 32'd32, "read entry 1023 interval");
+    expect_access(1'b0, 1'b0, 512, 1'b1, 0, 1'b0, 32'hFFFF_FFFF, "read entry 512 interval");
+    expect_access(1'b1, 1'b0, 0, 1'b1, 31, 1'b1, 0, "interval 31 refused");
+    expect_access(1'b1, 1'b0, 0, 1'b0, 32'h3FF, 1'b1, 0, "operation 3 refused");
+    expect_access(1'b1, 1'b1, 0, 1'b0, 32'h0FF, 1'b1, 0, "operational write refused");
+    expect_access(1'b0, 1'b0, 0, 1'b1, 0, 1'b0, 32'd1000, "entry 0 interval kept");
+    expect_access(1'b0, 1'b0, 0, 1'b0, 0, 1'b0, 32'h1A5, "entry 0 ctrl kept");
+    expect_access(1'b1, 1'b0, 0, 1'b1, 32, 1'b0, 0, "interval 32 accepted");
+    expect_access(1'b0, 1'b0, 0, 1'b1, 0, 1'b0, 32'd32, "entry 0 interval updated");
+    expect_access(1'b0, 1'b0, 0, 1'b0, 0, 1'b0, 32'h1A5, "entry 0 ctrl after interval write");
+  endtask
+
+  task automatic test_modes();
+    $display("test: modes with no list installed");
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg_t cfg;
+      cfg = class_cfg[c];
+      cfg.mode = mode_of(c % 5);
+      class_cfg[c] = cfg;
+    end
+    gate_cfg.admin_gate_states = 8'h5A;
+    @(negedge clk);
+    gate_cfg.gate_enabled = 1'b1;
+    repeat (40) @(negedge clk);
+    expect_static(8'h5A, "enabled, no list");
+    gate_cfg.admin_gate_states = 8'hFF;  // sampled only at enable
+    repeat (40) @(negedge clk);
+    expect_static(8'h5A, "admin states changed after enable");
+    for (int i = 0; i < 6; i++) begin
+      pending_jump = (i % 2 == 0) ? 100 : -7 - i;
+      repeat (40) @(negedge clk);
+    end
+    pending_jump = 8;
+    repeat (40) @(negedge clk);
+    gate_cfg.gate_enabled = 1'b0;
+    repeat (40) @(negedge clk);
+    expect_static(8'hFF, "disabled again");
+  endtask
+
+  // LIST CHANGES
+  longint signed last_change_time = 0;
+  int            expected_errors = 0;
+  longint signed compile_cycles = 0;
+  longint signed copy_cycles = 0;
+
+  function automatic longint signed now_instant();
+    return longint'(instant_of(cycle, GateLatency));
+  endfunction
+
+  task automatic set_admin(input int len, input longint signed cycle_ns,
+                           input longint signed ext_ns, input longint signed base);
+    gate_cfg.admin_list_len   = ListLenWidth'(len);
+    gate_cfg.admin_cycle_time = 32'(cycle_ns);
+    gate_cfg.admin_cycle_ext  = 32'(ext_ns);
+    gate_cfg.admin_base_sec   = PtpSecWidth'(base / 1_000_000_000);
+    gate_cfg.admin_base_nsec  = PtpNsecWidth'(base % 1_000_000_000);
+  endtask
+
+  task automatic write_list(input int len);
+    for (int i = 0; i < len; i++) begin
+      write_entry(i, adm_gates[i], adm_op[i], 32'(adm_interval[i]));
+    end
+  endtask
+
+  // Requests the change with the admin values in force and learns the change time when the
+  // engine publishes it. The time is checked against the change rules before the model uses it.
+  task automatic request_change(input bit expect_error);
+    longint signed request_at;
+    longint signed base;
+    longint signed cycle_ns;
+    int waited;
+    base = longint'(gate_cfg.admin_base_sec) * 1_000_000_000 + longint'(gate_cfg.admin_base_nsec);
+    cycle_ns = longint'(gate_cfg.admin_cycle_time);
+    compile_slot(1, base, cycle_ns, longint'(gate_cfg.admin_cycle_ext),
+                 int'(gate_cfg.admin_list_len));
+    @(negedge clk);
+    config_change = 1'b1;
+    request_at = now_instant();
+    m_pend = 1;
+    @(negedge clk);
+    config_change = 1'b0;
+    waited = 0;
+    while (longint'(gate_status.config_change_time) == last_change_time
+           || !gate_status.config_pending) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 40000) begin
+        fail("change time never published");
+        $fatal(1);
+      end
+    end
+    compile_cycles = waited;
+    m_change = longint'(gate_status.config_change_time);
+    m_pend = 3;
+    repeat (30) @(negedge clk);
+    last_change_time = m_change;
+    if (m_change < base || (m_change - base) % cycle_ns != 0) begin
+      fail($sformatf("change time %0d not base %0d plus whole cycles", m_change, base));
+    end
+    if (m_change < request_at + 16544) begin
+      fail($sformatf("change time %0d earlier than the frame margin after %0d", m_change, request_at
+           ));
+    end
+    if (m_change != base && m_change - cycle_ns >= now_instant() + 18592 + 1000) begin
+      fail($sformatf("change time %0d moved further than needed", m_change));
+    end
+    if (expect_error) expected_errors++;
+    if (int'(gate_status.config_change_error) != expected_errors) begin
+      fail($sformatf(
+           "change errors %0d, expected %0d", gate_status.config_change_error, expected_errors));
+    end
+    m_pend = 2;
+    $display("  change requested at %0d, change time %0d, published after %0d cycles", request_at,
+             m_change, waited);
+  endtask
+
+  task automatic commit_model();
+    m_valid[0] = 1'b1;
+    m_base[0]  = m_base[1];
+    m_cycle[0] = m_cycle[1];
+    m_ext[0]   = m_ext[1];
+    m_len[0]   = m_len[1];
+    m_eff[0]   = m_eff[1];
+    for (int i = 0; i < m_eff[1]; i++) begin
+      m_start[0][i] = m_start[1][i];
+      m_end[0][i]   = m_end[1][i];
+      m_gates[0][i] = m_gates[1][i];
+      m_hold[0][i]  = m_hold[1][i];
+      for (int c = 0; c < Classes; c++) m_close[0][i][c] = m_close[1][i][c];
+    end
+    m_pend = 0;
+  endtask
+
+  // Waits for the swap and the copy-back, then checks the lock and both banks.
+  task automatic wait_change_done(input int readback);
+    int waited;
+    longint unsigned swap_cycle;
+    waited = 0;
+    while (!gate_status.list_locked) begin
+      @(negedge clk);
+      if (++waited > 2_000_000) begin
+        fail("swap never began");
+        $fatal(1);
+      end
+    end
+    if (waited > 0 && now_instant() > m_change) fail("swap began after the change time");
+    swap_cycle = cycle;
+    waited = 0;
+    while (!list_change_done) begin
+      @(posedge clk);
+      #1;
+      if (++waited > 2_000_000) begin
+        fail("copy-back never finished");
+        $fatal(1);
+      end
+    end
+    copy_cycles = longint'(cycle - swap_cycle);
+    @(negedge clk);
+    if (gate_status.list_locked || gate_status.config_pending)
+      fail("still locked after the change");
+    commit_model();
+    if (gate_status.oper_list_len != ListLenWidth'(m_len[0])) fail("OPER_LIST_LEN wrong");
+    if (longint'(gate_status.oper_cycle_time) != m_cycle[0]) fail("OPER_CYCLE_TIME wrong");
+    for (int k = 0; k < readback; k++) begin
+      int i;
+      i = (readback >= m_len[0]) ? k : (k * 37) % m_len[0];
+      if (i >= m_len[0]) break;
+      expect_access(1'b0, 1'b1, i, 1'b0, 0, 1'b0, {22'd0, adm_op[i], adm_gates[i]}, "oper ctrl");
+      expect_access(1'b0, 1'b1, i, 1'b1, 0, 1'b0, 32'(adm_interval[i]), "oper interval");
+      expect_access(1'b0, 1'b0, i, 1'b0, 0, 1'b0, {22'd0, adm_op[i], adm_gates[i]}, "admin ctrl");
+      expect_access(1'b0, 1'b0, i, 1'b1, 0, 1'b0, 32'(adm_interval[i]), "admin interval");
+    end
+  endtask
+
+  task automatic run_ns(input longint signed ns);
+    longint signed stop_at;
+    stop_at = now_instant() + ns;
+    while (now_instant() < stop_at) @(negedge clk);
+  endtask
+
+  task automatic jump(input longint signed ns);
+    @(negedge clk);
+    pending_jump = ns;
+    @(negedge clk);
+    loose_until = now_instant() + 40 + 1024 + 400 + (ns < 0 ? 0 : ns);
+  endtask
+
+  task automatic set_entry(input int i, input logic [7:0] gates, input logic [1:0] op,
+                           input longint signed interval);
+    adm_gates[i] = gates;
+    adm_op[i] = op;
+    adm_interval[i] = interval;
+  endtask
+
+  task automatic test_single_entry();
+    $display("test: list of one entry");
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg_t cfg;
+      cfg = class_cfg[c];
+      cfg.mode = (c == 0) ? ModeStrict : (c == 1) ? ModeCbs : (c == 2) ? ModeCqf : ModeGated;
+      class_cfg[c] = cfg;
+    end
+    gate_cfg.admin_gate_states = 8'hC3;
+    @(negedge clk);
+    gate_cfg.gate_enabled = 1'b1;
+    m_initial = 8'hC3;
+    m_valid[0] = 1'b0;
+    m_pend = 0;
+    check_gates = 1'b1;
+    repeat (50) @(negedge clk);
+    set_entry(0, 8'h0F, 2'd1, 1000);
+    write_list(1);
+    set_admin(1, 5000, 0, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(1);
+    run_ns(20_000);
+  endtask
+
+  task automatic test_multi_entry();
+    $display("test: four entries with hold and release");
+    set_entry(0, 8'h81, 2'd1, 2000);
+    set_entry(1, 8'h7E, 2'd0, 3000);
+    set_entry(2, 8'hFF, 2'd2, 500);
+    set_entry(3, 8'h00, 2'd0, 4500);
+    write_list(4);
+    set_admin(4, 10_000, 0, now_instant() + 40_003);
+    request_change(1'b0);
+    run_ns(10_000);
+    wait_change_done(4);
+    run_ns(35_000);
+  endtask
+
+  task automatic test_base_in_past();
+    $display("test: base time 100 cycles in the past, with an extension");
+    set_entry(0, 8'hF0, 2'd0, 4000);
+    set_entry(1, 8'h0F, 2'd1, 3000);
+    set_entry(2, 8'hAA, 2'd2, 3000);
+    write_list(3);
+    set_admin(3, 10_000, 3_000, now_instant() - 1_000_000 - 123);
+    request_change(1'b1);
+    wait_change_done(3);
+    run_ns(30_000);
+  endtask
+
+  task automatic test_change_in_extension();
+    longint signed start;
+    $display("test: change inside the cycle-time extension");
+    // a cycle start of the running list comfortably after the compile
+    start = m_base[0] +
+        (floor_div(now_instant() + 60_000 - m_base[0], m_cycle[0]) + 1) * m_cycle[0];
+    set_entry(0, 8'h3C, 2'd0, 2500);
+    set_entry(1, 8'hC3, 2'd0, 2500);
+    write_list(2);
+    set_admin(2, 5_000, 0, start + 10_000 + 1_500);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(20_000);
+  endtask
+
+  // The earliest change time is the end of the compile and change time calculation plus 18,592 ns.
+  // A base time well before it moves by whole cycles, one well after it is kept.
+  task automatic test_compile_boundary();
+    longint signed base;
+    $display("test: base time just inside and outside the compile time");
+    for (int i = 0; i < 16; i++) begin
+      set_entry(i, 8'(i * 17), 2'd0, 600);
+    end
+    write_list(16);
+    base = now_instant() + 17_000;
+    set_admin(16, 10_000, 0, base);
+    request_change(1'b0);
+    if (m_change == base) fail("base time inside the compile time was not moved");
+    wait_change_done(16);
+    run_ns(5_000);
+    base = now_instant() + 23_000;
+    set_admin(16, 10_000, 0, base);
+    request_change(1'b0);
+    if (m_change != base) fail("base time outside the compile time was moved");
+    wait_change_done(16);
+    run_ns(5_000);
+  endtask
+
+  task automatic test_steps_running();
+    $display("test: time steps while a list runs");
+    jump(-1000);
+    run_ns(5_000);
+    jump(5_000);
+    run_ns(5_000);
+    jump(-7_777);
+    run_ns(20_000);
+    loose_until = 0;
+  endtask
+
+  task automatic test_cut_entry(input longint signed cut_ns);
+    $display("test: last entry cut to %0d ns", cut_ns);
+    for (int i = 0; i < 4; i++) begin
+      set_entry(i, 8'(8'h11 << i) | 8'h80, 2'(i % 3), 1000);
+    end
+    write_list(4);
+    set_admin(4, 3000 + cut_ns, 0, now_instant() + 45_000);
+    request_change(1'b0);
+    wait_change_done(4);
+    run_ns(30_000);
+  endtask
+
+  task automatic test_long_entries();
+    $display("test: entries of 100 us to 1 ms");
+    set_entry(0, 8'hF0, 2'd1, 100_000);
+    set_entry(1, 8'h0F, 2'd2, 1_000_000);
+    set_entry(2, 8'hFF, 2'd0, 250_000);
+    write_list(3);
+    set_admin(3, 1_350_000, 0, now_instant() + 50_000);
+    request_change(1'b0);
+    wait_change_done(3);
+    run_ns(1_500_000);
+  endtask
+
+  task automatic test_full_list();
+    longint signed total;
+    bit error;
+    logic [31:0] rdata;
+    $display("test: list of 1024 entries, writes during the copy-back");
+    total = 0;
+    for (int i = 0; i < Entries; i++) begin
+      set_entry(i, 8'($urandom), 2'($urandom % 3), 32 + $urandom % 60);
+      total = total + adm_interval[i];
+    end
+    write_list(Entries);
+    set_admin(Entries, total - 10, 0, now_instant() + 300_000);
+    request_change(1'b0);
+    while (!gate_status.list_locked) @(negedge clk);
+    if (now_instant() > m_change) fail("swap began after the change time");
+    repeat (100) @(negedge clk);
+    list_access(1'b1, 1'b0, 5, 1'b1, 32'd100, error, rdata);
+    if (!error) fail("admin write during the copy-back accepted");
+    @(negedge clk);
+    config_change = 1'b1;
+    @(negedge clk);
+    config_change = 1'b0;
+    wait_change_done(40);
+    repeat (20) @(negedge clk);
+    if (gate_status.config_pending) fail("CONFIG_CHANGE during the copy-back was taken");
+    $display("  compile and publish %0d cycles, swap to copy-back end %0d cycles", compile_cycles,
+             copy_cycles);
+    run_ns(2 * total + 1000);
+  endtask
+
+  task automatic test_cancel_and_replace();
+    longint signed base;
+    $display("test: cancel by an admin write, replace by a new request");
+    set_entry(0, 8'h55, 2'd0, 600);
+    set_entry(1, 8'hAA, 2'd0, 400);
+    write_list(2);
+    base = now_instant() + 200_000;
+    set_admin(2, 1000, 0, base);
+    request_change(1'b0);
+    run_ns(2_000);
+    // cancel
+    m_pend = 3;
+    write_entry(1, 8'hAB, 2'd0, 400);
+    set_entry(1, 8'hAB, 2'd0, 400);
+    repeat (50) @(negedge clk);
+    if (gate_status.config_pending) fail("admin write did not cancel the pending change");
+    m_pend = 0;
+    run_ns(3_000);
+    // request and replace while pending
+    set_admin(2, 1000, 0, base + 7);
+    request_change(1'b0);
+    run_ns(2_000);
+    m_pend = 3;
+    set_admin(2, 1000, 0, base + 1);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(10_000);
+  endtask
+
+  task automatic test_reset_mid_schedule();
+    $display("test: reset in the middle of a schedule");
+    check_gates = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    gate_cfg.gate_enabled = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    m_valid[0] = 1'b0;
+    m_pend = 0;
+    last_change_time = 0;
+    expected_errors = 0;
+    repeat (30) @(negedge clk);
+    expect_static(8'hFF, "after reset");
+    if (gate_status.list_locked || gate_status.config_pending
+        || gate_status.config_change_error != 0) begin
+      fail("status not cleared by reset");
+    end
+    check_gates = 1'b1;
+    gate_cfg.admin_gate_states = 8'h96;
+    @(negedge clk);
+    gate_cfg.gate_enabled = 1'b1;
+    m_initial = 8'h96;
+    run_ns(5_000);
+  endtask
+
+  initial begin
+    gate_cfg = '0;
+    gate_cfg.admin_gate_states = 8'hFF;
+    gate_cfg.admin_list_len = 1;
+    gate_cfg.admin_cycle_time = 1_000_000;
+    config_change = 1'b0;
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg_t cfg;
+      cfg = '0;
+      cfg.mode = ModeGated;
+      cfg.cells_max = 512;
+      class_cfg[c] = cfg;
+    end
+    list_req = '0;
+    drive_time();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_reset_state();
+    test_steps();
+    test_list_window();
+    test_modes();
+    test_single_entry();
+    test_multi_entry();
+    test_base_in_past();
+    test_change_in_extension();
+    test_compile_boundary();
+    test_steps_running();
+    for (int cut = 4; cut <= 10; cut += 3) test_cut_entry(cut);
+    test_cancel_and_replace();
+    test_long_entries();
+    test_full_list();
+    test_reset_mid_schedule();
+
+    if (time_checks < 400) fail("time base checked too few times");
+    if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
+    if (gate_checks < 500_000) fail($sformatf("only %0d gate checks", gate_checks));
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("ERROR %0d checks failed", errors);
+    end
+    $finish;
+  end
+
+endmodule

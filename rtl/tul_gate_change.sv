@@ -1,0 +1,347 @@
+// Change flow of the gate list: compile request, change time, pending state, swap and copy-back.
+module tul_gate_change
+  import tul_pkg::*;
+  import tul_gate_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input gate_cfg_t gate_cfg_i,
+    input logic      config_change_i,
+    input logic      admin_write_i,
+    input time_ns_t  time_i,           // transmit instant
+    input logic      time_valid_i,
+
+    // COMPILER
+    output logic                         compile_start_o,
+    output logic                         compile_abort_o,
+    output logic      [ListLenWidth-1:0] compile_len_o,
+    output interval_t                    compile_cycle_o,
+    input  logic                         compile_done_i,
+    input  logic      [ListLenWidth-1:0] compile_effective_i,
+    output logic                         copy_start_o,
+    input  logic                         copy_done_i,
+
+    // EXECUTOR
+    output logic                         pend_valid_o,      // change time published
+    output time_ns_t                     pend_time_o,
+    output interval_t                    pend_cycle_o,
+    output interval_t                    pend_ext_o,
+    output time_ns_t                     pend_base_o,
+    output logic      [ListLenWidth-1:0] pend_effective_o,
+    output logic      [ListLenWidth-1:0] pend_len_o,
+    output logic                         swap_ok_o,         // swap has begun, no more cancels
+    input  logic                         exec_near_i,
+    input  logic                         exec_swap_i,
+    output logic                         install_o,         // pending list becomes operational
+
+    // BANKS AND STATUS
+    output logic                         oper_bank_o,
+    output logic                         list_locked_o,
+    output logic                         config_pending_o,
+    output logic                         change_done_o,
+    output logic      [ListLenWidth-1:0] oper_len_o,
+    output interval_t                    oper_cycle_o,
+    output interval_t                    oper_ext_o,
+    output logic      [ PtpSecWidth-1:0] oper_base_sec_o,
+    output logic      [PtpNsecWidth-1:0] oper_base_nsec_o,
+    output time_ns_t                     change_time_o,
+    output logic      [            15:0] change_errors_o
+);
+
+  `include "tul_assert.svh"
+
+  // Margin from the end of the change time calculation to the change time: the wire time of the
+  // longest frame at 1 Gb/s, so a frame admitted before the change time was published ends before
+  // it, plus room for the preload of entry 0 and the swap freeze.
+  localparam longint unsigned ChangeMarginNs = longint'(MaxFrameWireNs) + 2048;
+
+  typedef enum logic [3:0] {
+    ChIdle,
+    ChCompile,
+    ChLimit,
+    ChCompare,
+    ChStart,
+    ChReduce,
+    ChRound,
+    ChPublish,
+    ChPending,
+    ChSwap,
+    ChCopy
+  } change_state_e;
+
+  change_state_e                    state_q;
+
+  // ADMIN SNAPSHOT
+  logic          [ListLenWidth-1:0] snap_len_q;
+  interval_t                        snap_cycle_q;
+  interval_t                        snap_ext_q;
+  logic          [ PtpSecWidth-1:0] snap_sec_q;
+  logic          [PtpNsecWidth-1:0] snap_nsec_q;
+  logic          [ListLenWidth-1:0] snap_effective_q;
+  localparam int unsigned AdminWidth = NumClasses + ListLenWidth + 2 * IntervalWidth + PtpSecWidth
+                                      + PtpNsecWidth;
+
+  logic [AdminWidth-1:0] admin;
+  logic [AdminWidth-1:0] admin_prev_q;
+  logic                  admin_changed;
+  logic                  cancellable;
+  logic                  restart;
+  logic                  cancel;
+
+  assign admin = {
+    gate_cfg_i.admin_gate_states,
+    gate_cfg_i.admin_list_len,
+    gate_cfg_i.admin_cycle_time,
+    gate_cfg_i.admin_cycle_ext,
+    gate_cfg_i.admin_base_sec,
+    gate_cfg_i.admin_base_nsec
+  };
+  assign admin_changed = admin != admin_prev_q;
+
+  assign cancellable = state_q != ChIdle && state_q != ChSwap && state_q != ChCopy;
+  assign restart = config_change_i && (state_q == ChIdle || cancellable);
+  assign cancel = !restart && cancellable && (admin_write_i || admin_changed);
+
+  // BASE TIME IN NANOSECONDS
+  // Seconds times 1000 three times, two subtractions per multiply, then the nanoseconds.
+  localparam int unsigned BaseSteps = 7;
+
+  time_ns_t       base_q;
+  time_ns_t       base_sec_q;
+  logic     [2:0] base_step_q;
+  logic           base_ready;
+
+  assign base_ready = base_step_q == 3'(BaseSteps);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q      <= '0;
+      base_sec_q  <= '0;
+      base_step_q <= 3'(BaseSteps);
+    end else if (restart) begin
+      base_q      <= TimeWidth'(gate_cfg_i.admin_base_sec);
+      base_sec_q  <= TimeWidth'(gate_cfg_i.admin_base_sec);
+      base_step_q <= '0;
+    end else if (!base_ready) begin
+      base_step_q <= base_step_q + 1'b1;
+      if (base_step_q == 3'(BaseSteps - 1)) begin
+        base_q <= base_q + TimeWidth'(snap_nsec_q);
+      end else if (base_step_q[0] == 1'b0) begin
+        base_q     <= (base_q << 10) - (base_q << 4);
+        base_sec_q <= base_q;
+      end else begin
+        base_q <= base_q - (base_sec_q << 3);
+      end
+    end
+  end
+
+  // CHANGE TIME
+  time_ns_t                     earliest_q;
+  time_ns_t                     now_q;
+  time_ns_t                     change_q;
+  time_ns_t                     distance_q;
+  logic                         future_q;
+  logic                         past_q;
+  logic     [IntervalWidth-1:0] round_q;
+  logic                         reduce_start;
+  logic                         reduce_done;
+  logic     [IntervalWidth-1:0] reduce_rem;
+
+  tul_gate_modreduce u_reduce (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (reduce_start),
+      .dividend_i (distance_q),
+      .divisor_i  (snap_cycle_q),
+      .done_o     (reduce_done),
+      .remainder_o(reduce_rem)
+  );
+
+  // OPERATIONAL LIST AND STATE
+  logic                         oper_bank_q;
+  logic                         oper_valid_q;
+  logic      [ListLenWidth-1:0] oper_len_q;
+  interval_t                    oper_cycle_q;
+  interval_t                    oper_ext_q;
+  logic      [ PtpSecWidth-1:0] oper_sec_q;
+  logic      [PtpNsecWidth-1:0] oper_nsec_q;
+  logic      [            15:0] errors_q;
+  logic                         done_q;
+  logic                         disabled_swap_q;
+  logic                         install;
+
+  // While gating is disabled the executor is idle, so the change is made here at the change time.
+  assign install = (state_q == ChPending || state_q == ChSwap)
+                && ((exec_swap_i && state_q == ChSwap) || disabled_swap_q);
+  assign reduce_start = state_q == ChStart && !future_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= ChIdle;
+      admin_prev_q     <= '0;
+      snap_len_q       <= '0;
+      snap_cycle_q     <= '0;
+      snap_ext_q       <= '0;
+      snap_sec_q       <= '0;
+      snap_nsec_q      <= '0;
+      snap_effective_q <= '0;
+      earliest_q       <= '0;
+      now_q            <= '0;
+      change_q         <= '0;
+      distance_q       <= '0;
+      future_q         <= 1'b0;
+      past_q           <= 1'b0;
+      round_q          <= '0;
+      oper_bank_q      <= 1'b0;
+      oper_valid_q     <= 1'b0;
+      oper_len_q       <= '0;
+      oper_cycle_q     <= '0;
+      oper_ext_q       <= '0;
+      oper_sec_q       <= '0;
+      oper_nsec_q      <= '0;
+      errors_q         <= '0;
+      done_q           <= 1'b0;
+      disabled_swap_q  <= 1'b0;
+    end else begin
+      admin_prev_q <= admin;
+      done_q <= 1'b0;
+      disabled_swap_q <= !gate_cfg_i.gate_enabled && time_valid_i && (time_i >= change_q)
+                      && (state_q == ChPending || state_q == ChSwap) && !install;
+
+      if (restart) begin
+        state_q      <= ChCompile;
+        snap_len_q   <= gate_cfg_i.admin_list_len;
+        snap_cycle_q <= gate_cfg_i.admin_cycle_time;
+        snap_ext_q   <= gate_cfg_i.admin_cycle_ext;
+        snap_sec_q   <= gate_cfg_i.admin_base_sec;
+        snap_nsec_q  <= gate_cfg_i.admin_base_nsec;
+      end else if (cancel) begin
+        state_q <= ChIdle;
+      end else begin
+        unique case (state_q)
+          ChIdle: ;
+
+          ChCompile: begin
+            if (compile_done_i) begin
+              snap_effective_q <= compile_effective_i;
+              state_q          <= ChLimit;
+            end
+          end
+
+          // Wait for the base time, then take the earliest allowed change time.
+          ChLimit: begin
+            if (base_ready && time_valid_i) begin
+              earliest_q <= time_i + ChangeMarginNs;
+              now_q      <= time_i;
+              state_q    <= ChCompare;
+            end
+          end
+
+          ChCompare: begin
+            future_q   <= base_q >= earliest_q;
+            past_q     <= base_q < now_q;
+            distance_q <= earliest_q - base_q;
+            state_q    <= ChStart;
+          end
+
+          ChStart: begin
+            if (future_q) begin
+              change_q <= base_q;
+              state_q  <= ChPublish;
+            end else begin
+              state_q <= ChReduce;
+            end
+          end
+
+          ChReduce: begin
+            if (reduce_done) begin
+              round_q <= (reduce_rem == '0) ? '0 : snap_cycle_q - reduce_rem;
+              state_q <= ChRound;
+            end
+          end
+
+          ChRound: begin
+            change_q <= earliest_q + TimeWidth'(round_q);
+            state_q  <= ChPublish;
+          end
+
+          ChPublish: begin
+            if (past_q && oper_valid_q && gate_cfg_i.gate_enabled) begin
+              errors_q <= errors_q + 1'b1;
+            end
+            state_q <= ChPending;
+          end
+
+          ChPending: begin
+            if (install) begin
+              state_q <= ChCopy;
+            end else if (exec_near_i) begin
+              state_q <= ChSwap;
+            end
+          end
+
+          ChSwap: begin
+            if (install) begin
+              state_q <= ChCopy;
+            end
+          end
+
+          ChCopy: begin
+            if (copy_done_i) begin
+              done_q  <= 1'b1;
+              state_q <= ChIdle;
+            end
+          end
+
+          default: state_q <= ChIdle;
+        endcase
+      end
+
+      if (install) begin
+        oper_bank_q  <= !oper_bank_q;
+        oper_valid_q <= 1'b1;
+        oper_len_q   <= snap_len_q;
+        oper_cycle_q <= snap_cycle_q;
+        oper_ext_q   <= snap_ext_q;
+        oper_sec_q   <= snap_sec_q;
+        oper_nsec_q  <= snap_nsec_q;
+      end
+    end
+  end
+
+  // The previous compile is dropped on a restart or cancel, so the compiler starts clean.
+  assign compile_start_o  = restart;
+  assign compile_abort_o  = restart || cancel;
+  assign compile_len_o    = gate_cfg_i.admin_list_len;
+  assign compile_cycle_o  = gate_cfg_i.admin_cycle_time;
+  assign copy_start_o     = install;
+
+  assign pend_valid_o     = state_q == ChPending || state_q == ChSwap;
+  assign pend_time_o      = change_q;
+  assign pend_cycle_o     = snap_cycle_q;
+  assign pend_ext_o       = snap_ext_q;
+  assign pend_base_o      = base_q;
+  assign pend_effective_o = snap_effective_q;
+  assign pend_len_o       = snap_len_q;
+  assign swap_ok_o        = state_q == ChSwap;
+  assign install_o        = install;
+
+  assign oper_bank_o      = oper_bank_q;
+  assign list_locked_o    = state_q == ChSwap || state_q == ChCopy;
+  assign config_pending_o = cancellable || state_q == ChSwap;
+  assign change_done_o    = done_q;
+  assign oper_len_o       = oper_len_q;
+  assign oper_cycle_o     = oper_cycle_q;
+  assign oper_ext_o       = oper_ext_q;
+  assign oper_base_sec_o  = oper_sec_q;
+  assign oper_base_nsec_o = oper_nsec_q;
+  assign change_time_o    = change_q;
+  assign change_errors_o  = errors_q;
+
+  // ASSERTIONS
+  `TUL_ASSERT_NEVER(swap_unarmed, exec_swap_i && state_q != ChSwap, clk_i, rst_ni)
+  `TUL_ASSERT(change_not_early, state_q == ChPublish |-> change_q >= earliest_q || future_q, clk_i,
+              rst_ni)
+
+endmodule

@@ -1,0 +1,675 @@
+// Runs the operational list against the transmit instant and derives gate state and time left.
+module tul_gate_executor
+  import tul_pkg::*;
+  import tul_gate_pkg::*;
+#(
+    parameter int unsigned Classes = NumClasses
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // TIME
+    input logic      time_valid_i,
+    input time_ns_t  time_i,
+    input interval_t delta_i,
+    input logic      step_i,
+
+    // CONFIGURATION
+    input logic                  enabled_i,
+    input logic [NumClasses-1:0] admin_states_i,
+
+    // LISTS
+    input  logic                         oper_bank_i,
+    input  logic                         pend_valid_i,
+    input  time_ns_t                     pend_time_i,
+    input  interval_t                    pend_cycle_i,
+    input  interval_t                    pend_ext_i,
+    input  time_ns_t                     pend_base_i,
+    input  logic      [ListLenWidth-1:0] pend_effective_i,
+    input  logic                         swap_ok_i,
+    input  logic                         install_i,
+    output logic                         near_o,
+    output logic                         swap_o,
+
+    // LIST RAM, READ ONLY AND NEVER REFUSED
+    output logic        req_o,
+    output list_addr_t  addr_o,
+    input  list_entry_t rdata_i,
+
+    // STATE AT THE TRANSMIT INSTANT
+    output logic       [Classes-1:0] open_o,
+    output time_left_t               time_left_o[Classes],
+    output logic                     hold_o
+);
+
+  `include "tul_assert.svh"
+
+  localparam int unsigned ArmWindowBits = 34;  // arm when the change is closer than 2^34 ns
+  localparam int unsigned FreezeNs = 256;  // swap begins this far ahead of the change
+  localparam int unsigned ResyncAheadNs = 1024;  // a resync places the list this far ahead
+
+  function automatic rem_t to_rem(interval_t value);
+    return rem_t'({4'd0, value});
+  endfunction
+
+  typedef enum logic [2:0] {
+    ExOff,
+    ExNoList,
+    ExRun,
+    ExResync
+  } exec_mode_e;
+
+  // DELTA
+  // Every relative time below is held against the previous instant and moved by delta each cycle.
+  rem_t delta;
+  logic track;
+
+  assign delta = to_rem(delta_i);
+  assign track = time_valid_i && !step_i;
+
+  // OPERATIONAL LIST PARAMETERS
+  logic list_valid_q;
+  interval_t list_cycle_q;
+  logic [IntervalWidth:0] list_cycle_ext_q;  // cycle time plus extension
+  time_ns_t list_base_q;
+  logic [ListLenWidth-1:0] list_effective_q;
+  logic list_single_q;
+  list_entry_t first_q;  // entry 0
+
+  // EXECUTION STATE
+  exec_mode_e mode_q;
+  logic [NumClasses-1:0] cur_gates_q;
+  logic cur_hold_q;
+  logic [NumClasses-1:0][CloseWidth-1:0] cur_close_q;
+  list_index_t cur_index_q;
+  interval_t cur_end_q;  // end offset as compiled
+  logic cur_last_q;
+  logic cur_cycle_end_q;  // the entry ends the cycle
+  logic lead_in_q;  // placed by a resync, not yet started
+  rem_t rem_start_q;
+  rem_t rem_end_q;
+  rem_t rem_cycle_q;
+  logic endless_q;  // no cycle boundary ahead (single entry, no list)
+  rem_t pos_q;  // instant minus cycle start
+  logic [IntervalWidth:0] cycle_len_q;
+
+  // NEXT ENTRY
+  logic next_valid_q;
+  list_entry_t next_q;
+  rem_t rem_next_q;
+  logic next_cycle_end_q;
+
+  // NEXT CYCLE PLAN
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic plan_ready_q;  // read by assertions only
+  /* verilator lint_on UNUSEDSIGNAL */
+  rem_t rem_plan_cycle_q;
+  rem_t rem_plan_first_q;
+  logic [IntervalWidth:0] plan_len_q;
+  logic plan_first_end_q;
+
+  // PENDING CHANGE
+  logic armed_q;
+  rem_t rem_change_q;
+  rem_t rem_swap_cycle_q;
+  rem_t rem_swap_first_q;
+  list_entry_t new_first_q;
+  logic [IntervalWidth:0] new_cycle_ext;
+  logic new_single;
+  time_left_t extra_q[Classes];  // time left beyond the change for entry 0 of the new list
+
+  logic [NumClasses-1:0] new_gates;
+  logic [NumClasses-1:0][CloseWidth-1:0] new_close;
+
+  assign new_gates     = new_first_q.gates;
+  assign new_close     = new_first_q.close;
+  assign new_cycle_ext = {1'b0, pend_cycle_i} + {1'b0, pend_ext_i};
+  assign new_single    = pend_effective_i == ListLenWidth'(1);
+
+  // BOUNDARY CROSSINGS
+  logic cross_end;
+  logic cross_cycle;
+  logic cross_change;
+  logic cross_start;
+  logic do_swap;
+  logic do_cycle;
+  logic do_next;
+
+  assign cross_end = rem_end_q <= delta;
+  assign cross_cycle = !endless_q && rem_cycle_q <= delta;
+  assign cross_change = armed_q && rem_change_q <= delta;
+  assign cross_start = rem_start_q <= delta;
+
+  assign do_swap = track && (mode_q == ExRun || mode_q == ExNoList) && cross_change && swap_ok_i;
+  assign do_cycle = track && mode_q == ExRun && !do_swap && cross_cycle;
+  assign do_next  = track && mode_q == ExRun && !do_swap && !do_cycle && !endless_q
+                && !cur_cycle_end_q && !lead_in_q && cross_end;
+
+  // RESYNC
+  logic        resync_start;
+  logic        resync_req;
+  list_addr_t  resync_addr;
+  logic        resync_done;
+  interval_t   resync_pos;
+  list_index_t resync_index;
+  list_entry_t resync_entry;
+  list_entry_t resync_first;
+  rem_t        rem_target_q;
+  logic        late_swap_q;
+
+  assign resync_start = time_valid_i && list_valid_q && enabled_i
+                     && (mode_q == ExOff || step_i || late_swap_q);
+
+  tul_gate_resync #(
+      .AheadNs(ResyncAheadNs)
+  ) u_resync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (resync_start),
+      .time_i     (time_i),
+      .base_i     (list_base_q),
+      .cycle_i    (list_cycle_q),
+      .effective_i(list_effective_q),
+      .bank_i     (oper_bank_i),
+      .req_o      (resync_req),
+      .addr_o     (resync_addr),
+      .rdata_i    (rdata_i),
+      .done_o     (resync_done),
+      .pos_o      (resync_pos),
+      .index_o    (resync_index),
+      .entry_o    (resync_entry),
+      .first_o    (resync_first)
+  );
+
+  // ARMING
+  // The change time is armed once it is near, after entry 0 of the new list has been read.
+  typedef enum logic [2:0] {
+    ArIdle,
+    ArCheck,
+    ArRead,
+    ArData,
+    ArExtra,
+    ArDone
+  } arm_state_e;
+
+  arm_state_e arm_state_q;
+  time_ns_t   change_distance_q;
+  logic       arm_req;
+  logic       disarm;
+  logic       arm_now;
+  logic       distance_near;
+  logic       distance_past;
+
+  assign distance_past = change_distance_q[TimeWidth-1];
+  assign distance_near = change_distance_q[TimeWidth-1:ArmWindowBits] == '0;
+  assign disarm = (armed_q || arm_state_q != ArIdle)
+               && (!pend_valid_i || step_i || mode_q == ExOff);
+  assign arm_now = arm_state_q == ArDone && !disarm;
+
+  // TIME LEFT BEYOND THE CHANGE
+  logic       [IntervalWidth:0] beyond_first[Classes];
+  time_left_t                   extra_next  [Classes];
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      beyond_first[c] = {1'b0, new_first_q.end_offset} + (IntervalWidth + 1)'(new_close[c]);
+      if (!new_gates[c]) begin
+        extra_next[c] = '0;
+      end else if (beyond_first[c] > (IntervalWidth + 1)'(TimeLeftMax)) begin
+        extra_next[c] = TimeLeftMax;
+      end else begin
+        extra_next[c] = beyond_first[c][TimeLeftWidth-1:0];
+      end
+    end
+  end
+
+  // PLANNER
+  // Recomputes the length of the current and the next cycle after any event that moves them.
+  typedef enum logic [2:0] {
+    PlIdle,
+    PlChange,
+    PlCut,
+    PlCalc,
+    PlApply,
+    PlNext,
+    PlNextLen
+  } plan_state_e;
+
+  plan_state_e                   plan_state_q;
+  rem_t                          change_from_start_q;  // change time minus cycle start
+  logic        [IntervalWidth:0] cut_len_q;
+  rem_t                          rem_cut_cycle_q;
+  rem_t                          rem_cut_end_q;
+  logic                          cut_cycle_end_q;
+  rem_t                          next_from_start_q;  // change time minus next cycle start
+  logic                          plan_restart;
+  logic                          plan_redo;
+  logic                          list_loaded;
+
+  // NEXT ENTRY FETCH
+  typedef enum logic [1:0] {
+    FeIdle,
+    FeData,
+    FeCalc
+  } fetch_state_e;
+
+  fetch_state_e fetch_state_q;
+  list_entry_t  fetch_q;
+  logic         fetch_req;
+  logic         fetch_kill;
+  list_index_t  fetch_index;
+
+  assign fetch_index = cur_index_q + 1'b1;
+  assign fetch_req = fetch_state_q == FeIdle && mode_q == ExRun && !endless_q && !cur_cycle_end_q
+                  && !next_valid_q && !resync_req && !fetch_kill && track;
+  assign arm_req = arm_state_q == ArRead && !resync_req && !fetch_req;
+
+  always_comb begin
+    req_o  = resync_req || fetch_req || arm_req;
+    addr_o = resync_addr;
+    if (!resync_req) begin
+      addr_o = fetch_req ? {oper_bank_i, fetch_index} : {!oper_bank_i, list_index_t'(0)};
+    end
+  end
+
+  // MAIN STATE
+  logic                   resync_load_q;
+  rem_t                   resync_pos_q;  // instant minus cycle start, for the resync entry
+  logic [IntervalWidth:0] first_end;
+
+  assign first_end = {1'b0, first_q.end_offset};
+  assign list_loaded = do_swap || resync_load_q;
+  // A new cycle or list invalidates the plan. Arming and disarming keep the old plan usable until
+  // the new one is ready, which only matters when the cycle ends within the few cycles of planning.
+  assign plan_restart = list_loaded || do_cycle;
+  assign plan_redo    = arm_now || (disarm && armed_q);
+  assign fetch_kill   = plan_restart || plan_redo || do_next || plan_state_q == PlApply;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q           <= ExOff;
+      list_valid_q     <= 1'b0;
+      list_cycle_q     <= '0;
+      list_cycle_ext_q <= '0;
+      list_base_q      <= '0;
+      list_effective_q <= '0;
+      list_single_q    <= 1'b1;
+      first_q          <= '0;
+      cur_gates_q      <= '1;
+      cur_hold_q       <= 1'b0;
+      cur_close_q      <= '1;
+      cur_index_q      <= '0;
+      cur_end_q        <= '0;
+      cur_last_q       <= 1'b1;
+      cur_cycle_end_q  <= 1'b1;
+      lead_in_q        <= 1'b0;
+      rem_start_q      <= '0;
+      rem_end_q        <= '0;
+      rem_cycle_q      <= '0;
+      endless_q        <= 1'b1;
+      pos_q            <= '0;
+      cycle_len_q      <= '0;
+      next_valid_q     <= 1'b0;
+      next_q           <= '0;
+      rem_next_q       <= '0;
+      next_cycle_end_q <= 1'b0;
+      rem_target_q     <= '0;
+      resync_load_q    <= 1'b0;
+      resync_pos_q     <= '0;
+      late_swap_q      <= 1'b0;
+      fetch_state_q    <= FeIdle;
+      fetch_q          <= '0;
+    end else begin
+      resync_load_q <= 1'b0;
+      late_swap_q   <= 1'b0;
+
+      // Tracked times move with the instant
+      rem_start_q   <= rem_start_q - delta;
+      rem_end_q     <= rem_end_q - delta;
+      rem_cycle_q   <= rem_cycle_q - delta;
+      rem_next_q    <= rem_next_q - delta;
+      rem_target_q  <= rem_target_q - delta;
+      pos_q         <= pos_q + delta;
+      if (lead_in_q && track && cross_start) begin
+        lead_in_q <= 1'b0;
+      end
+
+      // List parameters taken over at an install that the executor does not run
+      if (install_i && !do_swap) begin
+        list_valid_q     <= 1'b1;
+        list_cycle_q     <= pend_cycle_i;
+        list_cycle_ext_q <= new_cycle_ext;
+        list_base_q      <= pend_base_i;
+        list_effective_q <= pend_effective_i;
+        list_single_q    <= new_single;
+      end
+
+      // MODE
+      if (!enabled_i) begin
+        mode_q    <= ExOff;
+        endless_q <= 1'b1;
+        lead_in_q <= 1'b0;
+      end else if (resync_start) begin
+        mode_q       <= ExResync;
+        rem_target_q <= to_rem(interval_t'(ResyncAheadNs));
+      end else if (mode_q == ExOff) begin
+        mode_q      <= ExNoList;
+        cur_gates_q <= admin_states_i;
+        cur_hold_q  <= 1'b0;
+        cur_close_q <= '1;
+        endless_q   <= 1'b1;
+        lead_in_q   <= 1'b0;
+      end else if (mode_q == ExResync && resync_done) begin
+        resync_pos_q  <= to_rem(resync_pos) - rem_target_q + delta;
+        resync_load_q <= 1'b1;
+      end
+
+      // RESYNC LOAD
+      if (resync_load_q && mode_q == ExResync) begin
+        mode_q          <= ExRun;
+        first_q         <= resync_first;
+        cur_gates_q     <= resync_entry.gates;
+        cur_hold_q      <= resync_entry.hold;
+        cur_close_q     <= resync_entry.close;
+        cur_index_q     <= resync_index;
+        cur_end_q       <= resync_entry.end_offset;
+        cur_last_q      <= resync_entry.last;
+        cur_cycle_end_q <= resync_entry.last;
+        lead_in_q       <= 1'b1;
+        rem_start_q     <= to_rem(resync_entry.start_offset) - resync_pos_q - delta;
+        rem_end_q       <= to_rem(resync_entry.end_offset) - resync_pos_q - delta;
+        rem_cycle_q     <= to_rem(list_cycle_q) - resync_pos_q - delta;
+        pos_q           <= resync_pos_q + delta;
+        cycle_len_q     <= {1'b0, list_cycle_q};
+        endless_q       <= list_single_q;
+        next_valid_q    <= 1'b0;
+      end
+
+      // SWAP TO THE NEW LIST AT THE CHANGE TIME
+      if (do_swap) begin
+        mode_q           <= ExRun;
+        list_valid_q     <= 1'b1;
+        list_cycle_q     <= pend_cycle_i;
+        list_cycle_ext_q <= new_cycle_ext;
+        list_base_q      <= pend_base_i;
+        list_effective_q <= pend_effective_i;
+        list_single_q    <= new_single;
+        first_q          <= new_first_q;
+        cur_gates_q      <= new_first_q.gates;
+        cur_hold_q       <= new_first_q.hold;
+        cur_close_q      <= new_first_q.close;
+        cur_index_q      <= '0;
+        cur_end_q        <= new_first_q.end_offset;
+        cur_last_q       <= new_first_q.last;
+        cur_cycle_end_q  <= new_first_q.last;
+        lead_in_q        <= 1'b0;
+        rem_end_q        <= rem_swap_first_q - delta;
+        rem_cycle_q      <= rem_swap_cycle_q - delta;
+        pos_q            <= delta - rem_change_q;
+        cycle_len_q      <= {1'b0, pend_cycle_i};
+        endless_q        <= new_single;
+        next_valid_q     <= 1'b0;
+        late_swap_q      <= rem_change_q < 0;
+      end
+
+      // NEW CYCLE OF THE SAME LIST
+      if (do_cycle) begin
+        cur_gates_q     <= first_q.gates;
+        cur_hold_q      <= first_q.hold;
+        cur_close_q     <= first_q.close;
+        cur_index_q     <= '0;
+        cur_end_q       <= first_q.end_offset;
+        cur_last_q      <= first_q.last;
+        cur_cycle_end_q <= plan_first_end_q;
+        rem_end_q       <= rem_plan_first_q - delta;
+        rem_cycle_q     <= rem_plan_cycle_q - delta;
+        pos_q           <= delta - rem_cycle_q;
+        cycle_len_q     <= plan_len_q;
+        next_valid_q    <= 1'b0;
+      end
+
+      // NEXT ENTRY OF THE SAME CYCLE
+      if (do_next) begin
+        cur_gates_q     <= next_q.gates;
+        cur_hold_q      <= next_q.hold;
+        cur_close_q     <= next_q.close;
+        cur_index_q     <= cur_index_q + 1'b1;
+        cur_end_q       <= next_q.end_offset;
+        cur_last_q      <= next_q.last;
+        cur_cycle_end_q <= next_cycle_end_q;
+        rem_end_q       <= rem_next_q - delta;
+        next_valid_q    <= 1'b0;
+      end
+
+      // PLAN APPLIED TO THE CURRENT CYCLE
+      if (plan_state_q == PlApply && !plan_restart && !plan_redo && !do_next) begin
+        cycle_len_q     <= cut_len_q;
+        rem_cycle_q     <= rem_cut_cycle_q - delta;
+        rem_end_q       <= rem_cut_end_q - delta;
+        cur_cycle_end_q <= cut_cycle_end_q;
+        next_valid_q    <= 1'b0;
+      end
+
+      // FETCH
+      if (fetch_kill) begin
+        fetch_state_q <= FeIdle;
+      end else begin
+        unique case (fetch_state_q)
+          FeIdle:  if (fetch_req) fetch_state_q <= FeData;
+          FeData: begin
+            fetch_q       <= rdata_i;
+            fetch_state_q <= FeCalc;
+          end
+          FeCalc: begin
+            next_q <= fetch_q;
+            next_cycle_end_q <= fetch_q.last || {1'b0, fetch_q.end_offset} >= cycle_len_q;
+            rem_next_q       <= ((fetch_q.last || {1'b0, fetch_q.end_offset} >= cycle_len_q)
+                                 ? rem_t'(cycle_len_q) : to_rem(
+                fetch_q.end_offset
+            )) - pos_q - delta;
+            next_valid_q <= 1'b1;
+            fetch_state_q <= FeIdle;
+          end
+          default: fetch_state_q <= FeIdle;
+        endcase
+      end
+    end
+  end
+
+  // ARMING AND PLANNING STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_state_q       <= ArIdle;
+      armed_q           <= 1'b0;
+      change_distance_q <= '0;
+      rem_change_q      <= '0;
+      rem_swap_cycle_q  <= '0;
+      rem_swap_first_q  <= '0;
+      new_first_q       <= '0;
+      for (int c = 0; c < Classes; c++) begin
+        extra_q[c] <= '0;
+      end
+      plan_state_q        <= PlIdle;
+      plan_ready_q        <= 1'b0;
+      change_from_start_q <= '0;
+      cut_len_q           <= '0;
+      rem_cut_cycle_q     <= '0;
+      rem_cut_end_q       <= '0;
+      cut_cycle_end_q     <= 1'b0;
+      next_from_start_q   <= '0;
+      rem_plan_cycle_q    <= '0;
+      rem_plan_first_q    <= '0;
+      plan_len_q          <= '0;
+      plan_first_end_q    <= 1'b0;
+    end else begin
+      rem_change_q     <= rem_change_q - delta;
+      rem_swap_cycle_q <= rem_swap_cycle_q - delta;
+      rem_swap_first_q <= rem_swap_first_q - delta;
+      rem_cut_cycle_q  <= rem_cut_cycle_q - delta;
+      rem_cut_end_q    <= rem_cut_end_q - delta;
+      rem_plan_cycle_q <= rem_plan_cycle_q - delta;
+      rem_plan_first_q <= rem_plan_first_q - delta;
+
+      // ARM
+      if (disarm || do_swap) begin
+        arm_state_q <= ArIdle;
+        armed_q     <= 1'b0;
+      end else begin
+        unique case (arm_state_q)
+          ArIdle: begin
+            if (pend_valid_i && !armed_q && mode_q != ExOff && mode_q != ExResync && track) begin
+              change_distance_q <= pend_time_i - time_i;
+              arm_state_q       <= ArCheck;
+            end
+          end
+          ArCheck: begin
+            if (!track) begin
+              arm_state_q <= ArIdle;
+            end else if (distance_near || distance_past) begin
+              rem_change_q <= distance_past ? rem_t'(-1) : rem_t'(change_distance_q) - delta;
+              arm_state_q  <= ArRead;
+            end else begin
+              arm_state_q <= ArIdle;
+            end
+          end
+          ArRead:  if (arm_req) arm_state_q <= ArData;
+          ArData: begin
+            new_first_q <= rdata_i;
+            arm_state_q <= ArExtra;
+          end
+          ArExtra: begin
+            for (int c = 0; c < Classes; c++) begin
+              extra_q[c] <= extra_next[c];
+            end
+            rem_swap_cycle_q <= rem_change_q + to_rem(pend_cycle_i) - delta;
+            rem_swap_first_q <= rem_change_q + to_rem(new_first_q.end_offset) - delta;
+            arm_state_q      <= ArDone;
+          end
+          ArDone: begin
+            armed_q     <= 1'b1;
+            arm_state_q <= ArIdle;
+          end
+          default: arm_state_q <= ArIdle;
+        endcase
+      end
+
+      // PLAN
+      if (plan_restart) begin
+        plan_ready_q <= 1'b0;
+        if (mode_q == ExRun || list_loaded) begin
+          plan_state_q <= PlChange;
+        end else begin
+          plan_state_q <= PlIdle;
+        end
+      end else if (plan_redo) begin
+        if (mode_q == ExRun) begin
+          plan_state_q <= PlChange;
+        end
+      end else if (do_next && (plan_state_q == PlCalc || plan_state_q == PlApply)) begin
+        plan_state_q <= PlCut;
+      end else begin
+        unique case (plan_state_q)
+          PlIdle: ;
+
+          // Change time relative to the current cycle start, constant within the cycle
+          PlChange: begin
+            change_from_start_q <= rem_change_q + pos_q;
+            if (endless_q) begin
+              plan_ready_q <= 1'b1;
+              plan_state_q <= PlIdle;
+            end else begin
+              plan_state_q <= PlCut;
+            end
+          end
+
+          // The current cycle ends at the change time if it lies within cycle time plus extension.
+          PlCut: begin
+            cut_len_q <= (armed_q && change_from_start_q <= rem_t'(list_cycle_ext_q))
+                       ? change_from_start_q[IntervalWidth:0] : {1'b0, list_cycle_q};
+            plan_state_q <= PlCalc;
+          end
+
+          PlCalc: begin
+            cut_cycle_end_q <= cur_last_q || {1'b0, cur_end_q} >= cut_len_q;
+            rem_cut_cycle_q <= rem_t'(cut_len_q) - pos_q - delta;
+            rem_cut_end_q   <= ((cur_last_q || {1'b0, cur_end_q} >= cut_len_q)
+                                ? rem_t'(cut_len_q) : to_rem(
+                cur_end_q
+            )) - pos_q - delta;
+            plan_state_q <= PlApply;
+          end
+
+          PlApply: plan_state_q <= PlNext;
+
+          PlNext: begin
+            next_from_start_q <= change_from_start_q - rem_t'(cut_len_q);
+            plan_state_q      <= PlNextLen;
+          end
+
+          // Length of the next cycle of the same list and its entry 0
+          PlNextLen: begin
+            plan_len_q <= (armed_q && next_from_start_q <= rem_t'(list_cycle_ext_q))
+                        ? next_from_start_q[IntervalWidth:0] : {1'b0, list_cycle_q};
+            plan_first_end_q <= first_q.last
+                || ((armed_q && next_from_start_q <= rem_t'(list_cycle_ext_q))
+                    && rem_t'(first_end) >= next_from_start_q);
+            rem_plan_cycle_q <= rem_cycle_q
+                + ((armed_q && next_from_start_q <= rem_t'(list_cycle_ext_q))
+                   ? next_from_start_q : to_rem(
+                list_cycle_q
+            )) - delta;
+            rem_plan_first_q <= rem_cycle_q
+                + ((armed_q && next_from_start_q <= rem_t'(list_cycle_ext_q)
+                    && rem_t'(first_end) >= next_from_start_q)
+                   ? next_from_start_q : rem_t'(first_end)) - delta;
+            plan_ready_q <= 1'b1;
+            plan_state_q <= PlIdle;
+          end
+
+          default: plan_state_q <= PlIdle;
+        endcase
+      end
+    end
+  end
+
+  assign near_o = armed_q && rem_change_q <= rem_t'(FreezeNs);
+  assign swap_o = do_swap;
+
+  // TIME LEFT
+  tul_gate_timeleft #(
+      .Classes(Classes)
+  ) u_timeleft (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .gates_i     (cur_gates_q),
+      .close_i     (cur_close_q),
+      .hold_i      (cur_hold_q && mode_q == ExRun),
+      .closed_i    (mode_q == ExResync || lead_in_q),
+      .keep_hold_i (mode_q == ExResync),
+      .rem_end_i   (rem_end_q),
+      .endless_i   (endless_q),
+      .armed_i     (armed_q),
+      .rem_change_i(rem_change_q),
+      .extra_i     (extra_q),
+      .open_o      (open_o),
+      .time_left_o (time_left_o),
+      .hold_o      (hold_o)
+  );
+
+  // Entry fields that only the compiler and the list window use
+  logic unused_fields;
+  assign unused_fields = ^{first_q.interval, first_q.op, first_q.start_offset, first_q.hold_known,
+                           next_q.interval, next_q.op, next_q.start_offset, next_q.hold_known,
+                           resync_entry.interval, resync_entry.op, resync_entry.hold_known};
+
+  // ASSERTIONS
+  `TUL_ASSERT(next_ready_in_time, do_next |-> next_valid_q, clk_i, rst_ni)
+  `TUL_ASSERT(plan_ready_in_time, do_cycle |-> plan_ready_q, clk_i, rst_ni)
+  `TUL_ASSERT(swap_only_when_armed, do_swap |-> armed_q, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(change_missed,
+                    track && armed_q && !swap_ok_i && rem_change_q <= delta && mode_q == ExRun,
+                    clk_i, rst_ni)
+  `TUL_ASSERT(resync_before_target, resync_done && mode_q == ExResync |-> rem_target_q > delta,
+              clk_i, rst_ni)
+
+endmodule

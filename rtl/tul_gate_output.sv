@@ -1,0 +1,106 @@
+// Applies the class modes and the enable to the executor state and registers the gate outputs.
+module tul_gate_output
+  import tul_pkg::*;
+#(
+    parameter int unsigned Classes = NumClasses
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       gate_enabled_i,
+    input class_cfg_t class_cfg_i   [Classes],
+
+    input logic       [Classes-1:0] open_i,
+    input time_left_t               time_left_i[Classes],
+    input logic                     hold_i,
+    input logic                     step_i,
+
+    output gate_info_t               gate_info_o[Classes],
+    output logic       [Classes-1:0] gate_now_o,
+    output logic                     hold_o,
+    output logic                     step_o
+);
+
+  `include "tul_assert.svh"
+
+  // PER CLASS
+  gate_info_t               info_q[Classes];
+  logic       [Classes-1:0] gated;
+
+  for (genvar c = 0; c < Classes; c++) begin : g_class
+    class_cfg_t cfg;
+    logic       gated_mode;
+
+    assign cfg = class_cfg_i[c];
+    assign gated_mode = cfg.mode == ModeCqf || cfg.mode == ModeGated || cfg.mode == ModeGatedCbs;
+    assign gated[c] = gate_enabled_i && gated_mode;
+
+    logic unused_cfg;
+    assign unused_cfg = ^{cfg.preemptable, cfg.idle_slope, cfg.incr_1g, cfg.incr_2g5, cfg.incr_5g,
+                          cfg.incr_10g, cfg.cells_reserved, cfg.cells_max};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        info_q[c] <= {1'b1, TimeLeftMax};
+      end else begin
+        info_q[c] <= {
+          !gated[c] || open_i[c],
+          !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : time_left_t'(0)
+        };
+      end
+    end
+  end
+
+  // HOLD AND STEP
+  logic hold_q;
+  logic step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      step_q <= 1'b0;
+    end else begin
+      hold_q <= gate_enabled_i && hold_i;
+      step_q <= gate_enabled_i && step_i;
+    end
+  end
+
+  // CURRENT TIME
+  // The state of the transmit instant, delayed by the lead, is the state of the current time.
+  // One more stage matches the output register of gate_info_o.
+  localparam int unsigned NowDelay = TxLeadCycles + 1;
+
+  logic [Classes-1:0] open_delay_q[NowDelay];
+  logic [Classes-1:0] now_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NowDelay; i++) begin
+        open_delay_q[i] <= '1;
+      end
+    end else begin
+      open_delay_q[0] <= open_i;
+      for (int i = 1; i < NowDelay; i++) begin
+        open_delay_q[i] <= open_delay_q[i-1];
+      end
+    end
+  end
+
+  assign now_open = open_delay_q[NowDelay-1];
+
+  assign gate_now_o = ~gated | now_open;
+  assign gate_info_o = info_q;
+
+  assign hold_o = hold_q;
+  assign step_o = step_q;
+
+  // ASSERTIONS
+  for (genvar c = 0; c < Classes; c++) begin : g_check
+    /* verilator lint_off UNUSEDSIGNAL */
+    gate_info_t info;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign info = info_q[c];
+    `TUL_ASSERT(closed_no_time, !info.open |-> info.time_left == '0, clk_i, rst_ni)
+  end
+
+endmodule

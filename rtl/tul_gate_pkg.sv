@@ -1,0 +1,50 @@
+// Gate list entry layout and constants private to the gate control engine.
+package tul_gate_pkg;
+
+  import tul_pkg::*;
+
+  // LIST RAM
+  localparam int unsigned ListBanks = 2;
+  localparam int unsigned ListDepth = ListBanks * ListEntries;
+  localparam int unsigned ListAddrWidth = ListIndexWidth + 1;
+  localparam logic [CloseWidth-1:0] CloseMax = '1;
+
+  typedef logic [ListAddrWidth-1:0] list_addr_t;
+  typedef logic [ListIndexWidth-1:0] list_index_t;
+  typedef logic [IntervalWidth-1:0] interval_t;
+
+  // Times relative to the instant are signed and cover two cycle times of 2^32 ns.
+  localparam int unsigned RemWidth = 36;
+  typedef logic signed [RemWidth-1:0] rem_t;
+
+  // Software fields first, compiler fields after them. The close times count from the entry's
+  // end, so 0 means the gate closes when the entry ends.
+  typedef struct packed {
+    logic                                  last;          // last entry executed in a cycle
+    logic                                  hold_known;    // a hold or release entry precedes it
+    logic                                  hold;
+    logic [NumClasses-1:0][CloseWidth-1:0] close;
+    interval_t                             end_offset;
+    interval_t                             start_offset;
+    interval_t                             interval;
+    gate_op_e                              op;
+    logic [NumClasses-1:0]                 gates;
+  } list_entry_t;
+
+  localparam int unsigned ListWidth = $bits(list_entry_t);
+
+  // TIME BASE
+  // A time is a nanosecond count with 16 fraction bits, so 3.2 ns is 209715.2 units.
+  localparam int unsigned FracUnitsPerNs = 1 << PtpFracWidth;
+  localparam longint unsigned StepLimitFrac =
+      (longint'(ClockPeriodPs) + longint'(StepThresholdNs) * 1000) * FracUnitsPerNs / 1000;
+
+  function automatic longint unsigned lead_frac_units(int unsigned cycles);
+    return longint'(cycles) * ClockPeriodPs * FracUnitsPerNs / 1000;
+  endfunction
+
+  // CHANGE MARGIN
+  // Wire time of the longest frame at 1 Gb/s, 8 ns per byte
+  localparam int unsigned MaxFrameWireNs = (MaxFrameLimit + PreambleBytes + IfgBytes) * 8;
+
+endpackage

@@ -1,0 +1,116 @@
+// Turns the entry in force into gate state and time left, with the pending change applied.
+module tul_gate_timeleft
+  import tul_pkg::*;
+  import tul_gate_pkg::*;
+#(
+    parameter int unsigned Classes = NumClasses
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NumClasses-1:0] gates_i,
+    input logic [NumClasses-1:0][CloseWidth-1:0] close_i,  // from the end of the entry
+    input logic hold_i,
+    input logic closed_i,  // every gate closed
+    input logic keep_hold_i,
+    input rem_t rem_end_i,  // to the end of the entry
+    input logic endless_i,  // entry without an end
+    input logic armed_i,
+    input rem_t rem_change_i,  // to the change time
+    input time_left_t extra_i[Classes],
+
+    output logic       [Classes-1:0] open_o,
+    output time_left_t               time_left_o[Classes],
+    output logic                     hold_o
+);
+
+  `include "tul_assert.svh"
+
+  // STAGE A
+  // Close time and, for the change, the change time plus the time the gate stays open after it
+  logic [Classes-1:0] open_a_q;
+  logic               hold_a_q;
+  rem_t               close_a_q   [Classes];
+  logic               endless_a_q;
+  logic               armed_a_q;
+  rem_t               change_a_q;
+  rem_t               beyond_a_q  [Classes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_a_q    <= '1;
+      hold_a_q    <= 1'b0;
+      endless_a_q <= 1'b1;
+      armed_a_q   <= 1'b0;
+      change_a_q  <= '0;
+      for (int c = 0; c < Classes; c++) begin
+        close_a_q[c]  <= '0;
+        beyond_a_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        open_a_q[c]   <= gates_i[c] && !closed_i;
+        close_a_q[c]  <= rem_end_i + rem_t'({1'b0, close_i[c]});
+        beyond_a_q[c] <= rem_change_i + rem_t'({1'b0, extra_i[c]});
+      end
+      endless_a_q <= endless_i;
+      armed_a_q   <= armed_i;
+      change_a_q  <= rem_change_i;
+      // The hold is kept through a resync and loaded again with the entry found.
+      if (!keep_hold_i) begin
+        hold_a_q <= hold_i;
+      end
+    end
+  end
+
+  // STAGE B
+  // A close at or after the change time is replaced by the change time plus the time left in
+  // entry 0 of the new list.
+  logic       [Classes-1:0] replace_b;
+  rem_t                     chosen_b  [Classes];
+  time_left_t               left_b    [Classes];
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      replace_b[c] = armed_a_q && (endless_a_q || close_a_q[c] >= change_a_q);
+      chosen_b[c]  = replace_b[c] ? beyond_a_q[c] : close_a_q[c];
+      if ((!replace_b[c] && endless_a_q) || chosen_b[c] > rem_t'({1'b0, TimeLeftMax})) begin
+        left_b[c] = TimeLeftMax;
+      end else if (chosen_b[c] < 0) begin
+        left_b[c] = '0;
+      end else begin
+        left_b[c] = chosen_b[c][TimeLeftWidth-1:0];
+      end
+    end
+  end
+
+  logic       [Classes-1:0] open_b_q;
+  time_left_t               left_b_q [Classes];
+  logic                     hold_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_b_q <= '1;
+      hold_b_q <= 1'b0;
+      for (int c = 0; c < Classes; c++) begin
+        left_b_q[c] <= TimeLeftMax;
+      end
+    end else begin
+      open_b_q <= open_a_q;
+      hold_b_q <= hold_a_q;
+      for (int c = 0; c < Classes; c++) begin
+        left_b_q[c] <= left_b[c];
+      end
+    end
+  end
+
+  assign open_o      = open_b_q;
+  assign time_left_o = left_b_q;
+  assign hold_o      = hold_b_q;
+
+  // ASSERTIONS
+  for (genvar c = 0; c < Classes; c++) begin : g_check
+    `TUL_ASSERT(open_has_time, open_b_q[c] |-> left_b_q[c] != '0, clk_i, rst_ni)
+  end
+
+endmodule
