@@ -17,7 +17,7 @@ UNIT     ?=
 
 TEST_ARGS = --jobs $(JOBS) --timeout $(TIMEOUT) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
 
-.PHONY: help lint filelist-check waiver-check elab test unit mutants clean
+.PHONY: help lint filelist-check waiver-check elab test unit mutants model clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(FILELIST) (top $(TOP)), with the waivers in lint/"
@@ -27,6 +27,7 @@ help:
 	@echo "make test TEST=name  one test (SEED=n, SIM=verilator or icarus also work, and on the whole list)"
 	@echo "make unit UNIT=name  the unit testbench dv/unit/name/tb.f (top tb) with rtl/tul_units.f"
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
+	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test)"
@@ -88,3 +89,19 @@ mutants:
 
 clean:
 	rm -rf build
+
+# PROTOCOL MODELS
+MODEL_DIR := build/model
+MODELS    := $(wildcard model/*.m)
+
+model:
+	@command -v rumur >/dev/null 2>&1 || { apt-get update && apt-get install -y rumur; }
+	mkdir -p $(MODEL_DIR)
+	@for m in $(MODELS); do \
+	  name=$$(basename $$m .m); \
+	  rumur --deadlock-detection=off $$m -o $(MODEL_DIR)/$$name.c; \
+	  gcc -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; \
+	  timeout 300 $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1 || { tail -20 $(MODEL_DIR)/$$name.log; exit 1; }; \
+	  grep -q "No error found" $(MODEL_DIR)/$$name.log || { tail -20 $(MODEL_DIR)/$$name.log; exit 1; }; \
+	  echo "model $$name: $$(grep -E "states," $(MODEL_DIR)/$$name.log | sed 's/^[[:space:]]*//')"; \
+	done

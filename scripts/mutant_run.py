@@ -78,7 +78,12 @@ def main():
         description="Run the mutant rows of the enabled units against their tests.")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
+    parser.add_argument("--only", default="", help="comma-separated row ids to run")
+    parser.add_argument("--out", default="", help="work folder instead of build/mutants")
     args = parser.parse_args()
+    global OUT
+    if args.out:
+        OUT = Path(args.out).resolve()
 
     rows = read_table()
     enabled = read_enabled()
@@ -87,6 +92,9 @@ def main():
     if unknown:
         sys.exit(f"{WAIVERS}: no such rows {' '.join(sorted(unknown))}")
     selected = [row for row in rows if row["unit"] in enabled and row["status"] == "active"]
+    if args.only:
+        only = set(args.only.split(","))
+        selected = [row for row in selected if row["id"] in only]
     print(f"mutants: {len(rows)} rows, units enabled: {' '.join(sorted(enabled)) or 'none'}, "
           f"{len(selected)} rows to run")
     if not selected:

@@ -21,7 +21,7 @@ KNOWN_LIST = "dv/tests/known_failing.list"
 # A test passes when the simulator exits 0 and its log has a TEST PASSED line and no error line
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b")
 # Verilator puts the time in brackets before its own messages
-FAIL_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR|%Error|%Fatal|FATAL)")
+FAIL_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR|%Error|%Fatal|FATAL|VVP ERROR)")
 
 
 @dataclass
