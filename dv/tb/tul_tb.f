@@ -1,0 +1,10 @@
++incdir+dv/tests
+dv/tb/tul_tb_pkg.sv
+dv/tb/tul_tb_model.sv
+dv/tb/tul_tb_scoreboard.sv
+dv/tb/tul_tb_fabric.sv
+dv/tb/tul_tb_apb.sv
+dv/tb/tul_tb_ptp.sv
+dv/tb/tul_tb_mac.sv
+dv/tb/tul_tb_monitors.sv
+dv/tb/tul_tb.sv

@@ -1,0 +1,147 @@
+// HELPERS
+localparam int QuietWaitCycles = 48;
+localparam int DrainTimeoutCycles = 400000;
+
+function automatic logic [15:0] class_register(input int class_index, input logic [15:0] offset);
+  return RegClassBase + RegClassStride * 16'(class_index) + offset;
+endfunction
+
+task automatic expect_equal(input string what, input longint seen, input longint expected);
+  if (seen != expected) tb_error($sformatf("%s: %0d, expected %0d", what, seen, expected));
+endtask
+
+task automatic expect_read(input logic [15:0] address, input logic [31:0] expected,
+                           input string what);
+  logic [31:0] data;
+  apb_read(address, data);
+  if (data !== expected)
+    tb_error($sformatf("%s (%04h) read %08h, expected %08h", what, address, data, expected));
+endtask
+
+task automatic set_cell_limits(input int class_index, input int reserved, input int maximum);
+  apb_write(class_register(class_index, RegCellLimits), {6'h0, 10'(maximum), 6'h0, 10'(reserved)});
+endtask
+
+// Fabric done, stores finished and the port quiet long enough for the register checks.
+task automatic wait_settled();
+  fabric_wait_idle();
+  wait_cycles(QuietWaitCycles);
+endtask
+
+// Expected CELLS_HELD per class for check_cells
+int held_expected [ClassCount];
+
+task automatic check_cells(input int free_expected, input string what);
+  expect_read(RegFreeCells, 32'(free_expected), {what, " FREE_CELLS"});
+  for (int c = 0; c < ClassCount; c++)
+    expect_read(class_register(c, RegCellsHeld), 32'(held_expected[c]),
+                $sformatf("%s CELLS_HELD[%0d]", what, c));
+endtask
+
+// Every test ends here: all admitted frames out and every cell back in the pool. The monitor
+// compares the same reads with its own model, and must have done so.
+task automatic finish_test();
+  int unsigned read_checks;
+  int unsigned conservation_checks;
+  mac_ready_always();
+  wait_drain(DrainTimeoutCycles);
+  wait_cycles(QuietWaitCycles);
+  read_checks = u_monitors.read_checks;
+  conservation_checks = u_monitors.conservation_checks;
+  for (int c = 0; c < ClassCount; c++) held_expected[c] = 0;
+  check_cells(CellCount, "after drain");
+  expect_equal("frames stored and not sent (monitor)", u_monitors.stored_waiting, 0);
+  expect_equal("cell reads compared by the monitor", u_monitors.read_checks - read_checks, ClassCount + 1);
+  expect_equal("pool sums checked by the monitor", u_monitors.conservation_checks - conservation_checks, 1);
+endtask
+
+// MONITOR LOG
+// Frame n sent since time 0 (u_monitors.tx_frames_total counts them), modulo the log depth.
+function automatic longint sent_port_time(input int unsigned index);
+  return u_monitors.log_port_time[index % 4096];
+endfunction
+
+function automatic longint sent_tlast(input int unsigned index);
+  return u_monitors.log_tlast[index % 4096];
+endfunction
+
+function automatic int sent_class(input int unsigned index);
+  return u_monitors.log_class[index % 4096];
+endfunction
+
+function automatic int sent_length(input int unsigned index);
+  return u_monitors.log_length[index % 4096];
+endfunction
+
+function automatic int sent_period(input int unsigned index);
+  return u_monitors.log_period[index % 4096];
+endfunction
+
+function automatic int unsigned sent_tag(input int unsigned index);
+  return u_monitors.log_tag[index % 4096];
+endfunction
+
+function automatic int unsigned sent_total();
+  return u_monitors.tx_frames_total;
+endfunction
+
+// Wire cycles of a whole frame, from the specification table
+function automatic int frame_wire_cycles(input int length, input int rate);
+  int units = (8 + length + 4 + 12) * 10;
+  int per_cycle = rate == 3 ? 40 : rate == 2 ? 20 : rate == 1 ? 10 : 4;
+  return (units + per_cycle - 1) / per_cycle;
+endfunction
+
+function automatic int rate_period(input int rate);
+  return rate == 3 ? 1 : rate == 2 ? 2 : rate == 1 ? 4 : 10;
+endfunction
+
+`include "test_smoke_all_classes.svh"
+`include "test_random_traffic.svh"
+`include "test_bad_frames.svh"
+`include "test_buffer_full.svh"
+`include "test_reset_mid_traffic.svh"
+`include "test_line_rate_64.svh"
+`include "test_rate_change.svh"
+`include "test_apb_errors.svh"
+`include "test_reg_reset_values.svh"
+`include "test_release_timing.svh"
+
+// DISPATCH
+// An if chain, because Icarus cannot compare strings in a case statement.
+// TEST PROCESSES
+// Every test runs in a process of its own. Called from one dispatch task, all tests were inlined
+// into a single coroutine that took Verilator several minutes to compile.
+event test_start;
+bit   test_found;
+bit   test_done;
+
+`define TUL_TEST_PROCESS(name) \
+  initial begin \
+    @(test_start); \
+    if (test_name == `"name`") begin \
+      test_found = 1'b1; \
+      void'($urandom(tb_seed)); \
+      test_``name(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+`TUL_TEST_PROCESS(smoke_all_classes)
+`TUL_TEST_PROCESS(random_traffic)
+`TUL_TEST_PROCESS(bad_frames)
+`TUL_TEST_PROCESS(buffer_full)
+`TUL_TEST_PROCESS(reset_mid_traffic)
+`TUL_TEST_PROCESS(line_rate_64)
+`TUL_TEST_PROCESS(rate_change)
+`TUL_TEST_PROCESS(apb_errors)
+`TUL_TEST_PROCESS(apb_list_errors)
+`TUL_TEST_PROCESS(reg_reset_values)
+`TUL_TEST_PROCESS(release_timing)
+
+task automatic run_test(input string name);
+  -> test_start;
+  #1;
+  if (!test_found) tb_error($sformatf("unknown test %s", name));
+  else wait (test_done);
+endtask
