@@ -17,7 +17,7 @@ UNIT     ?=
 
 TEST_ARGS = --jobs $(JOBS) --timeout $(TIMEOUT) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
 
-.PHONY: help lint filelist-check waiver-check elab test unit mutants model clean
+.PHONY: help lint filelist-check waiver-check elab test unit mutants model formal clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(FILELIST) (top $(TOP)), with the waivers in lint/"
@@ -28,6 +28,7 @@ help:
 	@echo "make unit UNIT=name  the unit testbench dv/unit/name/tb.f (top tb) with rtl/tul_units.f"
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
+	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test)"
@@ -104,4 +105,14 @@ model:
 	  timeout 300 $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1 || { tail -20 $(MODEL_DIR)/$$name.log; exit 1; }; \
 	  grep -q "No error found" $(MODEL_DIR)/$$name.log || { tail -20 $(MODEL_DIR)/$$name.log; exit 1; }; \
 	  echo "model $$name: $$(grep -E "states," $(MODEL_DIR)/$$name.log | sed 's/^[[:space:]]*//')"; \
+	done
+
+# PROOFS
+FORMAL_DIR := build/formal
+
+formal:
+	mkdir -p $(FORMAL_DIR)
+	@for f in formal/*/*.sby; do \
+	  name=$$(basename $$f .sby); \
+	  sby -f --prefix $(FORMAL_DIR)/$$name $$f || exit 1; \
 	done

@@ -79,8 +79,9 @@ Memories
 The data RAM is single-ported and one row is accessed per cycle. At 10 Gb/s the load is one row
 write and one row read every eight cycles. The arbiter has a fixed order (enqueue write, then the
 channel whose frame is on the wire, then the other channel). An enqueue write never waits. The
-measured worst wait is 3 cycles for a read of the frame on the wire and 5 cycles for any other
-read. Each cell belongs to one frame, so a partial last row is written whole and no write mask is
+buffer manager unit testbench (``make unit UNIT=buffer_mgr``, 40 seeds) saw a worst wait of 3 cycles
+for a read of the frame on the wire and 5 cycles for any other read, and a worst first-word latency
+of 6 cycles against the bound of 8. Each cell belongs to one frame, so a partial last row is written whole and no write mask is
 needed.
 
 Enqueue
@@ -90,8 +91,9 @@ A fabric word accepted in cycle a is registered, and its checks and its cell dec
 cycle a+1 on the registered cell counts of the buffer manager. A grant raises ``alloc_req`` in the
 same cycle and the buffer manager updates the counts at that edge, so the next word's decision
 already sees it. This gives the exact admission rule of the interface specification. The per-class
-unused reservations are kept in registers next to the counts so that the decision holds about two
-adder delays.
+unused reservations are computed in the decision cycle from the registered counts (one 10-bit
+subtract per class, then one masked sum and a compare), because registered copies would miss a
+return made in the cycle before.
 
 Words are gathered into a 256-bit row buffer. A row is written when it is full or the frame ends.
 A second row buffer holds the next row while a write waits for the RAM, so ``tready`` never drops.

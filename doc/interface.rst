@@ -167,7 +167,9 @@ drops any frame in reception or transmission. While the block is in reset:
 - No transfer is accepted on any port.
 
 ``s_axis_tready_o`` and ``pready_o`` rise within 3 cycles after ``rst_ni`` rises. A fabric word or
-an APB access in the first cycle in which they are high is handled like any other. Words of a frame
+an APB access in the first cycle in which they are high is handled like any other. An APB access
+that is in progress when the reset ends (its setup phase fell in reset) completes as a normal access
+after reset, with ``pready_o`` low for one extra cycle while it is decoded. Words of a frame
 that was cut by the reset arrive without the start bit and are discarded (see below).
 
 Fabric input
@@ -292,6 +294,11 @@ asserts this rule and its behaviour is undefined otherwise. If ``tx_ready_i`` is
 a fragment's first word, that word is not transferred, ``tx_valid_o`` falls in the next cycle, and
 the frame is not started. It stays at the head of its queue and is selected again, and the block
 may choose a different frame. The link rate is sampled when a fragment starts and held for it.
+
+A planned start is also cancelled when ``mac_link_rate_i`` changes between the selection sample and
+the planned start. After a cancellation the frame is selected again, and when it is still the
+chosen frame and the wire is free its first word leaves exactly 16 cycles after the cancelled
+planned start.
 
 Wire time
 ~~~~~~~~~

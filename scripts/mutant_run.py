@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -45,6 +46,57 @@ def read_waivers():
     return waivers
 
 
+PROOF_SCRIPT = """read_slang -f {files} --top {top}
+proc; flatten; opt_clean; async2sync
+sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w {top}
+rename {top} {name}
+design -stash {name}
+"""
+
+PROOF_SBY = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil miter.il
+prep -top miter
+
+[files]
+miter.il
+"""
+
+
+def prove(row, root, timeout):
+    """Proves the mutated unit equal to the original at its ports, from reset, with a miter."""
+    top = row["test"].split(":", 1)[1].strip()
+    script = ""
+    for name, tree in (("gold", Path("rtl").resolve()), ("gate", root / "rtl")):
+        files = root / f"{name}.f"
+        files.write_text("".join(f"{tree / Path(line).relative_to('rtl')}\n"
+                                 for line in Path("rtl/tul_sched.f").read_text().split()
+                                 if line.startswith("rtl/") and not line.startswith("rtl/macros/")))
+        script += PROOF_SCRIPT.format(files=files, top=top, name=name)
+    script += ("design -copy-from gold -as gold gold; design -copy-from gate -as gate gate\n"
+               "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter\n"
+               "hierarchy -top miter; write_rtlil miter.il\n")
+    (root / "miter.ys").write_text(script)
+    (root / "miter.sby").write_text(PROOF_SBY)
+    try:
+        subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=root, check=True,
+                       stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=timeout)
+        result = subprocess.run(["sby", "-f", "miter.sby"], cwd=root, timeout=timeout,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", f"proof not finished after {timeout} s"
+    except subprocess.CalledProcessError:
+        return "BUILD-ERROR", f"see {root / 'miter.log'}"
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "PROVED", "equal to the original at the unit's ports (sby abc pdr on a miter)"
+    return "SURVIVED", f"proof failed, see {root / 'miter'}"
+
+
 def test_for(row, seeds):
     """The row's test as 'NAME' or 'NAME SEED'; the seed defaults to its first in regress.list."""
     fields = row["test"].split()
@@ -66,6 +118,8 @@ def mutate(row, test, jobs, timeout):
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
 
+    if row["test"].startswith("prove:"):
+        return prove(row, root, timeout)
     ok, log = run_tests.build(root, root / "build", SIM, test.bench, jobs)
     if not ok:
         return "BUILD-ERROR", f"see {log}"
@@ -106,27 +160,31 @@ def main():
             seeds[test.name] = test.seed
     results = {row["id"]: ("NO-TEST", "fill in the test column")
                for row in selected if row["test"] in ("", "TBD")}
-    tests = {row["id"]: test_for(row, seeds) for row in selected if row["id"] not in results}
+    tests = {row["id"]: test_for(row, seeds) for row in selected
+             if row["id"] not in results and not row["test"].startswith("prove:")}
+    proofs = [row for row in selected if row["test"].startswith("prove:")]
 
     # A test that fails on the unmutated RTL would kill every mutant
     distinct = list({(test.name, test.seed): test for test in tests.values()}.values())
     baseline_tests = [run_tests.Test(test.name, test.seed, SIM) for test in distinct]
     run_tests.name_logs(baseline_tests)
     (OUT / "baseline" / SIM).mkdir(parents=True, exist_ok=True)
-    baseline = {(test.name, test.seed): result for test, result in zip(
-        baseline_tests, run_tests.run_all(".", OUT / "baseline", baseline_tests, args.jobs,
-                                          args.timeout))}
+    baseline = {}
+    if baseline_tests:
+        baseline = {(test.name, test.seed): result for test, result in zip(
+            baseline_tests, run_tests.run_all(".", OUT / "baseline", baseline_tests, args.jobs,
+                                              args.timeout))}
     for row_id, test in list(tests.items()):
         status, detail = baseline[(test.name, test.seed)]
         if status != "PASS":
             results[row_id] = ("BASELINE", f"fails without the mutant: {status} {detail}")
             del tests[row_id]
 
-    workers = max(1, min(args.jobs, len(tests)))
+    workers = max(1, min(args.jobs, len(tests) + len(proofs)))
     jobs = max(1, args.jobs // workers)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = {row["id"]: pool.submit(mutate, row, tests[row["id"]], jobs, args.timeout)
-                   for row in selected if row["id"] in tests}
+        futures = {row["id"]: pool.submit(mutate, row, tests.get(row["id"]), jobs, args.timeout)
+                   for row in selected if row["id"] in tests or row in proofs}
         results.update({row_id: future.result() for row_id, future in futures.items()})
 
     counts = {}
@@ -137,7 +195,7 @@ def main():
         note = f" (waived: {waiver})" if waiver else ""
         if status == "KILLED" and waiver:
             note += " (killed now, so the waiver can go)"
-        if status != "KILLED" and not (status == "SURVIVED" and waiver):
+        if status not in ("KILLED", "PROVED") and not (status == "SURVIVED" and waiver):
             failing += 1
         counts[status] = counts.get(status, 0) + 1
         print(f"{status:<11} {row['id']} {row['unit']:<12} {row['file']}:{row['line']:<5} "

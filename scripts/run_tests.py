@@ -30,6 +30,7 @@ class Test:
     seed: int
     sim: str
     log_name: str = ""
+    extra: tuple = ()
 
     @property
     def bench(self):
@@ -40,7 +41,7 @@ class Test:
 
     @property
     def plusargs(self):
-        args = [f"+seed={self.seed}"]
+        args = [f"+seed={self.seed}", *self.extra]
         if self.bench == "top":
             args.append(f"+test={self.name}")
         elif "/" in self.name:
@@ -57,12 +58,13 @@ def read_regress(path):
         if not fields:
             continue
         if len(fields) < 2 or not fields[1].isdigit() or int(fields[1]) < 1:
-            sys.exit(f"{path}:{number}: expected 'NAME SEED [SIMULATORS]' with a positive seed")
-        sims = fields[2:] or list(SIMS)
+            sys.exit(f"{path}:{number}: expected 'NAME SEED [SIMULATORS] [+PLUSARGS]' with a positive seed")
+        extra = tuple(field for field in fields[2:] if field.startswith("+"))
+        sims = [field for field in fields[2:] if not field.startswith("+")] or list(SIMS)
         for sim in sims:
             if sim not in SIMS:
                 sys.exit(f"{path}:{number}: unknown simulator '{sim}'")
-            tests.append(Test(fields[0], int(fields[1]), sim))
+            tests.append(Test(fields[0], int(fields[1]), sim, extra=extra))
     return tests
 
 

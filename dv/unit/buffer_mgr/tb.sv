@@ -783,6 +783,33 @@ module tb;
     end
   endtask
 
+  // READ REQUEST HOLD
+  // A data RAM read that loses arbitration must stay raised, with its address, until it is
+  // granted. Only a cancel on the channel may withdraw it. Sampled at the rising edge, where the
+  // inputs driven at the falling edge have settled.
+  row_req_t held_request[2];
+  bit held_valid[2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int ch = 0; ch < 2; ch++) begin : hold_check
+        row_req_t request;
+        row_req_t held;
+        request = dut.read_req[ch];
+        held = held_request[ch];
+        if (held_valid[ch] && !chan_cancel[ch] && (!request.valid || request.addr != held.addr))
+        begin
+          fail($sformatf("channel %0d: read of row %0h withdrawn before its grant", ch, held.addr));
+        end
+        held_valid[ch]   = request.valid && !dut.read_gnt[ch];
+        held_request[ch] = request;
+      end
+    end else begin
+      held_valid[0] = 1'b0;
+      held_valid[1] = 1'b0;
+    end
+  end
+
   // MAIN LOOP
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Proves mutant rows equivalent with the Yosys equivalence passes, one script per row in mutants/eqy/ID/.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+export TMPDIR=/tmp
+FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  for script in mutants/eqy/*/*.ys; do
+    ids+=("$(basename "$(dirname "$script")")")
+  done
+fi
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "eqy: no scripts under mutants/eqy"
+  exit 1
+fi
+
+failed=0
+for id in "${ids[@]}"; do
+  script="mutants/eqy/$id/$id.ys"
+  work="build/eqy/$id"
+  if [ ! -f "$script" ]; then
+    echo "eqy $id: $script is missing"
+    failed=1
+    continue
+  fi
+
+  # MUTATED COPY
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r rtl "$work/rtl"
+  if ! python3 - "$id" "$work" <<'PY'
+import csv, sys
+from pathlib import Path
+row_id, work = sys.argv[1], Path(sys.argv[2])
+with open("mutants/table.tsv") as handle:
+    rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["id"] == row_id]
+if len(rows) != 1:
+    sys.exit(f"no single row {row_id} in mutants/table.tsv")
+row = rows[0]
+path = work / row["file"]
+lines = path.read_text().splitlines(keepends=True)
+number = int(row["line"])
+if number > len(lines) or row["old"] not in lines[number - 1]:
+    sys.exit(f"'{row['old']}' is not on line {number} of {row['file']}")
+lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+path.write_text("".join(lines))
+PY
+  then
+    echo "eqy $id: mutation not applied"
+    failed=1
+    continue
+  fi
+
+  # MACROS AS BLACKBOXES
+  : > "$work/macros.ys"
+  for model in rtl/macros/*.sv; do
+    lib="$FLOW_HOME/platforms/asap7/lib/NLDM/$(basename "$model" .sv).lib"
+    if [ ! -f "$lib" ]; then
+      echo "eqy $id: $lib is missing"
+      failed=1
+      continue 2
+    fi
+    echo "read_liberty -lib $lib" >> "$work/macros.ys"
+  done
+
+  if yosys -q -l "$work/equiv.log" "$script" > "$work/yosys.out" 2>&1; then
+    echo "eqy $id: PASS, equivalent"
+  else
+    echo "eqy $id: FAIL, see $work/equiv.log"
+    failed=1
+  fi
+done
+exit $failed

@@ -1,0 +1,116 @@
+# Tullow-TSN
+
+Tullow-TSN is an eight-class time-sensitive egress scheduler for one Ethernet port of up to
+10 Gb/s, written in SystemVerilog for ASAP7 at 312.5 MHz. Frames from the switch fabric are stored
+whole in a 64 KiB cell buffer and leave toward the MAC merge encoder under strict priority, a
+time-aware gate list, a credit-based shaper per class, a CQF queue pair and frame preemption.
+
+```
+               +-------------+  rows   +----------------+  words  +------------------+
+ fabric  ----> | tul_enqueue | ------> | tul_buffer_mgr | ------> | tul_preempt_ctrl | ----> encoder
+ AXI4-Stream   +-------------+  cells  +----------------+         +------------------+
+                     ^                     | head frames              ^         |
+                     | gate now            v                          |         | fragment starts
+                     |               +---------------+  candidates    |         v
+                     |               | tul_tx_select | ---------------+   +-----------------+
+                     |               +---------------+                    | tul_shaper_bank |
+                     |                  ^         ^  eligibility          +-----------------+
+                     |      gate state  |         +----------------------------+
+ 1588 time ----> +-----------------+ ---+
+                 | tul_gate_engine |
+                 +-----------------+
+ APB4 ---------> | tul_regfile     | ----> configuration to every unit, counters, irq_o
+                 +-----------------+
+```
+
+The interface specification is `doc/interface.rst`, the design notes are `doc/design.rst`, the
+test plan is `doc/testplan.rst` and the review cases with their tests are `doc/design_review.rst`.
+Software sees the block through `sw/tul_regs.h`.
+
+## Features
+
+Built and tested at the top level (`make test`):
+
+- All eight classes end to end through the real buffer, selection and transmit path at 1, 2.5, 5
+  and 10 Gb/s, with the gate list disabled, strict priority and every frame express.
+- Frame checks with per-class drop counters by reason, start-of-frame tracking on
+  `s_axis_tuser_i[3]` (the tail of a frame cut by reset is discarded), and exact per-cell admission
+  with reserved and maximum cells per class.
+- 64 KiB buffer of 512 cells in eight `fakeram7_256x256` macros, per-class frame queues, two read
+  channels with row prefetch, pop at the first word and chain return at the last.
+- Strict-priority selection with the length-aware fit rule, release at exactly the selection sample
+  plus 12 cycles, wire pacing with preamble, FCS and gap, and cancellation on `tx_ready_i` low, a
+  rate change or a time step inside the lead.
+- APB4 register file with the complete register map, PSLVERR rules, counters and the interrupt.
+
+Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet at the top level:
+
+- Gate control engine: time base and step detection, admin and operational lists with
+  validation, compiler, change time by modular reduction, bank swap and copy-back with the list
+  lock, cycle-time extension, executor with time left per class, hold and release, step resync.
+- Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
+  closed and saturation.
+- CQF queue choice in enqueue.
+
+## Running
+
+```
+make lint     # Verilator -Wall and slang on the shipped build
+make elab     # Yosys read_slang: no latch, loop, undriven or multiply driven net
+make test     # unit and top-level tests on Verilator and Icarus
+make mutants  # one-line faults against their tests
+make model    # Murphi model of the preemptable fragment stream (outside CI)
+make formal   # SymbiYosys proofs (outside CI)
+```
+
+`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test` and `make mutants`.
+The design builds and tests from this repository alone.
+
+## Measured results
+
+| target | requirement | measured | make target |
+| --- | --- | --- | --- |
+| 64-byte line rate at 10 Gb/s | one frame every 21 cycles | 1,200 frames, every gap 21 cycles | `make test TEST=line_rate_64` |
+| store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
+| gate accuracy | first word within 2 cycles | not measured | none yet |
+| express blocking | bound plus one gap | not measured | none yet |
+| CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
+| list compile and copy-back, 1,024 entries | stated in the specification | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
+| data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over 40 seeds | `make unit UNIT=buffer_mgr` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | not run | none yet |
+
+## Known issues
+
+Features not built yet:
+
+- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
+  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
+  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
+  fragment stream exists, and the model of the controller pipeline does not.
+- The gate engine and the shaper bank are not exercised at the top level. The reference model
+  and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
+  targets are not measured, and no top-level test exists for the review cases that need them.
+- A head frame that cannot fit the longest window of its class is not dropped, because the
+  compiler does not record the longest window yet, so one such frame still blocks its class.
+- A preempted remainder with no usable window is not discarded (preemption is not built).
+- `CQF_OVERRUN` is not driven and reads 0.
+- Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
+  delays (planner, fetch calculation and resync load) and the enqueue admission decision is an
+  estimated 1.5 adder delays, none of them checked by a timing tool.
+- Coverage, and proofs other than gate exclusion, are not set up.
+
+Deviations and weaknesses:
+
+- The gate engine sees an admin register write only as a change of value, so rewriting the same
+  value does not cancel a pending change as the specification says. Window writes always cancel.
+- The change-time margin for a frame on the wire uses the largest allowed frame (2,048 bytes at
+  1 Gb/s) rather than the `MAX_FRAME` register, which is stronger than required.
+- The gate exclusion proof is bounded at depth 22, which covers about 5 steps after a list change
+  and not the first entry boundary of the new list. It ran once in about 36 minutes and is not
+  part of CI.
+- Two mutant rows are waived as equivalent without a finished proof (see `mutants/waivers.tsv`).
+- `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
+  load takes about 22 minutes on Icarus.
+- With random initial state, the outputs are unknown until the first clock edge of the power-up
+  reset, because the reset input has no falling edge in simulation. The testbench checks reset
+  outputs from that edge on.
