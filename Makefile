@@ -46,6 +46,7 @@ LINT_FILES = -f $(FILELIST) $(if $(filter rtl/tul_units.f,$(FILELIST)),rtl/$(TOP
 lint: filelist-check waiver-check
 	verilator --lint-only --quiet-stats -Wall -DTUL_SVA --top-module $(TOP) lint/verilator.vlt $(LINT_FILES)
 	slang -q -Werror --error-limit=0 -DTUL_SVA $(SLANG_WAIVERS) --top $(TOP) $(LINT_FILES)
+	python3 scripts/check_regs_header.py
 	@echo "lint: $(TOP) clean"
 
 filelist-check:

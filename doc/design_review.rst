@@ -32,8 +32,9 @@ Plan review
      - high
      - Reservation without pop. The pop happens when the first word is transferred, and a slipped
        start, a rate change or a step cancels the reservation with the frame left at its head.
-     - ``rate_change`` and ``random_traffic`` (tx_ready low between fragments) at the top level,
-       cancellation cases in the transmit path unit testbench. Step inside the lead: not written
+     - ``rate_change`` and ``random_traffic`` (``tx_ready_i`` low between fragments) at the top
+       level. The transmit path unit testbench cancels on ``tx_ready_i`` low, a rate change and a
+       step inside the lead, at 1 and 10 Gb/s. A top-level step inside the lead is not written
        yet.
    * - R3
      - The background copy-back overwrites admin entries that software writes after the completion
@@ -41,7 +42,8 @@ Plan review
      - high
      - Admin writes and ``CONFIG_CHANGE`` are refused until the copy-back ends, and the completion
        interrupt is raised only then.
-     - Gate engine unit testbench (copy-back case). Top-level test not written yet.
+     - Gate engine unit testbench (admin write and ``CONFIG_CHANGE`` during the copy-back, read-back
+       of both banks after every change). Top-level test not written yet.
    * - R4
      - A class overtakes its own preempted frame when ``mac_verified_i`` falls or the class becomes
        express while a remainder is pending.
@@ -81,8 +83,8 @@ Plan review
      - high
      - The lead is the counted worst case, 12 cycles, and the first word is released at exactly
        the sample plus the lead.
-     - Transmit path unit testbench (release cycle at four rates), ``release_timing`` at the top
-       level. Gate accuracy test not written yet.
+     - Transmit path unit testbench (release cycle at four rates) and ``release_timing`` at the top
+       level. The gate accuracy test is not written yet.
    * - R10
      - The list compile and copy-back cost is understated, so a base time set 15 us ahead slips a
        cycle.
@@ -100,7 +102,7 @@ Plan review
      - The entry cut by the cycle time can be shorter than the executor's pace.
      - medium
      - Entry 0 of the operational list is held in registers, and only the cut entry can be short.
-     - Gate engine unit testbench (last entry cut to 1 to 3 cycles).
+     - Gate engine unit testbench (last entry cut to 4, 7 and 10 ns).
 
 Second reading
 --------------
@@ -120,7 +122,8 @@ Second reading
      - high
      - The change time is at least the lead plus the wire time of a ``MaxFrame`` frame at
        1 Gb/s after the request, otherwise it moves forward by whole cycles.
-     - Not written yet: change requested just after a long frame starts at 1 Gb/s.
+     - Built in the gate engine with the largest allowed frame. Not written yet: change requested
+       just after a long frame starts at 1 Gb/s.
    * - S2
      - A frame longer than every window of its class, or one that no longer fits after a rate drop,
        blocks its class forever.
@@ -134,14 +137,16 @@ Second reading
      - high
      - The hold state is stored in every entry, carried cyclically, and loaded at each entry, swap
        and resync. It is cleared when the list is disabled.
-     - Not written yet: change during a hold entry, and a step onto a plain entry after a hold.
+     - Built in the compiler and checked against the unit testbench's model of a list with hold
+       and release entries. Not written yet: change during a hold entry, and a step onto a plain
+       entry after a hold.
    * - S4
      - After a reset in mid-frame the tail of the frame is accepted as a new frame and sent with a
        good FCS.
      - high
      - ``s_axis_tuser_i`` carries a start-of-frame bit. Words without it outside a frame are
        discarded and counted.
-     - ``reset_mid_traffic`` and ``bad_frames`` at the top level, enqueue unit testbench.
+     - ``reset_mid_traffic`` and ``bad_frames`` at the top level, and the enqueue unit testbench.
    * - S5
      - A preempted remainder whose gate never reopens stops every preemptable class.
      - high
@@ -154,4 +159,6 @@ Second reading
      - The admin list is locked only from the swap to the end of the copy-back. Before the swap, a
        new ``CONFIG_CHANGE`` replaces the pending change, as in IEEE 802.1Q, and an admin write
        cancels it.
-     - Gate engine unit testbench, where built. Top-level test not written yet.
+     - Gate engine unit testbench (cancel by an admin write, replacement by a new request). The
+       same-value rewrite does not cancel yet, which is a known issue. Top-level test not written
+       yet.

@@ -273,14 +273,21 @@ module tb;
         left_loose[c] = LeftMax;
       end
     end else begin
+      int uncut_index;
+      longint signed uncut_end;
       locate(0, m_base[0], t, known, index, entry_end);
       open = m_gates[0][index];
       hold_out = m_hold[0][index];
+      // The executor cuts the cycle only once the change is armed, so the value accepted before
+      // that uses the entry end of the uncut cycle.
+      locate(0, m_base[0], t, 1'b0, uncut_index, uncut_end);
+      if (uncut_index != index) uncut_end = entry_end;
       for (int c = 0; c < Classes; c++) begin
         longint signed close_at;
         close_at = (m_eff[0] == 1) ? 64'sh7FFF_FFFF_FFFF_FFFF : entry_end + m_close[0][index][c];
-        left_loose[c] = (m_eff[0] == 1) ? LeftMax : close_at - t;
-        left[c] = (known && close_at >= m_change) ? m_change - t + extra_of(c) : left_loose[c];
+        left_loose[c] = (m_eff[0] == 1) ? LeftMax : uncut_end + m_close[0][index][c] - t;
+        if (known && close_at >= m_change) left[c] = m_change - t + extra_of(c);
+        else left[c] = (m_eff[0] == 1) ? LeftMax : close_at - t;
       end
     end
     for (int c = 0; c < Classes; c++) begin
@@ -406,6 +413,30 @@ module tb;
       end
       gate_checks++;
     end
+  end
+
+  // DISABLED GATES FROM RESET
+  // Checked from the first cycle after reset, once the disable has been registered.
+  logic disabled_before = 1'b1;
+  longint unsigned disabled_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && disabled_before && !gate_cfg.gate_enabled) begin
+      for (int c = 0; c < Classes; c++) begin
+        gate_info_t info;
+        info = gate_info[c];
+        if (info.open !== 1'b1 || longint'(info.time_left) != LeftMax) begin
+          fail($sformatf("class %0d with gating disabled: open %0b, time left %0d", c, info.open,
+                         info.time_left));
+        end
+      end
+      if (gate_now !== '1 || hold !== 1'b0 || step !== 1'b0) begin
+        fail($sformatf("gating disabled: gate_now %b, hold_o %0b, step_o %0b", gate_now, hold, step
+             ));
+      end
+      disabled_checks++;
+    end
+    disabled_before = !rst_n || !gate_cfg.gate_enabled;
   end
 
   // LIST WINDOW
@@ -840,6 +871,29 @@ module tb;
     run_ns(1_500_000);
   endtask
 
+  // Each step lands well inside an entry, so the gates open again one cycle after the resync and
+  // the time left right after it shows whether the entry end was placed from the right position.
+  task automatic test_steps_long_entries();
+    $display("test: time steps into the middle of long entries");
+    set_entry(0, 8'hF0, 2'd1, 20_000);
+    set_entry(1, 8'h0F, 2'd2, 20_000);
+    set_entry(2, 8'h3C, 2'd0, 20_000);
+    write_list(3);
+    set_admin(3, 60_000, 0, now_instant() + 50_000);
+    request_change(1'b0);
+    wait_change_done(3);
+    run_ns(5_000);
+    jump(3_000);
+    run_ns(10_000);
+    jump(-20_000);
+    run_ns(10_000);
+    jump(150_000);
+    run_ns(10_000);
+    jump(-2_500);
+    run_ns(10_000);
+    loose_until = 0;
+  endtask
+
   task automatic test_full_list();
     longint signed total;
     bit error;
@@ -956,12 +1010,14 @@ module tb;
     for (int cut = 4; cut <= 10; cut += 3) test_cut_entry(cut);
     test_cancel_and_replace();
     test_long_entries();
+    test_steps_long_entries();
     test_full_list();
     test_reset_mid_schedule();
 
     if (time_checks < 400) fail("time base checked too few times");
     if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
     if (gate_checks < 500_000) fail($sformatf("only %0d gate checks", gate_checks));
+    if (disabled_checks < 100) fail($sformatf("only %0d checks with gating disabled", disabled_checks));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

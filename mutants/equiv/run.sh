@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Proves mutant rows equivalent with the Yosys equivalence passes, one script per row in mutants/eqy/ID/.
+# Proves mutant rows equivalent with the Yosys equivalence passes, one script per row in mutants/equiv/ID/.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 export TMPDIR=/tmp
@@ -7,21 +7,21 @@ FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
-  for script in mutants/eqy/*/*.ys; do
+  for script in mutants/equiv/*/*.ys; do
     ids+=("$(basename "$(dirname "$script")")")
   done
 fi
 if [ ${#ids[@]} -eq 0 ]; then
-  echo "eqy: no scripts under mutants/eqy"
+  echo "equiv: no scripts under mutants/equiv"
   exit 1
 fi
 
 failed=0
 for id in "${ids[@]}"; do
-  script="mutants/eqy/$id/$id.ys"
-  work="build/eqy/$id"
+  script="mutants/equiv/$id/$id.ys"
+  work="build/equiv/$id"
   if [ ! -f "$script" ]; then
-    echo "eqy $id: $script is missing"
+    echo "equiv $id: $script is missing"
     failed=1
     continue
   fi
@@ -48,7 +48,7 @@ lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
 path.write_text("".join(lines))
 PY
   then
-    echo "eqy $id: mutation not applied"
+    echo "equiv $id: mutation not applied"
     failed=1
     continue
   fi
@@ -58,7 +58,7 @@ PY
   for model in rtl/macros/*.sv; do
     lib="$FLOW_HOME/platforms/asap7/lib/NLDM/$(basename "$model" .sv).lib"
     if [ ! -f "$lib" ]; then
-      echo "eqy $id: $lib is missing"
+      echo "equiv $id: $lib is missing"
       failed=1
       continue 2
     fi
@@ -66,9 +66,9 @@ PY
   done
 
   if yosys -q -l "$work/equiv.log" "$script" > "$work/yosys.out" 2>&1; then
-    echo "eqy $id: PASS, equivalent"
+    echo "equiv $id: PASS, equivalent"
   else
-    echo "eqy $id: FAIL, see $work/equiv.log"
+    echo "equiv $id: FAIL, see $work/equiv.log"
     failed=1
   fi
 done

@@ -108,7 +108,21 @@ Deviations and weaknesses:
 - The gate exclusion proof is bounded at depth 22, which covers about 5 steps after a list change
   and not the first entry boundary of the new list. It ran once in about 36 minutes and is not
   part of CI.
-- Two mutant rows are waived as equivalent without a finished proof (see `mutants/waivers.tsv`).
+- Mutants: the 24 rows of enqueue, buffer manager, selection, transmit path, register file and
+  shaper run in `make mutants`. Two of them are waived as equivalent without a finished proof
+  (`mutants/waivers.tsv`), and rows whose test column starts with `prove:` are checked by a miter
+  proof in SymbiYosys rather than by eqy or mcy, because eqy pairs registers with their reset
+  values and so cannot show a changed reset value harmless.
+- The six gate engine rows are not yet in `make mutants`. Against the unit testbench m027 is
+  killed, m026 and m030 are proved equivalent by the Yosys equivalence scripts in `mutants/equiv/`
+  (run by hand with `mutants/equiv/run.sh`, m026 needs about 14 minutes and 7.6 GB), m025 and m029
+  are equivalent by analysis without a proof, and m028 survives because it only moves the end of
+  the copy-back by a cycle, which the specification does not fix.
+- If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that
+  the change would have cut, the executor can load the stale cut plan and report a time left that
+  is too small for about 4 cycles. This is on the safe side and has not been simulated.
+- The Icarus run of the gate engine unit testbench takes about 10 minutes, so CI allows each test
+  30 minutes and does not meet the ten-minute aim on a small machine.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
