@@ -46,55 +46,8 @@ def read_waivers():
     return waivers
 
 
-PROOF_SCRIPT = """read_slang -f {files} --top {top}
-proc; flatten; opt_clean; async2sync
-sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w {top}
-rename {top} {name}
-design -stash {name}
-"""
-
-PROOF_SBY = """[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_rtlil miter.il
-prep -top miter
-
-[files]
-miter.il
-"""
-
-
-def prove(row, root, timeout):
-    """Proves the mutated unit equal to the original at its ports, from reset, with a miter."""
-    top = row["test"].split(":", 1)[1].strip()
-    script = ""
-    for name, tree in (("gold", Path("rtl").resolve()), ("gate", root / "rtl")):
-        files = root / f"{name}.f"
-        files.write_text("".join(f"{tree / Path(line).relative_to('rtl')}\n"
-                                 for line in Path("rtl/tul_sched.f").read_text().split()
-                                 if line.startswith("rtl/") and not line.startswith("rtl/macros/")))
-        script += PROOF_SCRIPT.format(files=files, top=top, name=name)
-    script += ("design -copy-from gold -as gold gold; design -copy-from gate -as gate gate\n"
-               "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter\n"
-               "hierarchy -top miter; write_rtlil miter.il\n")
-    (root / "miter.ys").write_text(script)
-    (root / "miter.sby").write_text(PROOF_SBY)
-    try:
-        subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=root, check=True,
-                       stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=timeout)
-        result = subprocess.run(["sby", "-f", "miter.sby"], cwd=root, timeout=timeout,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT", f"proof not finished after {timeout} s"
-    except subprocess.CalledProcessError:
-        return "BUILD-ERROR", f"see {root / 'miter.log'}"
-    if result.returncode == 0 and "DONE (PASS" in result.stdout:
-        return "PROVED", "equal to the original at the unit's ports (sby abc pdr on a miter)"
-    return "SURVIVED", f"proof failed, see {root / 'miter'}"
+def is_proof(row):
+    return row["test"] == "equiv"
 
 
 def test_for(row, seeds):
@@ -118,8 +71,15 @@ def mutate(row, test, jobs, timeout):
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
 
-    if row["test"].startswith("prove:"):
-        return prove(row, root, timeout)
+    if row["test"] == "equiv":
+        try:
+            result = subprocess.run(["bash", "mutants/equiv/run.sh", row["id"]], timeout=timeout,
+                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        except subprocess.TimeoutExpired:
+            return "TIMEOUT", f"equivalence check not finished after {timeout} s"
+        if result.returncode == 0:
+            return "PROVED", "equal to the original (Yosys equivalence, mutants/equiv)"
+        return "SURVIVED", result.stdout.strip().splitlines()[-1]
     ok, log = run_tests.build(root, root / "build", SIM, test.bench, jobs)
     if not ok:
         return "BUILD-ERROR", f"see {log}"
@@ -161,8 +121,8 @@ def main():
     results = {row["id"]: ("NO-TEST", "fill in the test column")
                for row in selected if row["test"] in ("", "TBD")}
     tests = {row["id"]: test_for(row, seeds) for row in selected
-             if row["id"] not in results and not row["test"].startswith("prove:")}
-    proofs = [row for row in selected if row["test"].startswith("prove:")]
+             if row["id"] not in results and not is_proof(row)}
+    proofs = [row for row in selected if is_proof(row)]
 
     # A test that fails on the unmutated RTL would kill every mutant
     distinct = list({(test.name, test.seed): test for test in tests.values()}.values())

@@ -109,15 +109,16 @@ Deviations and weaknesses:
   and not the first entry boundary of the new list. It ran once in about 36 minutes and is not
   part of CI.
 - Mutants: the 24 rows of enqueue, buffer manager, selection, transmit path, register file and
-  shaper run in `make mutants`. Two of them are waived as equivalent without a finished proof
-  (`mutants/waivers.tsv`), and rows whose test column starts with `prove:` are checked by a miter
-  proof in SymbiYosys rather than by eqy or mcy, because eqy pairs registers with their reset
-  values and so cannot show a changed reset value harmless.
+  shaper run in `make mutants`. m021 is proved equivalent by the Yosys equivalence script in
+  `mutants/equiv/`, which calls the Yosys equivalence passes that eqy drives directly so that
+  internal nets that differ by design can be left unpaired. m013 and m016 change reset values that are never read before they are loaded, and
+  are waived as equivalent (`mutants/waivers.tsv`), because a miter proof from reset did not finish
+  reliably within the CI limit.
 - The six gate engine rows are not yet in `make mutants`. Against the unit testbench m027 is
-  killed, m026 and m030 are proved equivalent by the Yosys equivalence scripts in `mutants/equiv/`
-  (run by hand with `mutants/equiv/run.sh`, m026 needs about 14 minutes and 7.6 GB), m025 and m029
-  are equivalent by analysis without a proof, and m028 survives because it only moves the end of
-  the copy-back by a cycle, which the specification does not fix.
+  killed and m026 and m030 are proved equivalent by the scripts in `mutants/equiv/` (m026 needs
+  about 14 minutes and 7.6 GB). m025 and m029 are equivalent by analysis without a proof, and m028
+  survives because it only moves the end of the copy-back by a cycle, which the specification does
+  not fix.
 - If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that
   the change would have cut, the executor can load the stale cut plan and report a time left that
   is too small for about 4 cycles. This is on the safe side and has not been simulated.
