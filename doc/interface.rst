@@ -361,6 +361,11 @@ An admin entry holds the gate states of the eight classes, an operation and an i
 nanoseconds. The operations are SetGateStates (0), Set-And-Hold-MAC (1) and Set-And-Release-MAC
 (2). An interval below ``MinIntervalNs`` = 32 ns and operation 3 are refused when written.
 
+After ``CONFIG_CHANGE`` the block compiles the admin list and computes the change time. For a
+list of 1,024 entries this takes at most 66 us (about 20,600 cycles) while the executor and the
+list windows compete for the list RAM. The copy-back after the swap takes at most about 3,200
+cycles, and ``LIST_LOCKED`` is set for that time.
+
 These rules settle cases that the standard leaves open:
 
 - The hold state is a property of each entry, carried cyclically from the last hold or release

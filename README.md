@@ -75,8 +75,8 @@ The design builds and tests from this repository alone.
 | gate accuracy | first word within 2 cycles | not measured | none yet |
 | express blocking | bound plus one gap | not measured | none yet |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
-| list compile and copy-back, 1,024 entries | stated in the specification | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
-| data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over 40 seeds | `make unit UNIT=buffer_mgr` |
+| list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
+| data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | not run | none yet |
 
 ## Known issues
