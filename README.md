@@ -122,8 +122,9 @@ Deviations and weaknesses:
 - If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that
   the change would have cut, the executor can load the stale cut plan and report a time left that
   is too small for about 4 cycles. This is on the safe side and has not been simulated.
-- The Icarus run of the gate engine unit testbench takes about 10 minutes, so CI allows each test
-  30 minutes and does not meet the ten-minute aim on a small machine.
+- `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim. Most of it is
+  the Icarus run of the gate engine unit testbench (about 10.5 minutes), so CI allows each test
+  30 minutes.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
