@@ -57,19 +57,27 @@ def test_for(row, seeds):
     return run_tests.Test(fields[0], seed, SIM, "test.log")
 
 
-def mutate(row, test, jobs, timeout):
-    """Applies the row to a copy of rtl/, runs its test there and returns (status, detail)."""
-    root = OUT / row["id"]
+def apply_row(row, root):
+    """Copies rtl/ into root and applies the row there; returns an error text or None."""
     shutil.rmtree(root, ignore_errors=True)
     shutil.copytree("rtl", root / "rtl")
-    (root / "dv").symlink_to(Path("dv").resolve())
     path = root / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or row["old"] not in lines[number - 1]:
-        return "LINE-GONE", f"'{row['old']}' is not on line {number}"
+        return f"'{row['old']}' is not on line {number}"
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
+    return None
+
+
+def mutate(row, test, jobs, timeout):
+    """Applies the row to a copy of rtl/, runs its test there and returns (status, detail)."""
+    root = OUT / row["id"]
+    error = apply_row(row, root)
+    if error:
+        return "LINE-GONE", error
+    (root / "dv").symlink_to(Path("dv").resolve())
 
     if row["test"] == "equiv":
         try:
@@ -94,12 +102,22 @@ def main():
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
     parser.add_argument("--only", default="", help="comma-separated row ids to run")
     parser.add_argument("--out", default="", help="work folder instead of build/mutants")
+    parser.add_argument("--apply", default="", metavar="ID",
+                        help="only copy rtl/ into the --out folder with row ID applied")
     args = parser.parse_args()
     global OUT
     if args.out:
         OUT = Path(args.out).resolve()
 
     rows = read_table()
+    if args.apply:
+        matching = [row for row in rows if row["id"] == args.apply]
+        if len(matching) != 1 or not args.out:
+            sys.exit(f"--apply needs --out and one row {args.apply} in the table")
+        error = apply_row(matching[0], OUT)
+        if error:
+            sys.exit(f"{args.apply}: {error}")
+        return 0
     enabled = read_enabled()
     waivers = read_waivers()
     unknown = set(waivers) - {row["id"] for row in rows}

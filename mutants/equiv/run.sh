@@ -27,26 +27,7 @@ for id in "${ids[@]}"; do
   fi
 
   # MUTATED COPY
-  rm -rf "$work"
-  mkdir -p "$work"
-  cp -r rtl "$work/rtl"
-  if ! python3 - "$id" "$work" <<'PY'
-import csv, sys
-from pathlib import Path
-row_id, work = sys.argv[1], Path(sys.argv[2])
-with open("mutants/table.tsv") as handle:
-    rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["id"] == row_id]
-if len(rows) != 1:
-    sys.exit(f"no single row {row_id} in mutants/table.tsv")
-row = rows[0]
-path = work / row["file"]
-lines = path.read_text().splitlines(keepends=True)
-number = int(row["line"])
-if number > len(lines) or row["old"] not in lines[number - 1]:
-    sys.exit(f"'{row['old']}' is not on line {number} of {row['file']}")
-lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
-path.write_text("".join(lines))
-PY
+  if ! scripts/mutant_run.py --apply "$id" --out "$work"
   then
     echo "equiv $id: mutation not applied"
     failed=1
