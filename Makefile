@@ -14,8 +14,9 @@ TEST     ?=
 SIM      ?=
 SEED     ?=
 UNIT     ?=
+OUT      ?= build/test
 
-TEST_ARGS = --jobs $(JOBS) --timeout $(TIMEOUT) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
+TEST_ARGS = --out $(OUT) --jobs $(JOBS) --timeout $(TIMEOUT) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
 
 .PHONY: help lint filelist-check waiver-check elab test unit mutants model formal clean
 
@@ -31,7 +32,7 @@ help:
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
-	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test)"
+	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
 	@echo "dv/tests/regress.list        NAME SEED [verilator] [icarus], or unit:NAME SEED ..."
 	@echo "dv/tests/known_failing.list  NAME reason"
 	@echo "mutants/table.tsv            drawn by scripts/mutant_draw.py UNIT; test is NAME [SEED],"

@@ -281,8 +281,8 @@ module tul_gate_engine
   for (genvar c = 0; c < Classes; c++) begin : g_exclusion
     /* verilator lint_off UNUSEDSIGNAL */
     class_cfg_t  cfg;  // only the mode is watched
+    gate_info_t  info;  // the longest window is not watched
     /* verilator lint_on UNUSEDSIGNAL */
-    gate_info_t  info;
     time_ns_t    promise_q;
     class_mode_e mode_q;
     logic        restart;

@@ -41,11 +41,12 @@ module tul_gate_output
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        info_q[c] <= {1'b1, TimeLeftMax};
+        info_q[c] <= '{open: 1'b1, time_left: TimeLeftMax, longest: TimeLeftMax};
       end else begin
-        info_q[c] <= {
-          !gated[c] || open_i[c],
-          !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : time_left_t'(0)
+        info_q[c] <= '{
+            open: !gated[c] || open_i[c],
+            time_left: !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : time_left_t'(0),
+            longest: TimeLeftMax
         };
       end
     end

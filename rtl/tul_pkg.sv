@@ -143,9 +143,12 @@ package tul_pkg;
     DropLong    = 3'd1,
     DropKeep    = 3'd2,
     DropNoCell  = 3'd3,
-    DropAborted = 3'd4
+    DropAborted = 3'd4,
+    DropNoWindow = 3'd5,  // head frame longer than the longest window of its class
+    DropRemainder = 3'd6  // preempted remainder left with no usable window
   } drop_reason_e;
-  localparam int unsigned NumDropReasons = 5;
+  localparam int unsigned NumDropReasons = 7;
+  localparam int unsigned NumFabricDropReasons = 5;
 
   // CONFIGURATION FROM THE REGISTER FILE
   typedef struct packed {
@@ -214,6 +217,7 @@ package tul_pkg;
   typedef struct packed {
     logic        open;
     time_left_t  time_left;  // ns until the gate closes, saturated
+    time_left_t  longest;    // longest open window of the class in the operational list, saturated
   } gate_info_t;
 
   // BUFFER MANAGER TO SELECTION

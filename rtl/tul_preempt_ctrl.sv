@@ -42,6 +42,7 @@ module tul_preempt_ctrl
     output logic                          preempt_active_o,
     output frag_start_t                   frag_start_o,
     output class_event_t                  tx_frame_o,
+    output drop_event_t                   tx_discard_o,
     output logic          [WireWidth-1:0] hold_advance_o,
     output logic          [WireWidth-1:0] release_advance_o
 );
@@ -59,6 +60,7 @@ module tul_preempt_ctrl
   assign remainder_class_o = '0;
   assign hold_advance_o    = '0;
   assign release_advance_o = '0;
+  assign tx_discard_o      = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;

@@ -39,6 +39,8 @@ module tul_regfile
     input cell_count_t                  cells_held_i     [Classes],
     input credit_t                      credit_i         [Classes],
     input drop_event_t                  drop_event_i,
+    input drop_event_t                  tx_discard_i,
+    input logic         [Classes-1:0]   cqf_overrun_i,
     input logic                         orphan_word_i,
     input class_event_t                 tx_frame_i,
     input logic         [WireWidth-1:0] hold_advance_i,
@@ -527,14 +529,15 @@ module tul_regfile
   end
 
   // COUNTERS
-  // No unit reports CQF overruns yet. The CQF feature will drive cqf_overrun_event, and until
-  // then it is tied low, so CQF_OVERRUN reads 0.
+  // The transmit-side discard counters have no registers yet.
   logic [Classes-1:0] cqf_overrun_event;
+  logic unused_tx_discard;
   logic [       31:0] counter_rdata;
   logic [       31:0] orphan_words;
   logic [        3:0] counter_index;
 
-  assign cqf_overrun_event = '0;
+  assign cqf_overrun_event = cqf_overrun_i;
+  assign unused_tx_discard = ^tx_discard_i;
   assign counter_index = access_class_reg_q - ClassTxFrames;
 
   tul_regfile_counters #(

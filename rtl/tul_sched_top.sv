@@ -111,6 +111,8 @@ module tul_sched_top
   frag_start_t  frag_start;
   class_event_t tx_frame;
   drop_event_t  drop_event;
+  drop_event_t  tx_discard;
+  logic [Classes-1:0] cqf_overrun;
   logic         orphan_word;
   logic [WireWidth-1:0] hold_advance;
   logic [WireWidth-1:0] release_advance;
@@ -148,6 +150,8 @@ module tul_sched_top
     .cells_held_i       (cells_held),
     .credit_i           (credit),
     .drop_event_i       (drop_event),
+    .tx_discard_i       (tx_discard),
+    .cqf_overrun_i      (cqf_overrun),
     .orphan_word_i      (orphan_word),
     .tx_frame_i         (tx_frame),
     .hold_advance_i     (hold_advance),
@@ -241,7 +245,8 @@ module tul_sched_top
     .head_i       (head),
     .frag_start_i (frag_start),
     .credit_o     (credit),
-    .eligible_o   (shaper_eligible)
+    .eligible_o   (shaper_eligible),
+    .cqf_overrun_o (cqf_overrun)
   );
 
   // TRANSMISSION SELECTION
@@ -302,6 +307,7 @@ module tul_sched_top
     .preempt_active_o  (preempt_active),
     .frag_start_o      (frag_start),
     .tx_frame_o        (tx_frame),
+    .tx_discard_o      (tx_discard),
     .hold_advance_o    (hold_advance),
     .release_advance_o (release_advance)
   );

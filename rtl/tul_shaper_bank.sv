@@ -15,7 +15,8 @@ module tul_shaper_bank
     input frag_start_t               frag_start_i,
 
     output credit_t               credit_o  [Classes],
-    output logic    [Classes-1:0] eligible_o
+    output logic    [Classes-1:0] eligible_o,
+    output logic    [Classes-1:0] cqf_overrun_o
 );
 
   `include "tul_assert.svh"
@@ -52,6 +53,9 @@ module tul_shaper_bank
   end
 
   // The gate at the transmit instant is applied by selection
+  // CQF OVERRUN, NOT YET BUILT
+  assign cqf_overrun_o = '0;
+
   logic unused_gate_info;
   always_comb begin
     unused_gate_info = 1'b0;

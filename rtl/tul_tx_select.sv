@@ -53,8 +53,8 @@ module tul_tx_select
 
   for (genvar c = 0; c < Classes; c++) begin : g_class
     head_info_t head;
-    gate_info_t gate;
     /* verilator lint_off UNUSEDSIGNAL */
+    gate_info_t gate;  // the longest window is not used yet
     class_cfg_t cfg;
     /* verilator lint_on UNUSEDSIGNAL */
     logic       fit;
