@@ -26,6 +26,8 @@ module tul_buffer_mgr
     input  logic          [1:0] chan_cancel_i,
     input  logic          [1:0] chan_start_i,
     input  logic          [1:0] chan_done_i,
+    input  logic          [1:0] chan_discard_i,  // end a started frame unsent, return its chain
+    input  logic  [Classes-1:0] head_drop_i,     // remove an unreserved head frame unread
     output chan_word_t          chan_word_o      [2],
     output logic          [1:0] chan_word_valid_o,
     input  logic          [1:0] chan_word_ready_i
@@ -511,5 +513,11 @@ module tul_buffer_mgr
               clk_i, rst_ni)
   `TUL_ASSERT(ReserveHeadPreempt,
               chan_reserve_i[1].valid |-> head_o[chan_reserve_i[1].tclass].valid, clk_i, rst_ni)
+
+  // DISCARD AND HEAD DROP, NOT YET BUILT
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_discard;
+  assign unused_discard = ^{chan_discard_i, head_drop_i};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

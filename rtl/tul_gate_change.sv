@@ -99,6 +99,11 @@ module tul_gate_change
   };
   assign admin_changed = admin != admin_prev_q;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_admin_write;
+  assign unused_admin_write = gate_cfg_i.admin_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign cancellable = state_q != ChIdle && state_q != ChSwap && state_q != ChCopy;
   assign restart = config_change_i && (state_q == ChIdle || cancellable);
   assign cancel = !restart && cancellable && (admin_write_i || admin_changed);

@@ -174,6 +174,7 @@ package tul_pkg;
 
   typedef struct packed {
     logic        gate_enabled;
+    logic        admin_write;  // pulse: an admin parameter register was written
     logic [NumClasses-1:0] admin_gate_states;
     logic [ListLenWidth-1:0] admin_list_len;
     logic [IntervalWidth-1:0] admin_cycle_time;

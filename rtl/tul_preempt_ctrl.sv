@@ -23,6 +23,7 @@ module tul_preempt_ctrl
     output logic          [          1:0] chan_cancel_o,
     output logic          [          1:0] chan_start_o,
     output logic          [          1:0] chan_done_o,
+    output logic          [          1:0] chan_discard_o,
     input  chan_word_t                    chan_word_i      [      2],
     input  logic          [          1:0] chan_word_valid_i,
     output logic          [          1:0] chan_word_ready_o,
@@ -61,6 +62,7 @@ module tul_preempt_ctrl
   assign hold_advance_o    = '0;
   assign release_advance_o = '0;
   assign tx_discard_o      = '0;
+  assign chan_discard_o    = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;

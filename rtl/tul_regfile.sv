@@ -40,6 +40,7 @@ module tul_regfile
     input credit_t                      credit_i         [Classes],
     input drop_event_t                  drop_event_i,
     input drop_event_t                  tx_discard_i,
+    input drop_event_t                  head_drop_i,
     input logic         [Classes-1:0]   cqf_overrun_i,
     input logic                         orphan_word_i,
     input class_event_t                 tx_frame_i,
@@ -137,6 +138,7 @@ module tul_regfile
   class_t cqf_odd_q;
   class_t cqf_even_q;
   logic gate_enabled_q;
+  logic admin_write_q;
   logic [NumClasses-1:0] admin_gate_states_q;
   logic [ListLenWidth-1:0] admin_list_len_q;
   logic [IntervalWidth-1:0] admin_cycle_time_q;
@@ -407,12 +409,16 @@ module tul_regfile
       admin_base_nsec_q <= '0;
       admin_base_sec_q <= '0;
       config_change_q <= 1'b0;
+      admin_write_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       // Set events win over a clear in the same cycle
       irq_status_q <= (irq_status_q & ~irq_clear) | {refused, list_change_done_i};
       irq_q <= |(irq_status_q & irq_enable_q);
       config_change_q <= commit_global && access_word_q == WordGateCtrl && access_wdata_q[1];
+      admin_write_q <= commit_global && access_word_q inside {WordAdminGateStates,
+          WordAdminListLen, WordAdminCycleTime, WordAdminCycleExt, WordAdminBaseNsec,
+          WordAdminBaseSecLo, WordAdminBaseSecHi};
 
       if (refused) begin
         error_addr_q <= access_addr_q;
@@ -537,7 +543,7 @@ module tul_regfile
   logic [        3:0] counter_index;
 
   assign cqf_overrun_event = cqf_overrun_i;
-  assign unused_tx_discard = ^tx_discard_i;
+  assign unused_tx_discard = ^{tx_discard_i, head_drop_i};
   assign counter_index = access_class_reg_q - ClassTxFrames;
 
   tul_regfile_counters #(
@@ -662,6 +668,7 @@ module tul_regfile
 
   always_comb begin
     gate_cfg_o.gate_enabled = gate_enabled_q;
+    gate_cfg_o.admin_write = admin_write_q;
     gate_cfg_o.admin_gate_states = admin_gate_states_q;
     gate_cfg_o.admin_list_len = admin_list_len_q;
     gate_cfg_o.admin_cycle_time = admin_cycle_time_q;

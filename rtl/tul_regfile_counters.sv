@@ -22,10 +22,10 @@ module tul_regfile_counters
 
   `include "tul_assert.svh"
 
-  localparam int unsigned NumCounters = 2 + NumDropReasons;
+  localparam int unsigned NumCounters = 2 + NumFabricDropReasons;
   localparam int unsigned TxFrameIndex = 0;
   localparam int unsigned DropFirstIndex = 1;
-  localparam int unsigned OverrunIndex = DropFirstIndex + NumDropReasons;
+  localparam int unsigned OverrunIndex = DropFirstIndex + NumFabricDropReasons;
 
   logic [31:0] count_q  [Classes][NumCounters];
   logic [31:0] orphan_q;
@@ -37,7 +37,7 @@ module tul_regfile_counters
     always_comb begin
       bump = '0;
       bump[TxFrameIndex] = tx_frame_i.valid && (tx_frame_i.tclass == class_t'(c));
-      for (int r = 0; r < NumDropReasons; r++) begin
+      for (int r = 0; r < NumFabricDropReasons; r++) begin
         bump[DropFirstIndex+r] = drop_event_i.valid && (drop_event_i.tclass == class_t'(c))
             && (drop_event_i.reason == drop_reason_e'(r));
       end
@@ -79,7 +79,7 @@ module tul_regfile_counters
   assign orphan_words_o = orphan_q;
 
   // ASSERTIONS
-  `TUL_ASSERT(DropReasonKnown, drop_event_i.valid |-> (32'(drop_event_i.reason) < NumDropReasons),
+  `TUL_ASSERT(DropReasonKnown, drop_event_i.valid |-> (32'(drop_event_i.reason) < NumFabricDropReasons),
               clk_i, rst_ni)
   `TUL_ASSERT(DropClassKnown, drop_event_i.valid |-> (32'(drop_event_i.tclass) < Classes), clk_i,
               rst_ni)

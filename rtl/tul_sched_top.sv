@@ -112,6 +112,9 @@ module tul_sched_top
   class_event_t tx_frame;
   drop_event_t  drop_event;
   drop_event_t  tx_discard;
+  drop_event_t  head_drop_event;
+  logic [Classes-1:0] head_drop;
+  logic [1:0]   chan_discard;
   logic [Classes-1:0] cqf_overrun;
   logic         orphan_word;
   logic [WireWidth-1:0] hold_advance;
@@ -151,6 +154,7 @@ module tul_sched_top
     .credit_i           (credit),
     .drop_event_i       (drop_event),
     .tx_discard_i       (tx_discard),
+    .head_drop_i        (head_drop_event),
     .cqf_overrun_i      (cqf_overrun),
     .orphan_word_i      (orphan_word),
     .tx_frame_i         (tx_frame),
@@ -227,6 +231,8 @@ module tul_sched_top
     .chan_cancel_i     (chan_cancel),
     .chan_start_i      (chan_start),
     .chan_done_i       (chan_done),
+    .chan_discard_i    (chan_discard),
+    .head_drop_i       (head_drop),
     .chan_word_o       (chan_word),
     .chan_word_valid_o (chan_word_valid),
     .chan_word_ready_i (chan_word_ready)
@@ -266,7 +272,9 @@ module tul_sched_top
     .remainder_valid_i (remainder_valid),
     .remainder_class_i (remainder_class),
     .express_cand_o    (express_cand),
-    .preempt_cand_o    (preempt_cand)
+    .preempt_cand_o    (preempt_cand),
+    .head_drop_o       (head_drop),
+    .head_drop_event_o (head_drop_event)
   );
 
   // PREEMPTION CONTROLLER AND TRANSMIT PATH
@@ -288,6 +296,7 @@ module tul_sched_top
     .chan_cancel_o     (chan_cancel),
     .chan_start_o      (chan_start),
     .chan_done_o       (chan_done),
+    .chan_discard_o    (chan_discard),
     .chan_word_i       (chan_word),
     .chan_word_valid_i (chan_word_valid),
     .chan_word_ready_o (chan_word_ready),

@@ -19,7 +19,9 @@ module tul_tx_select
     input  logic                     remainder_valid_i,
     input  class_t                   remainder_class_i,
     output cand_t                    express_cand_o,
-    output cand_t                    preempt_cand_o
+    output cand_t                    preempt_cand_o,
+    output logic       [Classes-1:0] head_drop_o,
+    output drop_event_t              head_drop_event_o
 );
 
   // FIT
@@ -138,5 +140,9 @@ module tul_tx_select
       SameClassBothCands,
       express_cand_o.valid && preempt_cand_o.valid && express_cand_o.tclass == preempt_cand_o.tclass,
       clk_i, rst_ni)
+
+  // HEAD DROP, NOT YET BUILT
+  assign head_drop_o = '0;
+  assign head_drop_event_o = '0;
 
 endmodule

@@ -235,7 +235,7 @@ module tb;
   logic prev_row_wait = 1'b0;
 
   // COVERAGE
-  int cov_reason[NumDropReasons];
+  int cov_reason[NumFabricDropReasons];
   int cov_commit = 0;
   int cov_abort = 0;
   int cov_orphan = 0;
@@ -1379,7 +1379,7 @@ module tb;
       hand_outcome[i] = -1;
       hand_class[i]   = -1;
     end
-    for (int i = 0; i < NumDropReasons; i++) begin
+    for (int i = 0; i < NumFabricDropReasons; i++) begin
       cov_reason[i] = 0;
     end
     for (int c = 0; c < Classes; c++) begin
@@ -1423,7 +1423,7 @@ module tb;
              cov_reason[DropShort], cov_reason[DropLong], cov_reason[DropKeep],
              cov_reason[DropNoCell], cov_reason[DropAborted], cov_double);
     $display("grants from the shared pool %0d", cov_grant_shared);
-    for (int i = 0; i < NumDropReasons; i++) begin
+    for (int i = 0; i < NumFabricDropReasons; i++) begin
       if (cov_reason[i] == 0) begin
         fail($sformatf("drop reason %0d never seen", i));
       end

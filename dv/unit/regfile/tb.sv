@@ -88,6 +88,9 @@ module tb;
       .cells_held_i      (cells_held),
       .credit_i          (credit),
       .drop_event_i      (drop_event),
+      .tx_discard_i      ('0),
+      .head_drop_i       ('0),
+      .cqf_overrun_i     ('0),
       .orphan_word_i     (orphan_word),
       .tx_frame_i        (tx_frame),
       .hold_advance_i    (hold_advance),
@@ -126,7 +129,7 @@ module tb;
   // Events are driven at the falling edge and counted by the model at the rising edge, so a
   // read sampled in its access cycle sees the count before that cycle's events.
   int unsigned model_tx         [Classes];
-  int unsigned model_drop       [Classes] [NumDropReasons];
+  int unsigned model_drop       [Classes] [NumFabricDropReasons];
   int unsigned model_orphan = 0;
   bit          events_on = 1'b0;
 
@@ -136,7 +139,7 @@ module tb;
       tx_frame.tclass <= class_t'(pick(Classes));
       drop_event.valid <= pick(4) == 0;
       drop_event.tclass <= class_t'(pick(Classes));
-      drop_event.reason <= drop_reason_e'(pick(NumDropReasons));
+      drop_event.reason <= drop_reason_e'(pick(NumFabricDropReasons));
       orphan_word <= pick(5) == 0;
     end else begin
       tx_frame.valid <= 1'b0;
@@ -149,7 +152,7 @@ module tb;
     if (!rst_n) begin
       for (int c = 0; c < Classes; c++) begin
         model_tx[c] = 0;
-        for (int r = 0; r < NumDropReasons; r++) begin
+        for (int r = 0; r < NumFabricDropReasons; r++) begin
           model_drop[c][r] = 0;
         end
       end
@@ -168,13 +171,13 @@ module tb;
   end
 
   int unsigned snap_tx[Classes];
-  int unsigned snap_drop[Classes][NumDropReasons];
+  int unsigned snap_drop[Classes][NumFabricDropReasons];
   int unsigned snap_orphan;
 
   task automatic snapshot();
     for (int c = 0; c < Classes; c++) begin
       snap_tx[c] = model_tx[c];
-      for (int r = 0; r < NumDropReasons; r++) begin
+      for (int r = 0; r < NumFabricDropReasons; r++) begin
         snap_drop[c][r] = model_drop[c][r];
       end
     end
