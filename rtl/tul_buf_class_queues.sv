@@ -12,23 +12,27 @@ module tul_buf_class_queues
     input logic        pop_i [Classes],
 
     output head_info_t head_o     [Classes],
-    output cell_t      head_cell_o[Classes]
+    output cell_t      head_cell_o[Classes],
+    output cell_t      head_last_o[Classes],
+    output logic       pop_ready_o[Classes]   // the frame after the head is known or absent
 );
 
   `include "tul_assert.svh"
 
-  localparam int unsigned DescWidth = CellWidth + LenWidth;
+  localparam int unsigned DescWidth = 2 * CellWidth + LenWidth;
   localparam int unsigned ClassIndexWidth = (Classes > 1) ? $clog2(Classes) : 1;
 
   typedef struct packed {
     logic  known;
     cell_t cell_id;
+    cell_t last_cell;
     len_t  length;
   } frame_ref_t;
 
   // The descriptor of frame f holds the cell and length of the frame queued after f.
   typedef struct packed {
     cell_t next_cell;
+    cell_t next_last;
     len_t  next_length;
   } desc_t;
 
@@ -57,15 +61,17 @@ module tul_buf_class_queues
   always_comb begin
     frame_ref_t pushed;
     frame_ref_t refilled;
-    pushed.known     = 1'b1;
-    pushed.cell_id   = push_i.cell_id;
-    pushed.length    = push_i.length;
-    refilled.known   = 1'b1;
-    refilled.cell_id = desc_rdata.next_cell;
-    refilled.length  = desc_rdata.next_length;
+    pushed.known       = 1'b1;
+    pushed.cell_id     = push_i.cell_id;
+    pushed.last_cell   = push_i.last_cell;
+    pushed.length      = push_i.length;
+    refilled.known     = 1'b1;
+    refilled.cell_id   = desc_rdata.next_cell;
+    refilled.last_cell = desc_rdata.next_last;
+    refilled.length    = desc_rdata.next_length;
 
-    desc_write       = 1'b0;
-    desc_write_addr  = '0;
+    desc_write         = 1'b0;
+    desc_write_addr    = '0;
     for (int unsigned c = 0; c < Classes; c++) begin
       cell_count_t remaining;
       frame_ref_t head;
@@ -126,6 +132,7 @@ module tul_buf_class_queues
   assign desc_req = desc_write || refill_read;
   assign desc_addr = desc_write ? desc_write_addr : head_q[refill_class].cell_id;
   assign desc_wdata.next_cell = push_i.cell_id;
+  assign desc_wdata.next_last = push_i.last_cell;
   assign desc_wdata.next_length = push_i.length;
 
   tul_ram_sp #(
@@ -167,6 +174,8 @@ module tul_buf_class_queues
   for (genvar c = 0; c < Classes; c++) begin : g_head
     assign head_o[c] = {count_q[c] != '0, head_q[c].length};
     assign head_cell_o[c] = head_q[c].cell_id;
+    assign head_last_o[c] = head_q[c].last_cell;
+    assign pop_ready_o[c] = count_q[c] < cell_count_t'(2) || second_q[c].known;
 
     // ASSERTIONS
     `TUL_ASSERT(PopNonEmpty, pop_i[c] |-> count_q[c] != '0, clk_i, rst_ni)

@@ -20,7 +20,8 @@ module tul_buf_free_list
     input cell_t chain_to_i,
 
     // RETURNED CHAINS
-    input chain_t return_i[Returns],
+    input  chain_t return_i     [Returns],
+    output logic   return_room_o,           // every port can return a chain this cycle
 
     // LINK READS OF THE CHANNELS
     input  link_req_t link_req_i  [Readers],
@@ -92,6 +93,7 @@ module tul_buf_free_list
   end
 
   assign prefetch_room = (prefetch_count_q < (PrefetchPtrWidth + 1)'(PrefetchDepth));
+  assign return_room_o = (return_count_q <= (ReturnPtrWidth + 1)'(ReturnDepth - Returns));
   assign return_head = return_q[return_rd_q];
   assign unused_return_valid = return_head.valid;
 

@@ -33,6 +33,7 @@ package tul_buf_pkg;
     logic   valid;
     class_t tclass;
     cell_t  cell_id;
+    cell_t  last_cell;
     len_t   length;
   } queue_push_t;
 

@@ -9,10 +9,12 @@ module tul_buf_read_chan
     // CONTROL
     input  chan_reserve_t reserve_i,
     input  cell_t         reserve_cell_i,
+    input  cell_t         reserve_last_i,
     input  len_t          reserve_length_i,
     input  logic          cancel_i,
     input  logic          start_i,
     input  logic          done_i,
+    input  logic          discard_i,         // drop the started frame unsent
     output class_t        start_class_o,
     output logic          on_wire_o,
     output logic          opening_o,
@@ -50,6 +52,7 @@ module tul_buf_read_chan
     frame_id_t                 id;
     class_t                    tclass;
     cell_t                     first_cell;
+    cell_t                     last_cell;
     frame_cells_t              cells;
     frame_rows_t               rows;
     logic [WordInRowWidth-1:0] last_words_m1;     // words in the final row, minus one
@@ -82,6 +85,7 @@ module tul_buf_read_chan
   logic [FifoPtrWidth:0] fifo_count_q;
   logic [FifoPtrWidth:0] fifo_count_d;
   logic [FifoPtrWidth-1:0] fifo_wr_d;
+  logic [FifoPtrWidth-1:0] fifo_rd_d;
   logic row_write;
   logic [WordInRowWidth-1:0] word_index_q;
   row_meta_t head_meta;
@@ -92,7 +96,7 @@ module tul_buf_read_chan
   logic fetch_valid;
   logic fetch_slot;
   frame_t target;
-  logic [ClassWidth+CellWidth+FifoPtrWidth+1:0] unused_target;
+  logic [ClassWidth+2*CellWidth+FifoPtrWidth+1:0] unused_target;
   logic crossing;
   cell_t row_cell;
   logic row_want;
@@ -118,6 +122,8 @@ module tul_buf_read_chan
   logic cancel_slot;
   logic slots_full;
   logic cancel;
+  logic finish;  // the front frame leaves the channel, sent or discarded
+  logic discard_head;  // the FIFO head row belongs to the discarded frame
 
   function automatic logic [KeepWidth-1:0] keep_of(logic [1:0] tail_bytes);
     unique case (tail_bytes)
@@ -142,6 +148,7 @@ module tul_buf_read_chan
 
   assign cancel_slot = pending_slot;
   assign cancel = cancel_i && pending_valid;
+  assign finish = done_i || discard_i;
 
   assign start_class_o = frame_q[pending_slot].tclass;
 
@@ -159,12 +166,14 @@ module tul_buf_read_chan
   end
 
   assign target = frame_q[fetch_slot];
-  assign unused_target = {target.valid, target.tclass, target.first_cell, target.fifo_rows};
+  assign unused_target = {
+    target.valid, target.tclass, target.first_cell, target.last_cell, target.fifo_rows
+  };
   assign next_here = next_known_q && next_frame_q == target.id;
   assign crossing = (target.fetch_rows[RowInCellWidth-1:0] == '0) && (target.fetch_rows != '0);
   assign row_cell = crossing ? next_cell_q : target.fetch_cell;
 
-  assign row_want = fetch_valid && (!crossing || next_here) && !cancel_i &&
+  assign row_want = fetch_valid && (!crossing || next_here) && !cancel_i && !discard_i &&
       ((fifo_count_q + (FifoPtrWidth + 1)'(row_busy_q)) < (FifoPtrWidth + 1)'(FifoRows));
 
   assign row_req_o.valid = row_want;
@@ -180,7 +189,7 @@ module tul_buf_read_chan
   end
 
   // CHAIN WALK
-  assign link_req_o.valid = fetch_valid && !next_here && !link_busy_q && !cancel_i &&
+  assign link_req_o.valid = fetch_valid && !next_here && !link_busy_q && !cancel_i && !discard_i &&
       (target.fetch_cell_index < target.cells - 1'b1);
   assign link_req_o.cell_id = target.fetch_cell;
 
@@ -203,9 +212,9 @@ module tul_buf_read_chan
 
   // DONE RETURN
   always_comb begin
-    return_o.valid = done_i;
+    return_o.valid = finish;
     return_o.first = frame_q[front_q].first_cell;
-    return_o.last  = frame_q[front_q].fetch_cell;
+    return_o.last  = frame_q[front_q].last_cell;
     return_o.count = frame_q[front_q].cells;
     return_class_o = frame_q[front_q].tclass;
   end
@@ -239,7 +248,7 @@ module tul_buf_read_chan
       end
 
       // Done, cancel and start
-      if (done_i && front_q == 1'(slot)) begin
+      if (finish && front_q == 1'(slot)) begin
         frame.valid = 1'b0;
       end
       if (cancel && cancel_slot == 1'(slot)) begin
@@ -252,7 +261,7 @@ module tul_buf_read_chan
     end
 
     front_d = front_q;
-    if (done_i || (cancel && cancel_slot == front_q)) begin
+    if (finish || (cancel && cancel_slot == front_q)) begin
       front_d = !front_q;
     end
 
@@ -270,6 +279,7 @@ module tul_buf_read_chan
     fresh.id = new_id;
     fresh.tclass = reserve_i.tclass;
     fresh.first_cell = reserve_cell_i;
+    fresh.last_cell = reserve_last_i;
     fresh.cells = frame_cells_t'((reserve_length_i + len_t'(CellBytes - 1)) >> 7);
     fresh.rows = frame_rows_t'((reserve_length_i + len_t'(RowBytes - 1)) >> 5);
     fresh.last_words_m1 = WordInRowWidth'(words - 1'b1);
@@ -324,7 +334,11 @@ module tul_buf_read_chan
       if (cancel && next_frame_q == frame_q[cancel_slot].id) begin
         next_known_q <= 1'b0;
       end
-      if (link_accept && !(cancel && link_frame_q == frame_q[cancel_slot].id)) begin
+      if (discard_i && next_frame_q == frame_q[front_q].id) begin
+        next_known_q <= 1'b0;
+      end
+      if (link_accept && !(cancel && link_frame_q == frame_q[cancel_slot].id) &&
+          !(discard_i && link_frame_q == frame_q[front_q].id)) begin
         next_known_q <= 1'b1;
         next_cell_q  <= link_rdata_i;
         next_frame_q <= link_frame_q;
@@ -334,11 +348,18 @@ module tul_buf_read_chan
 
   // ROW FIFO
   // A cancelled frame is always the youngest in the FIFO, so its rows are dropped by winding the
-  // write pointer back.
+  // write pointer back. A discarded frame is the oldest, so its rows are skipped at the read side.
+  assign discard_head = discard_i && (fifo_count_q != '0) && head_meta.id == frame_q[front_q].id;
+
   always_comb begin
-    row_write = row_accept && !(cancel && row_meta_q.id == frame_q[cancel_slot].id);
+    row_write = row_accept && !(cancel && row_meta_q.id == frame_q[cancel_slot].id) &&
+        !(discard_i && row_meta_q.id == frame_q[front_q].id);
     fifo_count_d = fifo_count_q;
     fifo_wr_d = fifo_wr_q;
+    fifo_rd_d = fifo_rd_q;
+    if (row_pop) begin
+      fifo_rd_d = fifo_rd_d + 1'b1;
+    end
     if (row_write) begin
       fifo_wr_d = fifo_wr_d + 1'b1;
       fifo_count_d = fifo_count_d + 1'b1;
@@ -351,6 +372,14 @@ module tul_buf_read_chan
       fifo_count_d = fifo_count_d - frame_q[cancel_slot].fifo_rows;
       if (row_pop && head_meta.id == frame_q[cancel_slot].id) begin
         fifo_wr_d = fifo_wr_d + 1'b1;
+        fifo_count_d = fifo_count_d + 1'b1;
+      end
+    end
+    if (discard_i) begin
+      fifo_rd_d = fifo_rd_d + FifoPtrWidth'(frame_q[front_q].fifo_rows);
+      fifo_count_d = fifo_count_d - frame_q[front_q].fifo_rows;
+      if (row_pop && head_meta.id == frame_q[front_q].id) begin
+        fifo_rd_d = fifo_rd_d - 1'b1;
         fifo_count_d = fifo_count_d + 1'b1;
       end
     end
@@ -372,11 +401,11 @@ module tul_buf_read_chan
     end else begin
       fifo_wr_q    <= fifo_wr_d;
       fifo_count_q <= fifo_count_d;
-      if (row_pop) begin
-        fifo_rd_q <= fifo_rd_q + 1'b1;
-      end
+      fifo_rd_q    <= fifo_rd_d;
 
-      if (cancel && (fifo_count_q != '0) && head_meta.id == frame_q[cancel_slot].id) begin
+      if (discard_head) begin
+        word_index_q <= '0;
+      end else if (cancel && (fifo_count_q != '0) && head_meta.id == frame_q[cancel_slot].id) begin
         word_index_q <= '0;
       end else if (row_pop) begin
         word_index_q <= '0;
@@ -395,6 +424,12 @@ module tul_buf_read_chan
   `TUL_ASSERT_NEVER(CancelAndStart, cancel_i && start_i, clk_i, rst_ni)
   `TUL_ASSERT(DoneStarted, done_i |-> frame_q[front_q].valid && frame_q[front_q].started, clk_i,
               rst_ni)
+  `TUL_ASSERT(DiscardStarted, discard_i |-> frame_q[front_q].valid && frame_q[front_q].started,
+              clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(DiscardAndDone, discard_i && done_i, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(DoneLastCell,
+                    done_i && frame_q[front_q].fetch_cell != frame_q[front_q].last_cell, clk_i,
+                    rst_ni)
   `TUL_ASSERT(DoneFetched, done_i |-> frame_q[front_q].fetch_rows == frame_q[front_q].rows, clk_i,
               rst_ni)
   `TUL_ASSERT(DoneDrained, done_i |-> frame_q[front_q].fifo_rows == '0, clk_i, rst_ni)

@@ -22,15 +22,15 @@ module tul_buffer_mgr
     output head_info_t  head_o      [Classes],
 
     // READ CHANNELS
-    input  chan_reserve_t       chan_reserve_i   [2],
-    input  logic          [1:0] chan_cancel_i,
-    input  logic          [1:0] chan_start_i,
-    input  logic          [1:0] chan_done_i,
-    input  logic          [1:0] chan_discard_i,  // end a started frame unsent, return its chain
-    input  logic  [Classes-1:0] head_drop_i,     // remove an unreserved head frame unread
-    output chan_word_t          chan_word_o      [2],
-    output logic          [1:0] chan_word_valid_o,
-    input  logic          [1:0] chan_word_ready_i
+    input chan_reserve_t chan_reserve_i[2],
+    input logic [1:0] chan_cancel_i,
+    input logic [1:0] chan_start_i,
+    input logic [1:0] chan_done_i,
+    input logic [1:0] chan_discard_i,  // end a started frame unsent, return its chain
+    input logic [Classes-1:0] head_drop_i,  // remove an unreserved head frame unread
+    output chan_word_t chan_word_o[2],
+    output logic [1:0] chan_word_valid_o,
+    input logic [1:0] chan_word_ready_i
 );
 
   `include "tul_assert.svh"
@@ -41,7 +41,7 @@ module tul_buffer_mgr
   localparam int unsigned OpenCountWidth = 2;
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned PendingPtrWidth = 2;
-  localparam int unsigned ReturnPorts = 3;
+  localparam int unsigned ReturnPorts = 4;
   localparam int unsigned MaxFrameCells = 16;  // a 2044-byte frame
 
   typedef logic [RecordPtrWidth-1:0] record_ptr_t;
@@ -72,6 +72,7 @@ module tul_buffer_mgr
   logic opening;
   class_t commit_class;
   cell_t commit_cell;
+  cell_t commit_last;
   record_t aborted;
 
   // PENDING REQUESTS
@@ -97,6 +98,7 @@ module tul_buffer_mgr
   cell_t chain_from;
   chain_t returns[ReturnPorts];
   chain_t abort_return;
+  logic return_room;
   link_req_t link_req[2];
   logic link_gnt[2];
   cell_t link_rdata;
@@ -111,7 +113,18 @@ module tul_buffer_mgr
   // CLASS QUEUES
   queue_push_t queue_push;
   logic queue_pop[Classes];
+  head_info_t queue_head[Classes];
   cell_t head_cell[Classes];
+  cell_t head_last[Classes];
+  logic pop_ready[Classes];
+
+  // HEAD DROP
+  logic [Classes-1:0] drop_pending_q;
+  logic [Classes-1:0] drop_pending_d;
+  logic [Classes-1:0] drop_ready;
+  logic [Classes-1:0] drop_now;
+  chain_t drop_return;
+  class_t drop_class;
 
   // CHANNELS
   class_t start_class[2];
@@ -119,6 +132,7 @@ module tul_buffer_mgr
   chan_reserve_t [1:0] reserves;
   class_t reserve_class[2];
   cell_t reserve_cell[2];
+  cell_t reserve_last[2];
   len_t reserve_length[2];
   logic chan_on_wire[2];
   logic chan_opening[2];
@@ -233,6 +247,7 @@ module tul_buffer_mgr
     // A new frame always takes a spare slot, so neither read sees it
     commit_class = record_d[oldest_slot].tclass;
     commit_cell = record_d[oldest_slot].first;
+    commit_last = record_d[oldest_slot].last;
     aborted = record_d[newest_slot];
   end
 
@@ -241,6 +256,7 @@ module tul_buffer_mgr
     queue_push.valid = commit_i.valid;
     queue_push.tclass = commit_class;
     queue_push.cell_id = commit_cell;
+    queue_push.last_cell = commit_last;
     queue_push.length = commit_i.length;
 
     abort_return.valid = abort_i && (aborted.delivered != '0);
@@ -250,6 +266,7 @@ module tul_buffer_mgr
     returns[0] = abort_return;
     returns[1] = chan_return[0];
     returns[2] = chan_return[1];
+    returns[3] = drop_return;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -316,18 +333,19 @@ module tul_buffer_mgr
       .Returns(ReturnPorts),
       .Readers(2)
   ) u_free_list (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .take_i      (serve_take),
-      .cell_valid_o(free_cell_valid),
-      .cell_o      (free_cell),
-      .chain_wr_i  (chain_wr),
-      .chain_from_i(chain_from),
-      .chain_to_i  (free_cell),
-      .return_i    (returns),
-      .link_req_i  (link_req),
-      .link_gnt_o  (link_gnt),
-      .link_rdata_o(link_rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .take_i       (serve_take),
+      .cell_valid_o (free_cell_valid),
+      .cell_o       (free_cell),
+      .chain_wr_i   (chain_wr),
+      .chain_from_i (chain_from),
+      .chain_to_i   (free_cell),
+      .return_i     (returns),
+      .return_room_o(return_room),
+      .link_req_i   (link_req),
+      .link_gnt_o   (link_gnt),
+      .link_rdata_o (link_rdata)
   );
 
   // OCCUPANCY COUNTERS
@@ -347,6 +365,9 @@ module tul_buffer_mgr
         free_d = free_d + cell_count_t'(done_return[ch].count);
       end
     end
+    if (drop_return.valid) begin
+      free_d = free_d + cell_count_t'(drop_return.count);
+    end
 
     for (int unsigned c = 0; c < Classes; c++) begin
       held_d[c] = held_q[c];
@@ -360,6 +381,9 @@ module tul_buffer_mgr
         if (done_return[ch].valid && chan_return_class[ch] == class_t'(c)) begin
           held_d[c] = held_d[c] - cell_count_t'(done_return[ch].count);
         end
+      end
+      if (drop_return.valid && drop_class == class_t'(c)) begin
+        held_d[c] = held_d[c] - cell_count_t'(drop_return.count);
       end
     end
   end
@@ -383,10 +407,46 @@ module tul_buffer_mgr
     assign cells_held_o[c] = held_q[c];
   end
 
+  // HEAD DROP
+  // A dropped head is hidden from selection at once and leaves its queue once the frame behind it
+  // is known, one class per cycle, while the free list can take the chain.
+  always_comb begin
+    drop_pending_d = drop_pending_q | head_drop_i;
+    drop_now = '0;
+    drop_class = '0;
+    for (int unsigned c = 0; c < Classes; c++) begin
+      drop_ready[c] = drop_pending_q[c] && pop_ready[c];
+    end
+    for (int c = Classes - 1; c >= 0; c--) begin
+      if (drop_ready[c] && return_room) begin
+        drop_now = '0;
+        drop_now[c] = 1'b1;
+        drop_class = class_t'(c);
+      end
+    end
+    drop_pending_d = drop_pending_d & ~drop_now;
+
+    drop_return.valid = drop_now != '0;
+    drop_return.first = head_cell[drop_class];
+    drop_return.last = head_last[drop_class];
+    drop_return.count = frame_cells_t'((heads[drop_class].length + len_t'(CellBytes - 1)) >> 7);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_pending_q <= '0;
+    end else begin
+      drop_pending_q <= drop_pending_d;
+    end
+  end
+
   // CLASS QUEUES
   for (genvar c = 0; c < Classes; c++) begin : g_pop
     assign queue_pop[c] = (chan_start_i[0] && start_class[0] == class_t'(c)) ||
-                          (chan_start_i[1] && start_class[1] == class_t'(c));
+                          (chan_start_i[1] && start_class[1] == class_t'(c)) || drop_now[c];
+    head_info_t queued;
+    assign queued = queue_head[c];
+    assign head_o[c] = {queued.valid && !drop_pending_q[c], queued.length};
   end
 
   tul_buf_class_queues #(
@@ -396,19 +456,22 @@ module tul_buffer_mgr
       .rst_ni     (rst_ni),
       .push_i     (queue_push),
       .pop_i      (queue_pop),
-      .head_o     (head_o),
-      .head_cell_o(head_cell)
+      .head_o     (queue_head),
+      .head_cell_o(head_cell),
+      .head_last_o(head_last),
+      .pop_ready_o(pop_ready)
   );
 
   // READ CHANNELS
   for (genvar c = 0; c < Classes; c++) begin : g_head_copy
-    assign heads[c] = head_o[c];
+    assign heads[c] = queue_head[c];
   end
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_reserve
     assign reserves[ch]       = chan_reserve_i[ch];
     assign reserve_class[ch]  = reserves[ch].tclass;
     assign reserve_cell[ch]   = head_cell[reserve_class[ch]];
+    assign reserve_last[ch]   = head_last[reserve_class[ch]];
     assign reserve_length[ch] = heads[reserve_class[ch]].length;
   end
 
@@ -418,10 +481,12 @@ module tul_buffer_mgr
         .rst_ni          (rst_ni),
         .reserve_i       (chan_reserve_i[ch]),
         .reserve_cell_i  (reserve_cell[ch]),
+        .reserve_last_i  (reserve_last[ch]),
         .reserve_length_i(reserve_length[ch]),
         .cancel_i        (chan_cancel_i[ch]),
         .start_i         (chan_start_i[ch]),
         .done_i          (chan_done_i[ch]),
+        .discard_i       (chan_discard_i[ch]),
         .start_class_o   (start_class[ch]),
         .on_wire_o       (chan_on_wire[ch]),
         .opening_o       (chan_opening[ch]),
@@ -514,10 +579,15 @@ module tul_buffer_mgr
   `TUL_ASSERT(ReserveHeadPreempt,
               chan_reserve_i[1].valid |-> head_o[chan_reserve_i[1].tclass].valid, clk_i, rst_ni)
 
-  // DISCARD AND HEAD DROP, NOT YET BUILT
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_discard;
-  assign unused_discard = ^{chan_discard_i, head_drop_i};
-  /* verilator lint_on UNUSEDSIGNAL */
+  for (genvar c = 0; c < Classes; c++) begin : g_drop_check
+    `TUL_ASSERT(DropQueued, head_drop_i[c] |-> head_o[c].valid, clk_i, rst_ni)
+    `TUL_ASSERT_NEVER(DropReserved,
+                      drop_now[c] && ((chan_reserve_i[0].valid && chan_reserve_i[0].tclass == class_t'(c)) ||
+                                      (chan_reserve_i[1].valid && chan_reserve_i[1].tclass == class_t'(c)) ||
+                                      (chan_start_i[0] && start_class[0] == class_t'(c)) ||
+                                      (chan_start_i[1] && start_class[1] == class_t'(c))),
+                      clk_i, rst_ni)
+  end
+  `TUL_ASSERT_NEVER(DropTwice, |(head_drop_i & drop_pending_q), clk_i, rst_ni)
 
 endmodule

@@ -6,22 +6,22 @@ module tul_tx_select
 #(
     parameter int unsigned Classes = NumClasses
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  head_info_t               head_i           [Classes],
-    input  gate_info_t               gate_info_i      [Classes],
-    input  logic       [Classes-1:0] shaper_eligible_i,
-    input  class_cfg_t               class_cfg_i      [Classes],
-    input  link_rate_e               link_rate_i,
-    input  logic                     hold_i,
-    input  logic                     preempt_active_i,
-    input  logic       [Classes-1:0] class_busy_i,
-    input  logic                     remainder_valid_i,
-    input  class_t                   remainder_class_i,
-    output cand_t                    express_cand_o,
-    output cand_t                    preempt_cand_o,
-    output logic       [Classes-1:0] head_drop_o,
-    output drop_event_t              head_drop_event_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  head_info_t                head_i           [Classes],
+    input  gate_info_t                gate_info_i      [Classes],
+    input  logic        [Classes-1:0] shaper_eligible_i,
+    input  class_cfg_t                class_cfg_i      [Classes],
+    input  link_rate_e                link_rate_i,
+    input  logic                      hold_i,
+    input  logic                      preempt_active_i,
+    input  logic        [Classes-1:0] class_busy_i,
+    input  logic                      remainder_valid_i,
+    input  class_t                    remainder_class_i,
+    output cand_t                     express_cand_o,
+    output cand_t                     preempt_cand_o,
+    output logic        [Classes-1:0] head_drop_o,
+    output drop_event_t               head_drop_event_o
 );
 
   // FIT
@@ -51,15 +51,22 @@ module tul_tx_select
   logic [Classes-1:0] express_elig_q;
   logic [Classes-1:0] preempt_elig_d;
   logic [Classes-1:0] preempt_elig_q;
-  len_t               length_q       [Classes];
+  len_t length_q[Classes];
+  logic [Classes-1:0] drop_want;
+  logic [Classes-1:0] head_drop_d;
+  logic [Classes-1:0] head_drop_q;
+  logic [Classes-1:0] in_flight;  // picked or about to be picked, so a reservation may follow
+  cand_t express_cand_q;
+  cand_t preempt_cand_q;
 
   for (genvar c = 0; c < Classes; c++) begin : g_class
     head_info_t head;
+    gate_info_t gate;
     /* verilator lint_off UNUSEDSIGNAL */
-    gate_info_t gate;  // the longest window is not used yet
     class_cfg_t cfg;
     /* verilator lint_on UNUSEDSIGNAL */
     logic       fit;
+    logic       fit_longest;
     logic       held;
     logic       masked;
     logic       eligible;
@@ -69,10 +76,17 @@ module tul_tx_select
     assign cfg = class_cfg_i[c];
 
     assign fit = frame_fits(gate.time_left, head.length, link_rate_i);
+    assign fit_longest = frame_fits(gate.longest, head.length, link_rate_i);
     assign held = preempt_active_i & cfg.preemptable & hold_i;
     assign masked = remainder_valid_i & (remainder_class_i == class_t'(c));
     assign eligible = head.valid & gate.open & shaper_eligible_i[c] & fit & ~class_busy_i[c] &
-        ~held & ~masked;
+        ~held & ~masked & ~head_drop_q[c];
+
+    assign in_flight[c] = express_elig_q[c] | preempt_elig_q[c] |
+        (express_cand_q.valid & (express_cand_q.tclass == class_t'(c))) |
+        (preempt_cand_q.valid & (preempt_cand_q.tclass == class_t'(c)));
+    assign drop_want[c] = head.valid & ~fit_longest & ~eligible & ~class_busy_i[c] &
+        ~in_flight[c] & ~head_drop_q[c];
 
     assign express_elig_d[c] = eligible & ~(preempt_active_i & cfg.preemptable);
     assign preempt_elig_d[c] = eligible & preempt_active_i & cfg.preemptable;
@@ -98,9 +112,7 @@ module tul_tx_select
 
   // STAGE 2: STRICT PRIORITY PICK
   cand_t express_cand_d;
-  cand_t express_cand_q;
   cand_t preempt_cand_d;
-  cand_t preempt_cand_q;
 
   // The highest class index wins because later iterations override earlier ones.
   always_comb begin
@@ -141,8 +153,46 @@ module tul_tx_select
       express_cand_o.valid && preempt_cand_o.valid && express_cand_o.tclass == preempt_cand_o.tclass,
       clk_i, rst_ni)
 
-  // HEAD DROP, NOT YET BUILT
-  assign head_drop_o = '0;
-  assign head_drop_event_o = '0;
+  // HEAD DROP
+  // One class per cycle, the highest first. The class is masked in the cycle after its drop,
+  // because head_i still shows the dropped frame until the buffer manager has registered it.
+  drop_event_t head_drop_event_d;
+  drop_event_t head_drop_event_q;
+
+  always_comb begin
+    head_drop_d = '0;
+    head_drop_event_d = '0;
+    for (int c = 0; c < Classes; c++) begin
+      if (drop_want[c]) begin
+        head_drop_d = '0;
+        head_drop_d[c] = 1'b1;
+        head_drop_event_d.valid = 1'b1;
+        head_drop_event_d.tclass = class_t'(c);
+        head_drop_event_d.reason = DropNoWindow;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_drop_q <= '0;
+      head_drop_event_q <= '0;
+    end else begin
+      head_drop_q <= head_drop_d;
+      head_drop_event_q <= head_drop_event_d;
+    end
+  end
+
+  assign head_drop_o = head_drop_q;
+  assign head_drop_event_o = head_drop_event_q;
+
+  `TUL_ASSERT(DropOneHot, $onehot0(head_drop_o), clk_i, rst_ni)
+  `TUL_ASSERT(DropEventMatches, head_drop_event_o.valid == (head_drop_o != '0), clk_i, rst_ni)
+  for (genvar c = 0; c < Classes; c++) begin : g_drop_check
+    `TUL_ASSERT_NEVER(DropAndCand,
+                      head_drop_o[c] && ((express_cand_o.valid && express_cand_o.tclass == class_t'(c)) ||
+                                         (preempt_cand_o.valid && preempt_cand_o.tclass == class_t'(c))),
+                      clk_i, rst_ni)
+  end
 
 endmodule

@@ -30,6 +30,8 @@ module tb;
   logic [1:0] chan_cancel;
   logic [1:0] chan_start;
   logic [1:0] chan_done;
+  logic [1:0] chan_discard;
+  logic [Classes-1:0] head_drop;
   chan_word_t chan_word[2];
   logic [1:0] chan_word_valid;
   logic [1:0] chan_word_ready;
@@ -52,6 +54,8 @@ module tb;
       .chan_cancel_i    (chan_cancel),
       .chan_start_i     (chan_start),
       .chan_done_i      (chan_done),
+      .chan_discard_i   (chan_discard),
+      .head_drop_i      (head_drop),
       .chan_word_o      (chan_word),
       .chan_word_valid_o(chan_word_valid),
       .chan_word_ready_i(chan_word_ready)
@@ -891,6 +895,8 @@ module tb;
     chan_cancel = '0;
     chan_start = '0;
     chan_done = '0;
+    chan_discard = '0;
+    head_drop = '0;
     chan_word_ready = '0;
 
     rst_n = 1'b0;

@@ -143,7 +143,7 @@ module tb;
     end
     assign class_cfg[c] = cfg;
     assign head[c] = {head_valid[c], head_len[c]};
-    assign gate_info[c] = '{open: gate_open[c], time_left: time_left[c], longest: TimeLeftMax};
+    assign gate_info[c] = {gate_open[c], time_left[c], TimeLeftMax};
   end
 
   assign chan_word[ChanExpress] = {word_data, word_keep, word_last};
