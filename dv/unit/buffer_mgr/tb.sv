@@ -13,6 +13,7 @@ module tb;
   localparam int StallCycles = 20_000;
   localparam int AllocLatencyMax = 4;
   localparam int LineRateCycles = 21;
+  localparam int DropWaitMax = 24;  // head drop to its chain return, eight classes at once
 
   // DUT CONNECTIONS
   logic clk;
@@ -180,6 +181,12 @@ module tb;
   int line_frames;
   int crossing_sent;
   int settle;
+  bit channel_discarding[2];
+
+  // HEAD DROPS
+  bit drop_waiting[Classes];
+  int drop_seq[Classes];
+  int drop_cycle[Classes];
 
   // SCENARIO COUNTS
   int seen_cancel;
@@ -194,6 +201,10 @@ module tb;
   int seen_recycle;
   int seen_append;
   int seen_list_pop;
+  int seen_head_drop;
+  int seen_head_drop_multi;
+  int seen_chan_discard;
+  int seen_chan_discard_behind;  // with a reserved frame behind it
 
   // WORD CONTENT
   function automatic logic [31:0] word_data(int seq, int index);
@@ -583,6 +594,7 @@ module tb;
     chan_cancel[ch] = 1'b0;
     chan_start[ch] = 1'b0;
     chan_done[ch] = 1'b0;
+    chan_discard[ch] = 1'b0;
     chan_word_ready[ch] = 1'b0;
     if (phase == PhaseFill || phase == PhaseOverflow || phase == PhaseRefill) return;
 
@@ -600,6 +612,32 @@ module tb;
       release_cells(seq, ceil_div(frame_length[seq], CellBytes));
       frames_done++;
       remove_frame(ch, 0);
+    end
+
+    // Discard a started frame part way, as the transmit path does with a remainder that has no
+    // window left. Its rows are still in the FIFO, so the consumer stays idle in this cycle.
+    channel_discarding[ch] = 1'b0;
+    if (phase == PhaseRandom && channel_count[ch] > 0 && channel_started[ch][0] &&
+        channel_last_pop[ch][0] < 0 && $urandom_range(0, 299) == 0) begin
+      int seq;
+      int c;
+      int cells;
+      chain_t returned;
+      seq = channel_seq[ch][0];
+      c = frame_class[seq];
+      cells = ceil_div(frame_length[seq], CellBytes);
+      returned = dut.chan_return[ch];
+      chan_discard[ch] = 1'b1;
+      channel_discarding[ch] = 1'b1;
+      seen_chan_discard++;
+      if (channel_count[ch] > 1) seen_chan_discard_behind++;
+      check_chain($sformatf("channel %0d discard", ch), returned, seq);
+      model_free += cells;
+      model_held[c] -= cells;
+      release_cells(seq, cells);
+      frames_done++;
+      remove_frame(ch, 0);
+      channel_prev_last[ch] = cycle;
     end
 
     // Start or cancel the reserved frame
@@ -663,7 +701,7 @@ module tb;
 
     // Consumer
     k = -1;
-    for (int j = 0; j < channel_count[ch]; j++) begin
+    for (int j = 0; j < channel_count[ch] && !channel_discarding[ch]; j++) begin
       if (k < 0 && channel_last_pop[ch][j] < 0 && channel_reserved_at[ch][j] < cycle) k = j;
     end
     if (k >= 0) begin
@@ -760,6 +798,92 @@ module tb;
     end
   endtask
 
+  // The returned chain must be exactly the frame's cells, first to last. A channel discard is
+  // checked in the cycle it is driven, before its valid has settled, so valid is left out there.
+  task automatic check_chain(input string where, input chain_t returned, input int seq);
+    int cells;
+    cells = ceil_div(frame_length[seq], CellBytes);
+    if (int'(returned.count) != cells ||
+        int'(returned.first) != frame_cell[seq][0] || int'(returned.last) != frame_cell[seq][cells-1])
+    begin
+      fail($sformatf(
+           "%s of frame %0d returns valid %b cells %0d..%0d count %0d, model %0d..%0d count %0d",
+           where,
+           seq,
+           returned.valid,
+           returned.first,
+           returned.last,
+           returned.count,
+           frame_cell[seq][0],
+           frame_cell[seq][cells-1],
+           cells
+           ));
+    end
+  endtask
+
+  // HEAD DROPS
+  // A head frame that is not reserved is dropped now and then. It must vanish from head_o at once,
+  // and its chain must come back whole within DropWaitMax cycles.
+  task automatic drive_head_drop();
+    head_drop = '0;
+    for (int c = 0; c < Classes; c++) begin
+      if (drop_waiting[c] && cycle - drop_cycle[c] > DropWaitMax) begin
+        fail($sformatf("head drop of class %0d not returned after %0d cycles", c, DropWaitMax));
+        drop_waiting[c] = 1'b0;
+      end
+    end
+    if (phase != PhaseRandom || $urandom_range(0, 149) != 0) return;
+    for (int j = 0; j < Classes; j++) begin
+      int c;
+      c = (j + cycle) % Classes;
+      if (!drop_waiting[c] && !class_reserved[c] && cycle >= class_free_at[c] &&
+          queue_rd[c] != queue_wr[c] && head_valid(c) && head_drop == '0) begin
+        int seq;
+        seq = queue_seq[c][queue_rd[c]%FrameSlots];
+        head_drop[c] = 1'b1;
+        drop_waiting[c] = 1'b1;
+        drop_seq[c] = seq;
+        drop_cycle[c] = cycle;
+        queue_rd[c]++;
+        head_since[c] = cycle + DropWaitMax;
+        class_free_at[c] = cycle + DropWaitMax;
+      end
+    end
+  endtask
+
+  task automatic check_head_drops();
+    chain_t returned;
+    int c;
+    for (int j = 0; j < Classes; j++) begin
+      if (drop_waiting[j] && head_valid(j)) begin
+        fail($sformatf("head_o[%0d] valid while its dropped head waits", j));
+      end
+    end
+    returned = dut.drop_return;
+    if (!returned.valid) return;
+    c = int'(dut.drop_class);
+    if (!drop_waiting[c]) begin
+      fail($sformatf("head of class %0d returned without a drop", c));
+      return;
+    end
+    begin
+      int seq;
+      int cells;
+      seq = drop_seq[c];
+      cells = ceil_div(frame_length[seq], CellBytes);
+      check_chain("head drop", returned, seq);
+      seen_head_drop++;
+      if (cells > 1) seen_head_drop_multi++;
+      model_free += cells;
+      model_held[c] -= cells;
+      release_cells(seq, cells);
+      frames_done++;
+      drop_waiting[c] = 1'b0;
+      head_since[c] = cycle + 1;
+      class_free_at[c] = cycle + 2;
+    end
+  endtask
+
   task automatic count_scenarios();
     if (dut.serve_discard) seen_discard++;
     if (dut.pending_push) seen_alloc_wait++;
@@ -789,7 +913,7 @@ module tb;
 
   // READ REQUEST HOLD
   // A data RAM read that loses arbitration must stay raised, with its address, until it is
-  // granted. Only a cancel on the channel may withdraw it. Sampled at the rising edge, where the
+  // granted. Only a cancel or a discard on the channel may withdraw it. Sampled at the rising edge, where the
   // inputs driven at the falling edge have settled.
   row_req_t held_request[2];
   bit held_valid[2];
@@ -801,7 +925,8 @@ module tb;
         row_req_t held;
         request = dut.read_req[ch];
         held = held_request[ch];
-        if (held_valid[ch] && !chan_cancel[ch] && (!request.valid || request.addr != held.addr))
+        if (held_valid[ch] && !chan_cancel[ch] && !chan_discard[ch] &&
+            (!request.valid || request.addr != held.addr))
         begin
           fail($sformatf("channel %0d: read of row %0h withdrawn before its grant", ch, held.addr));
         end
@@ -864,6 +989,10 @@ module tb;
     seen_recycle = 0;
     seen_append = 0;
     seen_list_pop = 0;
+    seen_head_drop = 0;
+    seen_head_drop_multi = 0;
+    seen_chan_discard = 0;
+    seen_chan_discard_behind = 0;
     wait_enqueue = 0;
     worst_wait_enqueue = 0;
     worst_latency_idle = 0;
@@ -878,6 +1007,7 @@ module tb;
       head_since[c] = 0;
       class_reserved[c] = 1'b0;
       class_free_at[c] = 0;
+      drop_waiting[c] = 1'b0;
     end
     for (int ch = 0; ch < 2; ch++) begin
       channel_count[ch] = 0;
@@ -887,6 +1017,7 @@ module tb;
       worst_wait[ch] = 0;
       wait_now[ch] = 0;
       chan_reserve[ch] = '0;
+      channel_discarding[ch] = 1'b0;
     end
     alloc_req = '0;
     row_wr = '0;
@@ -921,6 +1052,8 @@ module tb;
       if (abort_wr - abort_rd > 1) fail("two aborts waiting");
       drive_channel(int'(ChanExpress));
       drive_channel(int'(ChanPreemptable));
+      check_head_drops();
+      drive_head_drop();
 
       if (chan_done != 0 || abort || commit.valid) last_progress = cycle;
 
@@ -1023,6 +1156,8 @@ module tb;
     chan_cancel = '0;
     chan_start = '0;
     chan_done = '0;
+    chan_discard = '0;
+    head_drop = '0;
     chan_word_ready = '0;
     chan_reserve[0] = '0;
     chan_reserve[1] = '0;
@@ -1039,7 +1174,7 @@ module tb;
     if (row_rd != row_wr_ptr || row_busy) return 1'b0;
     if (channel_count[0] != 0 || channel_count[1] != 0) return 1'b0;
     for (int c = 0; c < Classes; c++) begin
-      if (queue_rd[c] != queue_wr[c]) return 1'b0;
+      if (queue_rd[c] != queue_wr[c] || drop_waiting[c]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -1074,7 +1209,11 @@ module tb;
              seen_append, seen_list_pop);
     $display("scenarios: abort ahead of an older commit %0d, commit and abort together %0d",
              seen_abort_before_commit, seen_commit_with_abort);
-    if (seen_cancel == 0 || seen_abort == 0 || seen_abort_multi == 0 || seen_no_cell == 0 ||
+    $display("scenarios: head drop %0d (multi-cell %0d), channel discard %0d (frame behind %0d)",
+             seen_head_drop, seen_head_drop_multi, seen_chan_discard, seen_chan_discard_behind);
+    if (seen_head_drop == 0 || seen_head_drop_multi == 0 || seen_chan_discard == 0 ||
+        seen_chan_discard_behind == 0 ||
+        seen_cancel == 0 || seen_abort == 0 || seen_abort_multi == 0 || seen_no_cell == 0 ||
         seen_abort_with_alloc == 0 || seen_alloc_wait == 0 || seen_discard == 0 ||
         seen_recycle == 0 || seen_append == 0 || seen_list_pop == 0 ||
         seen_abort_before_commit == 0 || seen_commit_with_abort == 0) begin
