@@ -1,0 +1,265 @@
+module tb;
+
+  import tul_pkg::*;
+
+  // SETTINGS
+  localparam int Classes = NumClasses;
+  localparam int BoundaryTrials = 2000;
+  localparam int RaceCycles = 40_000;
+  localparam int SettleCycles = 6;
+
+  // DUT CONNECTIONS
+  logic clk;
+  logic rst_n;
+  head_info_t head[Classes];
+  gate_info_t gate_info[Classes];
+  logic [Classes-1:0] shaper_eligible;
+  class_cfg_t class_cfg[Classes];
+  link_rate_e link_rate;
+  logic hold;
+  logic preempt_active;
+  logic [Classes-1:0] class_busy;
+  logic remainder_valid;
+  class_t remainder_class;
+  cand_t express_cand;
+  cand_t preempt_cand;
+  logic [Classes-1:0] head_drop;
+  drop_event_t head_drop_event;
+
+  tul_tx_select #(
+      .Classes(Classes)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .head_i           (head),
+      .gate_info_i      (gate_info),
+      .shaper_eligible_i(shaper_eligible),
+      .class_cfg_i      (class_cfg),
+      .link_rate_i      (link_rate),
+      .hold_i           (hold),
+      .preempt_active_i (preempt_active),
+      .class_busy_i     (class_busy),
+      .remainder_valid_i(remainder_valid),
+      .remainder_class_i(remainder_class),
+      .express_cand_o   (express_cand),
+      .preempt_cand_o   (preempt_cand),
+      .head_drop_o      (head_drop),
+      .head_drop_event_o(head_drop_event)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // STIMULUS STATE
+  bit head_valid[Classes];
+  int head_length[Classes];
+  int longest[Classes];
+  int time_left[Classes];
+  bit gate_open[Classes];
+
+  for (genvar c = 0; c < Classes; c++) begin : g_drive
+    assign head[c] = {head_valid[c], len_t'(head_length[c])};
+    assign gate_info[c] = {gate_open[c], time_left_t'(time_left[c]), time_left_t'(longest[c])};
+    assign class_cfg[c] = '0;
+  end
+
+  // RUN STATE
+  int seed;
+  int cycle;
+  int errors;
+  int drops_seen;
+  int drops_expected;
+  int boundary_fit;
+  int boundary_miss;
+  int race_drops;
+  int race_cands;
+  bit cand_last[Classes];
+  bit cand_now[Classes];
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // REFERENCE
+  // Wire time of preamble, data and FCS in picoseconds, against the window in picoseconds
+  function automatic longint wire_ps(int length, link_rate_e rate);
+    longint ps_per_byte;
+    case (rate)
+      Rate1G:  ps_per_byte = 8000;
+      Rate2G5: ps_per_byte = 3200;
+      Rate5G:  ps_per_byte = 1600;
+      default: ps_per_byte = 800;
+    endcase
+    return longint'(PreambleBytes + length + FcsBytes) * ps_per_byte;
+  endfunction
+
+  function automatic bit fits_window(int length, int window_ns, link_rate_e rate);
+    return wire_ps(length, rate) <= longint'(window_ns) * 1000;
+  endfunction
+
+  // Longest window, in ns, that a frame of this length at this rate just fails to fit
+  function automatic int miss_window(int length, link_rate_e rate);
+    return int'((wire_ps(length, rate) + 999) / 1000) - 1;
+  endfunction
+
+  // BOUNDARY TRIALS
+  // Every class gets a frame and a window at or just below its wire time, with no candidate in the
+  // pipeline. Each class that misses must be dropped exactly once, highest class first, and the
+  // others never.
+  task automatic boundary_trial();
+    bit expect_drop[Classes];
+    bit dropped[Classes];
+    int pending;
+    int last_class;
+    link_rate = link_rate_e'($urandom_range(0, 3));
+    pending = 0;
+    for (int c = 0; c < Classes; c++) begin
+      int length;
+      int window;
+      length = $urandom_range(60, 2044);
+      window = miss_window(length, link_rate) + $urandom_range(0, 1);
+      head_valid[c] = ($urandom_range(0, 7) != 0);
+      head_length[c] = length;
+      longest[c] = window;
+      time_left[c] = $urandom_range(0, 1) ? window : 0;
+      gate_open[c] = $urandom_range(0, 1);
+      class_busy[c] = ($urandom_range(0, 5) == 0);
+      expect_drop[c] = head_valid[c] && !class_busy[c] && !fits_window(length, window, link_rate);
+      dropped[c] = 1'b0;
+      if (expect_drop[c]) pending++;
+      if (head_valid[c]) begin
+        if (fits_window(length, window, link_rate)) boundary_fit++;
+        else boundary_miss++;
+      end
+    end
+    drops_expected += pending;
+    last_class = Classes;
+    for (int t = 0; t < Classes * 2 + SettleCycles; t++) begin
+      @(negedge clk);
+      cycle++;
+      if (express_cand.valid || preempt_cand.valid) fail("candidate with no eligible class");
+      if (head_drop_event.valid != (head_drop != '0)) fail("drop event and drop pulse disagree");
+      if ($countones(head_drop) > 1) fail($sformatf("two drops at once (%b)", head_drop));
+      for (int c = 0; c < Classes; c++) begin
+        if (!head_drop[c]) continue;
+        drops_seen++;
+        if (head_drop_event.tclass != class_t'(c) || head_drop_event.reason != DropNoWindow) begin
+          fail($sformatf("drop of class %0d reports class %0d reason %0d", c,
+                         head_drop_event.tclass, head_drop_event.reason));
+        end
+        if (!expect_drop[c]) begin
+          fail($sformatf("class %0d dropped: length %0d window %0d ns rate %0d busy %b", c,
+                         head_length[c], longest[c], link_rate, class_busy[c]));
+        end else if (dropped[c]) begin
+          fail($sformatf("class %0d dropped twice", c));
+        end
+        if (c > last_class) fail($sformatf("class %0d dropped after class %0d", c, last_class));
+        last_class = c;
+        dropped[c] = 1'b1;
+      end
+      // The buffer manager hides a dropped head from the next cycle on
+      for (int c = 0; c < Classes; c++) begin
+        if (head_drop[c]) head_valid[c] = 1'b0;
+      end
+    end
+    for (int c = 0; c < Classes; c++) begin
+      if (expect_drop[c] && !dropped[c]) begin
+        fail($sformatf("class %0d not dropped: length %0d window %0d ns rate %0d", c,
+                       head_length[c], longest[c], link_rate));
+      end
+    end
+  endtask
+
+  // RACE WITH SELECTION
+  // Eligible frames near their window while the rate changes every few cycles. A drop must never
+  // hit a class that was a candidate in the same or the previous cycle, because the transmit path
+  // may be reserving it.
+  task automatic race_run();
+    for (int c = 0; c < Classes; c++) begin
+      cand_last[c] = 1'b0;
+      head_valid[c] = 1'b1;
+      head_length[c] = $urandom_range(60, 1500);
+      longest[c] = miss_window(head_length[c], Rate5G) + 1;
+      time_left[c] = longest[c];
+      gate_open[c] = 1'b1;
+      class_busy[c] = 1'b0;
+    end
+    shaper_eligible = '1;
+    for (int t = 0; t < RaceCycles; t++) begin
+      @(negedge clk);
+      cycle++;
+      for (int c = 0; c < Classes; c++) begin
+        cand_now[c] = (express_cand.valid && express_cand.tclass == class_t'(c)) ||
+            (preempt_cand.valid && preempt_cand.tclass == class_t'(c));
+        if (cand_now[c]) race_cands++;
+        if (head_drop[c]) begin
+          race_drops++;
+          if (cand_now[c] || cand_last[c]) begin
+            fail($sformatf("class %0d dropped while it is a candidate", c));
+          end
+          head_valid[c] = 1'b0;
+        end
+        cand_last[c] = cand_now[c];
+      end
+      if ($urandom_range(0, 3) == 0) link_rate = link_rate_e'($urandom_range(0, 3));
+      for (int c = 0; c < Classes; c++) begin
+        if (!head_valid[c] && $urandom_range(0, 7) == 0) begin
+          head_valid[c] = 1'b1;
+          head_length[c] = $urandom_range(60, 1500);
+          longest[c] = miss_window(head_length[c], Rate5G) + 1;
+          time_left[c] = longest[c];
+        end
+        class_busy[c] = cand_now[c] || ($urandom_range(0, 15) == 0);
+      end
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tx_select head drop, seed %0d", seed);
+    errors = 0;
+    cycle = 0;
+    drops_seen = 0;
+    drops_expected = 0;
+    boundary_fit = 0;
+    boundary_miss = 0;
+    race_drops = 0;
+    race_cands = 0;
+    shaper_eligible = '0;
+    link_rate = Rate10G;
+    hold = 1'b0;
+    preempt_active = 1'b0;
+    class_busy = '0;
+    remainder_valid = 1'b0;
+    remainder_class = '0;
+    for (int c = 0; c < Classes; c++) begin
+      head_valid[c] = 1'b0;
+      head_length[c] = 60;
+      longest[c] = 0;
+      time_left[c] = 0;
+      gate_open[c] = 1'b0;
+    end
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int trial = 0; trial < BoundaryTrials; trial++) boundary_trial();
+    race_run();
+
+    $display("boundary: %0d frames that just fit, %0d that just miss, %0d drops of %0d expected",
+             boundary_fit, boundary_miss, drops_seen, drops_expected);
+    $display("race: %0d candidate cycles, %0d drops", race_cands, race_drops);
+    if (drops_seen != drops_expected) fail("drop count differs from the reference");
+    if (boundary_fit == 0 || boundary_miss == 0 || race_drops == 0 || race_cands == 0) begin
+      fail("a required scenario was never exercised");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
