@@ -102,7 +102,7 @@ model:
 	mkdir -p $(MODEL_DIR)
 	@for m in $(MODELS); do \
 	  name=$$(basename $$m .m); \
-	  rumur --deadlock-detection=off $$m -o $(MODEL_DIR)/$$name.c; \
+	  rumur --deadlock-detection=stuttering $$m -o $(MODEL_DIR)/$$name.c; \
 	  gcc -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; \
 	  timeout 300 $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1 || { tail -20 $(MODEL_DIR)/$$name.log; exit 1; }; \
 	  grep -q "No error found" $(MODEL_DIR)/$$name.log || { tail -20 $(MODEL_DIR)/$$name.log; exit 1; }; \

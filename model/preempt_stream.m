@@ -80,7 +80,7 @@ begin
          size[next_frame - 1] - frame_sent >= MinFrag;
 end;
 
-startstate
+procedure FreshRound();
 begin
   size[0] := 7;
   size[1] := 6;      -- exactly two minimum fragments
@@ -110,6 +110,11 @@ begin
   rx_frame := 0;
   delivered := 0;
   express_delivered := 0;
+end;
+
+startstate
+begin
+  FreshRound();
 end;
 
 -- ENVIRONMENT
@@ -270,24 +275,19 @@ begin
   endif;
 end;
 
+-- ROUND END
+-- A finished round starts a fresh one, so that Rumur's deadlock check sees a successor in the only
+-- legitimate end state. The environment may still hold its last hold window open here.
+rule "next round"
+  delivered = NumFrames & express_delivered = express_arrived & express_pending = 0 &
+  link_count = 0 & wire = Idle
+==>
+begin
+  assert !remainder "remainder left after the last frame";
+  FreshRound();
+end;
+
 -- PROPERTIES
--- The end state has nothing left to fire, so deadlock detection is off and this stands in for it:
--- whatever the environment does, the controller or the encoder can always move until all is sent.
-function Done() : boolean;
-begin
-  return delivered = NumFrames & express_pending = 0 & link_count = 0 & wire = Idle;
-end;
-
-function CanMove() : boolean;
-begin
-  return link_count > 0 |
-         (wire != Idle & link_count < QueueDepth) |
-         (wire = Idle & express_pending > 0) |
-         (wire = Idle & express_pending = 0 & !hold & (remainder | next_frame < NumFrames));
-end;
-
-invariant "no deadlock"
-  Done() | CanMove() | hold;
 
 invariant "express waits at most the uncuttable bound"
   !ever_unverified -> express_wait <= ExpressBound;
