@@ -300,6 +300,19 @@ module tul_buf_free_list
   assign cell_valid_o = (prefetch_count_q != '0);
   assign cell_o       = prefetch_q[prefetch_rd_q];
 
+  // POOL SIZE
+  // Cells the pool holds in every form, for the conservation checks
+  cell_count_t pool_cells;
+
+  always_comb begin
+    pool_cells = cell_count_t'(NumCells) - fill_q + cell_count_t'(prefetch_count_q) + list_count_q;
+    for (int unsigned i = 0; i < ReturnDepth; i++) begin
+      if ((ReturnPtrWidth + 1)'(i) < return_count_q) begin
+        pool_cells = pool_cells + cell_count_t'(return_q[return_rd_q+ReturnPtrWidth'(i)].count);
+      end
+    end
+  end
+
   // ASSERTIONS
   `TUL_ASSERT_NEVER(TakeEmpty, take_i && !cell_valid_o, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(PrefetchOverflow, prefetch_push && !prefetch_room, clk_i, rst_ni)

@@ -544,6 +544,21 @@ module tul_buffer_mgr
 
   `TUL_ASSERT(Conservation, cells_total == (CellCountWidth + ClassWidth + 1)'(NumCells), clk_i,
               rst_ni)
+
+  // The pool holds exactly the free cells plus one for each live request not yet served
+  cell_count_t pending_live;
+
+  always_comb begin
+    pending_live = '0;
+    for (int unsigned i = 0; i < PendingDepth; i++) begin
+      if ((PendingPtrWidth + 1)'(i) < pending_count_q &&
+          !pending_dead_q[pending_rd_q+PendingPtrWidth'(i)]) begin
+        pending_live = pending_live + 1'b1;
+      end
+    end
+  end
+
+  `TUL_ASSERT(FreePool, free_q + pending_live == u_free_list.pool_cells, clk_i, rst_ni)
   `TUL_ASSERT(AllocNeedsCell, alloc_req_i.valid |-> free_q != '0, clk_i, rst_ni)
   `TUL_ASSERT(AllocFirstOpen, alloc_req_i.valid && !alloc_req_i.first |-> open_count_q != '0,
               clk_i, rst_ni)
