@@ -21,6 +21,7 @@ module tul_gate_change
     input  logic      [ListLenWidth-1:0] compile_effective_i,
     output logic                         copy_start_o,
     input  logic                         copy_done_i,
+    input  time_left_t                   compile_longest_i[NumClasses],
 
     // EXECUTOR
     output logic                         pend_valid_o,      // change time published
@@ -30,6 +31,7 @@ module tul_gate_change
     output time_ns_t                     pend_base_o,
     output logic      [ListLenWidth-1:0] pend_effective_o,
     output logic      [ListLenWidth-1:0] pend_len_o,
+    output time_left_t                   pend_longest_o   [NumClasses],
     output logic                         swap_ok_o,         // swap has begun, no more cancels
     input  logic                         exec_near_i,
     input  logic                         exec_swap_i,
@@ -79,34 +81,20 @@ module tul_gate_change
   logic          [ PtpSecWidth-1:0] snap_sec_q;
   logic          [PtpNsecWidth-1:0] snap_nsec_q;
   logic          [ListLenWidth-1:0] snap_effective_q;
-  localparam int unsigned AdminWidth = NumClasses + ListLenWidth + 2 * IntervalWidth + PtpSecWidth
-                                      + PtpNsecWidth;
+  time_left_t                       snap_longest_q   [NumClasses];
 
-  logic [AdminWidth-1:0] admin;
-  logic [AdminWidth-1:0] admin_prev_q;
-  logic                  admin_changed;
   logic                  cancellable;
   logic                  restart;
   logic                  cancel;
 
-  assign admin = {
-    gate_cfg_i.admin_gate_states,
-    gate_cfg_i.admin_list_len,
-    gate_cfg_i.admin_cycle_time,
-    gate_cfg_i.admin_cycle_ext,
-    gate_cfg_i.admin_base_sec,
-    gate_cfg_i.admin_base_nsec
-  };
-  assign admin_changed = admin != admin_prev_q;
+  // The admin gate states are read by the executor
+  logic unused_cfg;
+  assign unused_cfg = ^gate_cfg_i.admin_gate_states;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_admin_write;
-  assign unused_admin_write = gate_cfg_i.admin_write;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // A rewrite of the same value cancels too, so the register strobe is used and not a compare.
   assign cancellable = state_q != ChIdle && state_q != ChSwap && state_q != ChCopy;
   assign restart = config_change_i && (state_q == ChIdle || cancellable);
-  assign cancel = !restart && cancellable && (admin_write_i || admin_changed);
+  assign cancel = !restart && cancellable && (admin_write_i || gate_cfg_i.admin_write);
 
   // BASE TIME IN NANOSECONDS
   // Seconds times 1000 three times, two subtractions per multiply, then the nanoseconds.
@@ -176,6 +164,22 @@ module tul_gate_change
   logic                         disabled_swap_q;
   logic                         install;
 
+  // LOCK RELEASE
+  // The lock is released at a fixed count after the swap, so software sees the same cycle whatever
+  // the executor reads in between. The count covers the copy-back at three port cycles per entry
+  // with one cycle in four left to the executor. Only the reads of a resync after a time step can
+  // make the copy-back later, and the release then waits for it.
+  localparam int unsigned ReleaseWidth = ListLenWidth + 3;
+  localparam int unsigned SwapToOutput = 4;  // do_swap to the first gate output of the new list
+  localparam int unsigned ReleaseSlack = 64;
+
+  logic                    copied_q;
+  logic [ReleaseWidth-1:0] release_count_q;
+  logic [ReleaseWidth-1:0] release_cycles;
+
+  assign release_cycles = ReleaseWidth'({snap_len_q, 2'b00}) + ReleaseWidth'(ReleaseSlack)
+                        + ReleaseWidth'(SwapToOutput - 2);
+
   // While gating is disabled the executor is idle, so the change is made here at the change time.
   assign install = (state_q == ChPending || state_q == ChSwap)
                 && ((exec_swap_i && state_q == ChSwap) || disabled_swap_q);
@@ -184,13 +188,17 @@ module tul_gate_change
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= ChIdle;
-      admin_prev_q     <= '0;
       snap_len_q       <= '0;
       snap_cycle_q     <= '0;
       snap_ext_q       <= '0;
       snap_sec_q       <= '0;
       snap_nsec_q      <= '0;
       snap_effective_q <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        snap_longest_q[c] <= TimeLeftMax;
+      end
+      copied_q         <= 1'b0;
+      release_count_q  <= '0;
       earliest_q       <= '0;
       now_q            <= '0;
       change_q         <= '0;
@@ -209,7 +217,6 @@ module tul_gate_change
       done_q           <= 1'b0;
       disabled_swap_q  <= 1'b0;
     end else begin
-      admin_prev_q <= admin;
       done_q <= 1'b0;
       disabled_swap_q <= !gate_cfg_i.gate_enabled && time_valid_i && (time_i >= change_q)
                       && (state_q == ChPending || state_q == ChSwap) && !install;
@@ -230,6 +237,7 @@ module tul_gate_change
           ChCompile: begin
             if (compile_done_i) begin
               snap_effective_q <= compile_effective_i;
+              snap_longest_q   <= compile_longest_i;
               state_q          <= ChLimit;
             end
           end
@@ -293,7 +301,7 @@ module tul_gate_change
           end
 
           ChCopy: begin
-            if (copy_done_i) begin
+            if ((copied_q || copy_done_i) && release_count_q == '0) begin
               done_q  <= 1'b1;
               state_q <= ChIdle;
             end
@@ -301,6 +309,19 @@ module tul_gate_change
 
           default: state_q <= ChIdle;
         endcase
+      end
+
+      // Copy-back and release count
+      if (install) begin
+        copied_q        <= 1'b0;
+        release_count_q <= disabled_swap_q ? release_cycles - 1'b1 : release_cycles;
+      end else begin
+        if (copy_done_i) begin
+          copied_q <= 1'b1;
+        end
+        if (release_count_q != '0) begin
+          release_count_q <= release_count_q - 1'b1;
+        end
       end
 
       if (install) begin
@@ -329,6 +350,7 @@ module tul_gate_change
   assign pend_base_o      = base_q;
   assign pend_effective_o = snap_effective_q;
   assign pend_len_o       = snap_len_q;
+  assign pend_longest_o   = snap_longest_q;
   assign swap_ok_o        = state_q == ChSwap;
   assign install_o        = install;
 

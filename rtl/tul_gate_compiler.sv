@@ -13,6 +13,7 @@ module tul_gate_compiler
     input  logic                         oper_bank_i,
     output logic                         done_o,
     output logic      [ListLenWidth-1:0] effective_o,  // entries that start inside the cycle
+    output time_left_t                   longest_o  [NumClasses],
 
     input  logic                    copy_start_i,  // in the install cycle, before the bank swap
     input  logic [ListLenWidth-1:0] copy_len_i,
@@ -68,6 +69,13 @@ module tul_gate_compiler
   logic        [  NumClasses-1:0]                 succ_gates_q;
   interval_t                                      succ_dur_q;
   logic        [  NumClasses-1:0][CloseWidth-1:0] succ_close_q;
+  time_left_t                                     succ_run_q   [NumClasses];  // open time after it
+
+  // Window of the entry being written, kept for the longest-window update
+  interval_t                                      win_dur_q;
+  time_left_t                                     win_run_q    [NumClasses];
+  logic        [  NumClasses-1:0]                 win_gates_q;
+  time_left_t                                     longest_q    [NumClasses];
 
   // FORWARD PASS
   logic        [ IntervalWidth:0]                 fwd_sum;
@@ -107,6 +115,25 @@ module tul_gate_compiler
 
   assign back_dur = entry_q.end_offset - entry_q.start_offset;
 
+  // OPEN RUNS
+  // Unlike the stored close time, the run after an entry saturates only at TimeLeftMax, so the
+  // longest window is exact up to that value.
+  function automatic time_left_t saturate_left(logic [IntervalWidth:0] value);
+    return (value > (IntervalWidth + 1)'(TimeLeftMax)) ? TimeLeftMax : value[TimeLeftWidth-1:0];
+  endfunction
+
+  time_left_t back_run[NumClasses];
+  time_left_t window [NumClasses];
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      back_run[c] = succ_gates_q[c] ?
+          saturate_left((IntervalWidth + 1)'(succ_dur_q) + (IntervalWidth + 1)'(succ_run_q[c])) : '0;
+      window[c] = win_gates_q[c] ?
+          saturate_left((IntervalWidth + 1)'(win_dur_q) + (IntervalWidth + 1)'(win_run_q[c])) : '0;
+    end
+  end
+
   // SEQUENCER
   logic done_q;
   logic copy_done_q;
@@ -129,6 +156,13 @@ module tul_gate_compiler
       succ_gates_q <= '0;
       succ_dur_q   <= '0;
       succ_close_q <= '0;
+      win_dur_q    <= '0;
+      win_gates_q  <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        succ_run_q[c] <= '0;
+        win_run_q[c]  <= '0;
+        longest_q[c]  <= '0;
+      end
       done_q       <= 1'b0;
       copy_done_q  <= 1'b0;
     end else begin
@@ -150,6 +184,9 @@ module tul_gate_compiler
         offset_q    <= '0;
         hold_seen_q <= 1'b0;
         hold_run_q  <= 1'b0;
+        for (int c = 0; c < NumClasses; c++) begin
+          longest_q[c] <= '0;
+        end
       end else if (abort_i && state_q != CpCopyRead && state_q != CpCopyData
                    && state_q != CpCopyWrite) begin
         state_q <= CpIdle;
@@ -177,6 +214,9 @@ module tul_gate_compiler
                 succ_gates_q <= '1;
                 succ_dur_q   <= '0;
                 succ_close_q <= {NumClasses{CloseMax}};
+                for (int c = 0; c < NumClasses; c++) begin
+                  succ_run_q[c] <= TimeLeftMax;
+                end
                 state_q      <= CpB1Read;
               end else begin
                 index_q <= index_q + 1'b1;
@@ -197,6 +237,7 @@ module tul_gate_compiler
             succ_gates_q <= entry_q.gates;
             succ_dur_q   <= back_dur;
             succ_close_q <= back_close;
+            succ_run_q   <= back_run;
             if (index_q == '0) begin
               index_q <= list_index_t'(effective_q - 1'b1);
               state_q <= CpB2Read;
@@ -222,11 +263,20 @@ module tul_gate_compiler
             succ_gates_q <= entry_q.gates;
             succ_dur_q   <= back_dur;
             succ_close_q <= back_close;
+            succ_run_q   <= back_run;
+            win_gates_q  <= entry_q.gates;
+            win_dur_q    <= back_dur;
+            win_run_q    <= back_run;
             state_q      <= CpB2Write;
           end
 
           CpB2Write: begin
             if (gnt_i) begin
+              for (int c = 0; c < NumClasses; c++) begin
+                if (window[c] > longest_q[c]) begin
+                  longest_q[c] <= window[c];
+                end
+              end
               if (index_q == '0) begin
                 done_q  <= 1'b1;
                 state_q <= CpIdle;
@@ -291,6 +341,7 @@ module tul_gate_compiler
 
   assign done_o      = done_q;
   assign effective_o = effective_q;
+  assign longest_o   = longest_q;
   assign copy_done_o = copy_done_q;
 
   // ASSERTIONS

@@ -94,6 +94,8 @@ module tul_gate_engine
   interval_t                    compile_cycle;
   logic                         compile_done;
   logic      [ListLenWidth-1:0] compile_effective;
+  time_left_t                   compile_longest  [NumClasses];
+  time_left_t                   pend_longest     [NumClasses];
   logic                         copy_start;
   logic                         copy_done;
   logic                         pend_valid;
@@ -133,6 +135,7 @@ module tul_gate_engine
       .compile_effective_i(compile_effective),
       .copy_start_o       (copy_start),
       .copy_done_i        (copy_done),
+      .compile_longest_i  (compile_longest),
       .pend_valid_o       (pend_valid),
       .pend_time_o        (pend_time),
       .pend_cycle_o       (pend_cycle),
@@ -140,6 +143,7 @@ module tul_gate_engine
       .pend_base_o        (pend_base),
       .pend_effective_o   (pend_effective),
       .pend_len_o         (pend_len),
+      .pend_longest_o     (pend_longest),
       .swap_ok_o          (swap_ok),
       .exec_near_i        (exec_near),
       .exec_swap_i        (exec_swap),
@@ -168,6 +172,7 @@ module tul_gate_engine
       .oper_bank_i (oper_bank),
       .done_o      (compile_done),
       .effective_o (compile_effective),
+      .longest_o   (compile_longest),
       .copy_start_i(copy_start),
       .copy_len_i  (pend_len),
       .copy_done_o (copy_done),
@@ -182,6 +187,7 @@ module tul_gate_engine
   // EXECUTOR
   logic       [Classes-1:0] exec_open;
   time_left_t               exec_left [Classes];
+  time_left_t               exec_longest[Classes];
   logic                     exec_hold;
 
   tul_gate_executor #(
@@ -202,6 +208,7 @@ module tul_gate_engine
       .pend_ext_i      (pend_ext),
       .pend_base_i     (pend_base),
       .pend_effective_i(pend_effective),
+      .pend_longest_i  (pend_longest),
       .swap_ok_i       (swap_ok),
       .install_i       (install),
       .near_o          (exec_near),
@@ -211,6 +218,7 @@ module tul_gate_engine
       .rdata_i         (ram_rdata),
       .open_o          (exec_open),
       .time_left_o     (exec_left),
+      .longest_o       (exec_longest),
       .hold_o          (exec_hold)
   );
 
@@ -224,6 +232,7 @@ module tul_gate_engine
       .class_cfg_i   (class_cfg_i),
       .open_i        (exec_open),
       .time_left_i   (exec_left),
+      .longest_i     (exec_longest),
       .hold_i        (exec_hold),
       .step_i        (time_step && time_valid),
       .gate_info_o   (gate_info_o),

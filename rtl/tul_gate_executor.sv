@@ -26,6 +26,7 @@ module tul_gate_executor
     input  interval_t                    pend_ext_i,
     input  time_ns_t                     pend_base_i,
     input  logic      [ListLenWidth-1:0] pend_effective_i,
+    input  time_left_t                   pend_longest_i  [NumClasses],
     input  logic                         swap_ok_i,
     input  logic                         install_i,
     output logic                         near_o,
@@ -39,6 +40,7 @@ module tul_gate_executor
     // STATE AT THE TRANSMIT INSTANT
     output logic       [Classes-1:0] open_o,
     output time_left_t               time_left_o[Classes],
+    output time_left_t               longest_o  [Classes],
     output logic                     hold_o
 );
 
@@ -92,6 +94,8 @@ module tul_gate_executor
   logic endless_q;  // no cycle boundary ahead (single entry, no list)
   rem_t pos_q;  // instant minus cycle start
   logic [IntervalWidth:0] cycle_len_q;
+  rem_t rem_free_cycle_q;  // end of the current cycle without a cut or extension
+  time_left_t longest_q[Classes];
 
   // NEXT ENTRY
   logic next_valid_q;
@@ -107,6 +111,8 @@ module tul_gate_executor
   rem_t rem_plan_first_q;
   logic [IntervalWidth:0] plan_len_q;
   logic plan_first_end_q;
+  logic plan_cut_q;  // the plan above ends the next cycle at the change
+  logic use_cut;
 
   // PENDING CHANGE
   logic armed_q;
@@ -281,9 +287,31 @@ module tul_gate_executor
   assign list_loaded = do_swap || resync_load_q;
   // A new cycle or list invalidates the plan. Arming and disarming keep the old plan usable until
   // the new one is ready, which only matters when the cycle ends within the few cycles of planning.
-  assign plan_restart = list_loaded || do_cycle;
-  assign plan_redo    = arm_now || (disarm && armed_q);
-  assign fetch_kill   = plan_restart || plan_redo || do_next || plan_state_q == PlApply;
+  logic plan_apply;
+  logic plan_moves_end;
+  logic unplanned;
+  logic extended;
+
+  assign plan_restart   = list_loaded || do_cycle;
+  assign plan_redo      = arm_now || (disarm && armed_q);
+  assign plan_apply     = plan_state_q == PlApply && !plan_restart && !plan_redo && !do_next;
+  assign plan_moves_end = cut_len_q != cycle_len_q;
+  assign fetch_kill     = plan_restart || plan_redo || do_next
+                       || (plan_state_q == PlApply && plan_moves_end);
+
+  // A cancelled change must not leave its cut in force. The next cycle starts without the change,
+  // and a cycle that was extended ends at its own end again, at once, because the replanning takes
+  // six cycles and a boundary can fall inside them.
+  assign use_cut    = plan_cut_q && !disarm;
+  assign unplanned  = disarm && armed_q;
+  assign extended   = cycle_len_q > {1'b0, list_cycle_q};
+
+  // Next cycle without the change, from the end of the current one
+  rem_t free_cycle_end;
+  rem_t free_first_end;
+
+  assign free_cycle_end = rem_cycle_q + to_rem(list_cycle_q) - delta;
+  assign free_first_end = rem_cycle_q + rem_t'(first_end) - delta;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -309,6 +337,10 @@ module tul_gate_executor
       endless_q        <= 1'b1;
       pos_q            <= '0;
       cycle_len_q      <= '0;
+      rem_free_cycle_q <= '0;
+      for (int c = 0; c < Classes; c++) begin
+        longest_q[c] <= TimeLeftMax;
+      end
       next_valid_q     <= 1'b0;
       next_q           <= '0;
       rem_next_q       <= '0;
@@ -327,6 +359,7 @@ module tul_gate_executor
       rem_start_q   <= rem_start_q - delta;
       rem_end_q     <= rem_end_q - delta;
       rem_cycle_q   <= rem_cycle_q - delta;
+      rem_free_cycle_q <= rem_free_cycle_q - delta;
       rem_next_q    <= rem_next_q - delta;
       rem_target_q  <= rem_target_q - delta;
       pos_q         <= pos_q + delta;
@@ -342,6 +375,9 @@ module tul_gate_executor
         list_base_q      <= pend_base_i;
         list_effective_q <= pend_effective_i;
         list_single_q    <= new_single;
+        for (int c = 0; c < Classes; c++) begin
+          longest_q[c] <= pend_longest_i[c];
+        end
       end
 
       // MODE
@@ -379,6 +415,7 @@ module tul_gate_executor
         rem_start_q     <= to_rem(resync_entry.start_offset) - resync_pos_q - delta;
         rem_end_q       <= to_rem(resync_entry.end_offset) - resync_pos_q - delta;
         rem_cycle_q     <= to_rem(list_cycle_q) - resync_pos_q - delta;
+        rem_free_cycle_q <= to_rem(list_cycle_q) - resync_pos_q - delta;
         pos_q           <= resync_pos_q + delta;
         cycle_len_q     <= {1'b0, list_cycle_q};
         endless_q       <= list_single_q;
@@ -394,6 +431,9 @@ module tul_gate_executor
         list_base_q      <= pend_base_i;
         list_effective_q <= pend_effective_i;
         list_single_q    <= new_single;
+        for (int c = 0; c < Classes; c++) begin
+          longest_q[c] <= pend_longest_i[c];
+        end
         first_q          <= new_first_q;
         cur_gates_q      <= new_first_q.gates;
         cur_hold_q       <= new_first_q.hold;
@@ -405,6 +445,7 @@ module tul_gate_executor
         lead_in_q        <= 1'b0;
         rem_end_q        <= rem_swap_first_q - delta;
         rem_cycle_q      <= rem_swap_cycle_q - delta;
+        rem_free_cycle_q <= rem_swap_cycle_q - delta;
         pos_q            <= delta - rem_change_q;
         cycle_len_q      <= {1'b0, pend_cycle_i};
         endless_q        <= new_single;
@@ -412,20 +453,30 @@ module tul_gate_executor
         late_swap_q      <= rem_change_q < 0;
       end
 
+      // EXTENSION DROPPED BY A CANCEL
+      if (unplanned && extended) begin
+        cycle_len_q <= {1'b0, list_cycle_q};
+        rem_cycle_q <= rem_free_cycle_q - delta;
+        if (cur_cycle_end_q) begin
+          rem_end_q <= rem_free_cycle_q - delta;
+        end
+      end
+
       // NEW CYCLE OF THE SAME LIST
       if (do_cycle) begin
-        cur_gates_q     <= first_q.gates;
-        cur_hold_q      <= first_q.hold;
-        cur_close_q     <= first_q.close;
-        cur_index_q     <= '0;
-        cur_end_q       <= first_q.end_offset;
-        cur_last_q      <= first_q.last;
-        cur_cycle_end_q <= plan_first_end_q;
-        rem_end_q       <= rem_plan_first_q - delta;
-        rem_cycle_q     <= rem_plan_cycle_q - delta;
-        pos_q           <= delta - rem_cycle_q;
-        cycle_len_q     <= plan_len_q;
-        next_valid_q    <= 1'b0;
+        cur_gates_q      <= first_q.gates;
+        cur_hold_q       <= first_q.hold;
+        cur_close_q      <= first_q.close;
+        cur_index_q      <= '0;
+        cur_end_q        <= first_q.end_offset;
+        cur_last_q       <= first_q.last;
+        cur_cycle_end_q  <= use_cut ? plan_first_end_q : first_q.last;
+        rem_end_q        <= use_cut ? rem_plan_first_q - delta : free_first_end;
+        rem_cycle_q      <= use_cut ? rem_plan_cycle_q - delta : free_cycle_end;
+        rem_free_cycle_q <= free_cycle_end;
+        pos_q            <= delta - rem_cycle_q;
+        cycle_len_q      <= use_cut ? plan_len_q : {1'b0, list_cycle_q};
+        next_valid_q     <= 1'b0;
       end
 
       // NEXT ENTRY OF THE SAME CYCLE
@@ -442,12 +493,15 @@ module tul_gate_executor
       end
 
       // PLAN APPLIED TO THE CURRENT CYCLE
-      if (plan_state_q == PlApply && !plan_restart && !plan_redo && !do_next) begin
+      // The prefetched entry stays valid unless the cycle end moves.
+      if (plan_apply) begin
         cycle_len_q     <= cut_len_q;
         rem_cycle_q     <= rem_cut_cycle_q - delta;
         rem_end_q       <= rem_cut_end_q - delta;
         cur_cycle_end_q <= cut_cycle_end_q;
-        next_valid_q    <= 1'b0;
+        if (plan_moves_end) begin
+          next_valid_q <= 1'b0;
+        end
       end
 
       // FETCH
@@ -501,6 +555,7 @@ module tul_gate_executor
       rem_plan_first_q    <= '0;
       plan_len_q          <= '0;
       plan_first_end_q    <= 1'b0;
+      plan_cut_q          <= 1'b0;
     end else begin
       rem_change_q     <= rem_change_q - delta;
       rem_swap_cycle_q <= rem_swap_cycle_q - delta;
@@ -509,6 +564,9 @@ module tul_gate_executor
       rem_cut_end_q    <= rem_cut_end_q - delta;
       rem_plan_cycle_q <= rem_plan_cycle_q - delta;
       rem_plan_first_q <= rem_plan_first_q - delta;
+      if (unplanned) begin
+        plan_cut_q <= 1'b0;
+      end
 
       // ARM
       if (disarm || do_swap) begin
@@ -622,6 +680,7 @@ module tul_gate_executor
                 + ((armed_q && next_from_start_q <= rem_t'(list_cycle_ext_q)
                     && rem_t'(first_end) >= next_from_start_q)
                    ? next_from_start_q : rem_t'(first_end)) - delta;
+            plan_cut_q <= armed_q && next_from_start_q <= rem_t'(list_cycle_ext_q);
             plan_ready_q <= 1'b1;
             plan_state_q <= PlIdle;
           end
@@ -655,6 +714,27 @@ module tul_gate_executor
       .time_left_o (time_left_o),
       .hold_o      (hold_o)
   );
+
+  // LONGEST WINDOW
+  // Delayed like the time left, so that it switches with the gates of the new list.
+  time_left_t longest_a_q[Classes];
+  time_left_t longest_b_q[Classes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < Classes; c++) begin
+        longest_a_q[c] <= TimeLeftMax;
+        longest_b_q[c] <= TimeLeftMax;
+      end
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        longest_a_q[c] <= list_valid_q ? longest_q[c] : TimeLeftMax;
+        longest_b_q[c] <= longest_a_q[c];
+      end
+    end
+  end
+
+  assign longest_o = longest_b_q;
 
   // Entry fields that only the compiler and the list window use
   logic unused_fields;

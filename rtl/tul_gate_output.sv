@@ -12,6 +12,7 @@ module tul_gate_output
 
     input logic       [Classes-1:0] open_i,
     input time_left_t               time_left_i[Classes],
+    input time_left_t               longest_i  [Classes],
     input logic                     hold_i,
     input logic                     step_i,
 
@@ -46,7 +47,7 @@ module tul_gate_output
         info_q[c] <= '{
             open: !gated[c] || open_i[c],
             time_left: !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : time_left_t'(0),
-            longest: TimeLeftMax
+            longest: !gated[c] ? TimeLeftMax : longest_i[c]
         };
       end
     end

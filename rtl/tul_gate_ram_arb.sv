@@ -151,8 +151,13 @@ module tul_gate_ram_arb
   list_addr_t  ram_addr;
   list_entry_t ram_wdata;
 
-  assign win_gnt    = win_req && !exec_req_i;
-  assign comp_gnt_o = comp_req_i && !exec_req_i && !win_req;
+  logic        copy_first;
+
+  // The copy-back runs only while the list is locked and goes ahead of window reads then, so that
+  // it always ends before the lock is released.
+  assign copy_first = list_locked_i && comp_req_i;
+  assign win_gnt    = win_req && !exec_req_i && !copy_first;
+  assign comp_gnt_o = comp_req_i && !exec_req_i && (!win_req || copy_first);
 
   always_comb begin
     ram_req   = exec_req_i || win_req || comp_req_i;
@@ -160,7 +165,7 @@ module tul_gate_ram_arb
     ram_addr  = exec_addr_i;
     ram_wdata = comp_wdata_i;
     if (!exec_req_i) begin
-      if (win_req) begin
+      if (win_req && !copy_first) begin
         ram_we    = win_we;
         ram_addr  = win_addr;
         ram_wdata = merge_q;
