@@ -690,6 +690,16 @@ Class c has a block of registers at 0x0100 + 0x40 x c.
      - RO
      - counter
      - 0
+   * - +0x34
+     - ``DROP_NOWINDOW``
+     - RO
+     - counter
+     - 0
+   * - +0x38
+     - ``DROP_REMAINDER``
+     - RO
+     - counter
+     - 0
 
 Gate list windows
 ~~~~~~~~~~~~~~~~~

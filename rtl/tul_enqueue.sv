@@ -233,7 +233,9 @@ module tul_enqueue
         end
       end
 
-      if (accept && start && cqf_member && cqf_decided) begin
+      // The phase is tracked in every cycle, so a frame that starts while both gates are open or
+      // both closed joins the member chosen at the last decided instant, with or without traffic.
+      if (global_cfg_i.cqf_enable && cqf_decided) begin
         cqf_assigned_q <= 1'b1;
         cqf_odd_q      <= odd_closed;
       end

@@ -41,7 +41,7 @@ module tul_regfile
     input drop_event_t                  drop_event_i,
     input drop_event_t                  tx_discard_i,
     input drop_event_t                  head_drop_i,
-    input logic         [Classes-1:0]   cqf_overrun_i,
+    input logic         [  Classes-1:0] cqf_overrun_i,
     input logic                         orphan_word_i,
     input class_event_t                 tx_frame_i,
     input logic         [WireWidth-1:0] hold_advance_i,
@@ -94,6 +94,8 @@ module tul_regfile
   localparam logic [3:0] ClassCreditHi = 4'h5;
   localparam logic [3:0] ClassTxFrames = 4'h6;
   localparam logic [3:0] ClassCqfOverrun = 4'hC;
+  localparam logic [3:0] ClassDropNoWindow = 4'hD;
+  localparam logic [3:0] ClassDropRemainder = 4'hE;
 
   // VALUES
   localparam logic [31:0] IdValue = 32'h5453_4E31;
@@ -184,7 +186,7 @@ module tul_regfile
           || (setup_word >= WordGateCtrl && setup_word <= WordChangeErrors));
   assign setup_class_block = setup_aligned && paddr_i[15:10] == 6'b000000
       && paddr_i[9:8] != 2'b00 && 32'(setup_class_slot) < Classes
-      && setup_class_reg <= ClassCqfOverrun;
+      && setup_class_reg <= ClassDropRemainder;
   assign setup_list = setup_aligned && paddr_i[15:14] == 2'b01;
 
   assign setup_locked = gate_status_i.list_locked;
@@ -416,9 +418,8 @@ module tul_regfile
       irq_status_q <= (irq_status_q & ~irq_clear) | {refused, list_change_done_i};
       irq_q <= |(irq_status_q & irq_enable_q);
       config_change_q <= commit_global && access_word_q == WordGateCtrl && access_wdata_q[1];
-      admin_write_q <= commit_global && access_word_q inside {WordAdminGateStates,
-          WordAdminListLen, WordAdminCycleTime, WordAdminCycleExt, WordAdminBaseNsec,
-          WordAdminBaseSecLo, WordAdminBaseSecHi};
+      admin_write_q <= commit_global && access_word_q >= WordAdminGateStates
+          && access_word_q <= WordAdminBaseSecHi;
 
       if (refused) begin
         error_addr_q <= access_addr_q;
@@ -535,15 +536,10 @@ module tul_regfile
   end
 
   // COUNTERS
-  // The transmit-side discard counters have no registers yet.
-  logic [Classes-1:0] cqf_overrun_event;
-  logic unused_tx_discard;
-  logic [       31:0] counter_rdata;
-  logic [       31:0] orphan_words;
-  logic [        3:0] counter_index;
+  logic [31:0] counter_rdata;
+  logic [31:0] orphan_words;
+  logic [ 3:0] counter_index;
 
-  assign cqf_overrun_event = cqf_overrun_i;
-  assign unused_tx_discard = ^{tx_discard_i, head_drop_i};
   assign counter_index = access_class_reg_q - ClassTxFrames;
 
   tul_regfile_counters #(
@@ -553,10 +549,12 @@ module tul_regfile
       .rst_ni        (rst_ni),
       .tx_frame_i    (tx_frame_i),
       .drop_event_i  (drop_event_i),
-      .cqf_overrun_i (cqf_overrun_event),
+      .head_drop_i   (head_drop_i),
+      .tx_discard_i  (tx_discard_i),
+      .cqf_overrun_i (cqf_overrun_i),
       .orphan_word_i (orphan_word_i),
       .read_class_i  (access_class_index_q),
-      .read_index_i  (counter_index[2:0]),
+      .read_index_i  (counter_index),
       .read_data_o   (counter_rdata),
       .orphan_words_o(orphan_words)
   );
@@ -633,6 +631,7 @@ module tul_regfile
           ClassCellsHeld: class_rdata[CellCountWidth-1:0] = cells_held_i[c];
           ClassCreditLo: class_rdata = credit_i[c][31:0];
           ClassCreditHi: class_rdata = 32'(signed'(credit_i[c][CreditWidth-1:32]));
+          ClassCqfOverrun, ClassDropNoWindow, ClassDropRemainder: class_rdata = counter_rdata;
           default: class_rdata = counter_rdata;
         endcase
       end
@@ -679,7 +678,7 @@ module tul_regfile
 
   // Protection attributes are not used
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, setup_class_slot[3:ClassWidth], counter_index[3]};
+  assign unused_inputs = ^{pprot_i, setup_class_slot[3:ClassWidth]};
 
   // ASSERTIONS
   `TUL_ASSERT(ApbSetupThenAccess, setup |=> (psel_i && penable_i && $stable(paddr_i) && $stable

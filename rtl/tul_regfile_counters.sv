@@ -10,22 +10,26 @@ module tul_regfile_counters
     // EVENTS
     input class_event_t               tx_frame_i,
     input drop_event_t                drop_event_i,
+    input drop_event_t                head_drop_i,
+    input drop_event_t                tx_discard_i,
     input logic         [Classes-1:0] cqf_overrun_i,
     input logic                       orphan_word_i,
 
     // READ PORT
     input  logic [ClassWidth-1:0] read_class_i,
-    input  logic [           2:0] read_index_i,   // 0 tx frames, 1..5 drop reasons, 6 CQF overrun
+    input  logic [           3:0] read_index_i,   // class register word less TX_FRAMES
     output logic [          31:0] read_data_o,
     output logic [          31:0] orphan_words_o
 );
 
   `include "tul_assert.svh"
 
-  localparam int unsigned NumCounters = 2 + NumFabricDropReasons;
+  localparam int unsigned NumCounters = 4 + NumFabricDropReasons;
   localparam int unsigned TxFrameIndex = 0;
   localparam int unsigned DropFirstIndex = 1;
   localparam int unsigned OverrunIndex = DropFirstIndex + NumFabricDropReasons;
+  localparam int unsigned NoWindowIndex = OverrunIndex + 1;
+  localparam int unsigned RemainderIndex = OverrunIndex + 2;
 
   logic [31:0] count_q  [Classes][NumCounters];
   logic [31:0] orphan_q;
@@ -41,7 +45,9 @@ module tul_regfile_counters
         bump[DropFirstIndex+r] = drop_event_i.valid && (drop_event_i.tclass == class_t'(c))
             && (drop_event_i.reason == drop_reason_e'(r));
       end
-      bump[OverrunIndex] = cqf_overrun_i[c];
+      bump[OverrunIndex]   = cqf_overrun_i[c];
+      bump[NoWindowIndex]  = head_drop_i.valid && (head_drop_i.tclass == class_t'(c));
+      bump[RemainderIndex] = tx_discard_i.valid && (tx_discard_i.tclass == class_t'(c));
     end
 
     for (genvar k = 0; k < NumCounters; k++) begin : gen_counter
@@ -69,7 +75,7 @@ module tul_regfile_counters
     read_data_o = '0;
     for (int c = 0; c < Classes; c++) begin
       for (int k = 0; k < NumCounters; k++) begin
-        if (read_class_i == class_t'(c) && read_index_i == 3'(k)) begin
+        if (read_class_i == class_t'(c) && read_index_i == 4'(k)) begin
           read_data_o = count_q[c][k];
         end
       end
@@ -79,9 +85,14 @@ module tul_regfile_counters
   assign orphan_words_o = orphan_q;
 
   // ASSERTIONS
-  `TUL_ASSERT(DropReasonKnown, drop_event_i.valid |-> (32'(drop_event_i.reason) < NumFabricDropReasons),
-              clk_i, rst_ni)
+  `TUL_ASSERT(DropReasonKnown,
+              drop_event_i.valid |-> (32'(drop_event_i.reason) < NumFabricDropReasons), clk_i,
+              rst_ni)
   `TUL_ASSERT(DropClassKnown, drop_event_i.valid |-> (32'(drop_event_i.tclass) < Classes), clk_i,
+              rst_ni)
+  `TUL_ASSERT(HeadDropReason, head_drop_i.valid |-> head_drop_i.reason == DropNoWindow, clk_i,
+              rst_ni)
+  `TUL_ASSERT(TxDiscardReason, tx_discard_i.valid |-> tx_discard_i.reason == DropRemainder, clk_i,
               rst_ni)
   `TUL_ASSERT(TxFrameClassKnown, tx_frame_i.valid |-> (32'(tx_frame_i.tclass) < Classes), clk_i,
               rst_ni)

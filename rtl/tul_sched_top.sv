@@ -244,6 +244,7 @@ module tul_sched_top
   ) u_shaper_bank (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
+    .global_cfg_i (global_cfg),
     .class_cfg_i  (class_cfg),
     .link_rate_i  (link_rate),
     .gate_now_i   (gate_now),

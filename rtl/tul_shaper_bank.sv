@@ -7,6 +7,7 @@ module tul_shaper_bank
     input logic clk_i,
     input logic rst_ni,
 
+    input global_cfg_t               global_cfg_i,
     input class_cfg_t                class_cfg_i [Classes],
     input link_rate_e                link_rate_i,
     input logic        [Classes-1:0] gate_now_i,
@@ -14,7 +15,7 @@ module tul_shaper_bank
     input head_info_t                head_i      [Classes],
     input frag_start_t               frag_start_i,
 
-    output credit_t               credit_o  [Classes],
+    output credit_t               credit_o     [Classes],
     output logic    [Classes-1:0] eligible_o,
     output logic    [Classes-1:0] cqf_overrun_o
 );
@@ -52,19 +53,47 @@ module tul_shaper_bank
     assign unused_head = ^head.length;
   end
 
-  // The gate at the transmit instant is applied by selection
-  // CQF OVERRUN, NOT YET BUILT
-  assign cqf_overrun_o = '0;
+  // CQF OVERRUN
+  // The gate at the port time is the one the frames leave under, so a frame still at the head
+  // when it closes missed its own cycle. A frame that started in time has left the head by then.
+  logic [Classes-1:0] cqf_pair;
+  logic [Classes-1:0] gate_now_q;
+  logic [Classes-1:0] queued;
+  logic [Classes-1:0] overrun_q;
 
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      cqf_pair[c] = global_cfg_i.cqf_enable && (global_cfg_i.cqf_odd == class_t'(c)
+                                                || global_cfg_i.cqf_even == class_t'(c));
+      queued[c] = head_i[c].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_now_q <= '1;
+      overrun_q  <= '0;
+    end else begin
+      gate_now_q <= gate_now_i;
+      overrun_q  <= cqf_pair & gate_now_q & ~gate_now_i & queued;
+    end
+  end
+
+  assign cqf_overrun_o = overrun_q;
+
+  // The gate at the transmit instant is applied by selection
   logic unused_gate_info;
   always_comb begin
-    unused_gate_info = 1'b0;
+    unused_gate_info = ^{global_cfg_i.max_frame, global_cfg_i.add_frag_size,
+                         global_cfg_i.preempt_enable};
     for (int c = 0; c < Classes; c++) begin
       unused_gate_info = unused_gate_info ^ (^gate_info_i[c]);
     end
   end
 
   // ASSERTIONS
+  `TUL_ASSERT(OverrunOnlyOnClose, |cqf_overrun_o |-> $past(|(gate_now_q & ~gate_now_i)), clk_i,
+              rst_ni)
   `TUL_ASSERT(FragStartClassKnown, frag_start_i.valid |-> (32'(frag_start_i.tclass) < Classes),
               clk_i, rst_ni)
   `TUL_ASSERT(

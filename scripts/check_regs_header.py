@@ -267,20 +267,60 @@ def compile_header(header_path):
             raise CheckError("the header does not compile:\n" + result.stderr)
 
 
+# REGISTER FILE RTL
+
+RTL_WORD = re.compile(r"localparam\s+logic\s*\[(\d+):0\]\s+(Word|Class)(\w+)\s*=\s*\d+'h([0-9A-Fa-f]+)\s*;")
+
+
+def rtl_offsets(rtl_path):
+    """Returns {(block, squashed name): byte offset} for the address words the RTL decodes."""
+    offsets = {}
+    for match in RTL_WORD.finditer(strip_comments(Path(rtl_path).read_text())):
+        block = "global" if match.group(2) == "Word" else "class"
+        name = match.group(3).upper()
+        offsets[(block, name)] = int(match.group(4), 16) * 4
+    if not any(block == "global" for block, _ in offsets) or \
+            not any(block == "class" for block, _ in offsets):
+        raise CheckError(f"{rtl_path}: no Word or Class address constants found")
+    return offsets
+
+
+def compare_rtl(offsets, found):
+    """Each address word of the RTL must be a header register at the same offset."""
+    squashed = {}
+    for name, value in found.items():
+        if name.endswith("_OFFSET"):
+            squashed[name[len(PREFIX):-len("_OFFSET")].replace("_", "")] = value
+    problems = []
+    for (block, name), offset in sorted(offsets.items()):
+        candidates = [name] + ([f"CLASS{name}"] if block == "class" else [])
+        value = next((squashed[key] for key in candidates if key in squashed), None)
+        if value is None:
+            problems.append(f"RTL {block} word {name} has no register in the header")
+        elif block == "class" and value >= found.get("TUL_CLASS_STRIDE", 0):
+            problems.append(f"RTL class word {name} matches a global register")
+        elif value != offset:
+            problems.append(f"RTL {block} word {name} at {offset:#x}, header {value:#x}")
+    return problems
+
+
 def main():
     parser = argparse.ArgumentParser(
-        description="Compare the C register header with the register tables of the specification.")
+        description="Compare the C register header with the register tables of the specification "
+                    "and with the address words that the register file decodes.")
     parser.add_argument("--spec", default="doc/interface.rst")
     parser.add_argument("--header", default="sw/tul_regs.h")
+    parser.add_argument("--rtl", default="rtl/tul_regfile.sv")
     args = parser.parse_args()
 
     try:
-        for path in (args.spec, args.header):
+        for path in (args.spec, args.header, args.rtl):
             if not Path(path).is_file():
                 raise CheckError(f"{path} is missing")
         expected, registers = expected_defines(args.spec)
         found, helpers = header_defines(args.header)
         compile_header(args.header)
+        offsets = rtl_offsets(args.rtl)
     except CheckError as error:
         print(f"check_regs_header: ERROR {error}")
         return 1
@@ -298,12 +338,14 @@ def main():
             problems.append(f"helper {name} missing or different")
     for name in helpers.keys() - HELPERS.keys():
         problems.append(f"unknown helper {name}")
+    problems += compare_rtl(offsets, found)
 
     for problem in problems:
         print(f"check_regs_header: ERROR {problem}")
     if problems:
         return 1
-    print(f"check_regs_header: {registers} registers and {len(expected)} defines match")
+    print(f"check_regs_header: {registers} registers and {len(expected)} defines match, "
+          f"and the {len(offsets)} address words of {args.rtl}")
     return 0
 
 

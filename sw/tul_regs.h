@@ -218,6 +218,12 @@
 #define TUL_CQF_OVERRUN_OFFSET                   0x0030u
 #define TUL_CQF_OVERRUN_RESET                    0x00000000u
 
+#define TUL_DROP_NOWINDOW_OFFSET                 0x0034u
+#define TUL_DROP_NOWINDOW_RESET                  0x00000000u
+
+#define TUL_DROP_REMAINDER_OFFSET                0x0038u
+#define TUL_DROP_REMAINDER_RESET                 0x00000000u
+
 /* GATE LIST WINDOWS, ENTRY 0 */
 #define TUL_ADMIN_ENTRY_CTRL_OFFSET              0x4000u
 #define TUL_ADMIN_ENTRY_CTRL_GATE_STATES_SHIFT   0u

@@ -440,12 +440,22 @@ module tb;
       odd_closed  = !gate_now[cfg_cqf_odd];
       even_closed = !gate_now[cfg_cqf_even];
       if (odd_closed != even_closed) begin
-        ref_cqf_assigned = 1'b1;
-        ref_cqf_odd = odd_closed;
-      end
-      if (ref_cqf_assigned) begin
+        queue_class = odd_closed ? cfg_cqf_odd : cfg_cqf_even;
+      end else if (ref_cqf_assigned) begin
         queue_class = ref_cqf_odd ? cfg_cqf_odd : cfg_cqf_even;
       end
+    end
+  endtask
+
+  // The last decided CQF phase, kept in every cycle with or without frames
+  task automatic ref_track_cqf();
+    logic odd_closed;
+    logic even_closed;
+    odd_closed  = !gate_now[cfg_cqf_odd];
+    even_closed = !gate_now[cfg_cqf_even];
+    if (cfg_cqf_enable && odd_closed != even_closed) begin
+      ref_cqf_assigned = 1'b1;
+      ref_cqf_odd = odd_closed;
     end
   endtask
 
@@ -915,6 +925,9 @@ module tb;
         pw_class = queue_class;
       end
       fab_rd++;
+    end
+    if (rst_n) begin
+      ref_track_cqf();
     end
     if (accepted || !s_axis_tvalid) begin
       if (fab_rd != fab_wr && fab_gap[fab_rd%FabricSlots] > 0) begin

@@ -52,6 +52,9 @@ module tb;
   cell_count_t                  cells_held                           [Classes];
   credit_t                      credit                               [Classes];
   drop_event_t                  drop_event = '0;
+  drop_event_t                  head_drop = '0;
+  drop_event_t                  tx_discard = '0;
+  logic         [  Classes-1:0] cqf_overrun = '0;
   logic                         orphan_word = 1'b0;
   class_event_t                 tx_frame = '0;
   logic         [WireWidth-1:0] hold_advance = '0;
@@ -88,9 +91,9 @@ module tb;
       .cells_held_i      (cells_held),
       .credit_i          (credit),
       .drop_event_i      (drop_event),
-      .tx_discard_i      ('0),
-      .head_drop_i       ('0),
-      .cqf_overrun_i     ('0),
+      .tx_discard_i      (tx_discard),
+      .head_drop_i       (head_drop),
+      .cqf_overrun_i     (cqf_overrun),
       .orphan_word_i     (orphan_word),
       .tx_frame_i        (tx_frame),
       .hold_advance_i    (hold_advance),
@@ -131,6 +134,9 @@ module tb;
   int unsigned model_tx         [Classes];
   int unsigned model_drop       [Classes] [NumFabricDropReasons];
   int unsigned model_orphan = 0;
+  int unsigned model_overrun    [Classes];
+  int unsigned model_nowindow   [Classes];
+  int unsigned model_remainder  [Classes];
   bit          events_on = 1'b0;
 
   always @(negedge clk) begin
@@ -141,10 +147,20 @@ module tb;
       drop_event.tclass <= class_t'(pick(Classes));
       drop_event.reason <= drop_reason_e'(pick(NumFabricDropReasons));
       orphan_word <= pick(5) == 0;
+      head_drop.valid <= pick(6) == 0;
+      head_drop.tclass <= class_t'(pick(Classes));
+      head_drop.reason <= DropNoWindow;
+      tx_discard.valid <= pick(6) == 0;
+      tx_discard.tclass <= class_t'(pick(Classes));
+      tx_discard.reason <= DropRemainder;
+      cqf_overrun <= (pick(4) == 0) ? Classes'($urandom) : '0;
     end else begin
       tx_frame.valid <= 1'b0;
       drop_event.valid <= 1'b0;
       orphan_word <= 1'b0;
+      head_drop.valid <= 1'b0;
+      tx_discard.valid <= 1'b0;
+      cqf_overrun <= '0;
     end
   end
 
@@ -152,6 +168,9 @@ module tb;
     if (!rst_n) begin
       for (int c = 0; c < Classes; c++) begin
         model_tx[c] = 0;
+        model_overrun[c] = 0;
+        model_nowindow[c] = 0;
+        model_remainder[c] = 0;
         for (int r = 0; r < NumFabricDropReasons; r++) begin
           model_drop[c][r] = 0;
         end
@@ -167,16 +186,33 @@ module tb;
       if (orphan_word) begin
         model_orphan++;
       end
+      if (head_drop.valid) begin
+        model_nowindow[head_drop.tclass]++;
+      end
+      if (tx_discard.valid) begin
+        model_remainder[tx_discard.tclass]++;
+      end
+      for (int c = 0; c < Classes; c++) begin
+        if (cqf_overrun[c]) begin
+          model_overrun[c]++;
+        end
+      end
     end
   end
 
   int unsigned snap_tx[Classes];
   int unsigned snap_drop[Classes][NumFabricDropReasons];
   int unsigned snap_orphan;
+  int unsigned snap_overrun[Classes];
+  int unsigned snap_nowindow[Classes];
+  int unsigned snap_remainder[Classes];
 
   task automatic snapshot();
     for (int c = 0; c < Classes; c++) begin
       snap_tx[c] = model_tx[c];
+      snap_overrun[c] = model_overrun[c];
+      snap_nowindow[c] = model_nowindow[c];
+      snap_remainder[c] = model_remainder[c];
       for (int r = 0; r < NumFabricDropReasons; r++) begin
         snap_drop[c][r] = model_drop[c][r];
       end
@@ -406,7 +442,7 @@ module tb;
     end
     if (addr >= 16'h0040 && addr <= 16'h0084) return (addr <= 16'h005C) ? 2 : 1;
     if (addr >= 16'h0100 && addr < 16'h0100 + 16'h40 * Classes) begin
-      if (addr[5:0] > 6'h30) return 0;
+      if (addr[5:0] > 6'h38) return 0;
       return (addr[5:0] <= 6'h08) ? 2 : 1;
     end
     return 0;
@@ -501,7 +537,9 @@ module tb;
       6'h24:   return snap_drop[c][DropKeep];
       6'h28:   return snap_drop[c][DropNoCell];
       6'h2C:   return snap_drop[c][DropAborted];
-      6'h30:   return 0;
+      6'h30:   return snap_overrun[c];
+      6'h34:   return snap_nowindow[c];
+      6'h38:   return snap_remainder[c];
       default: return 32'hXXXX_XXXX;
     endcase
   endfunction
@@ -778,7 +816,7 @@ module tb;
     for (logic [15:0] a = 16'h0000; a <= 16'h0030; a += 4) plain_addrs.push_back(a);
     for (logic [15:0] a = 16'h0040; a <= 16'h0084; a += 4) plain_addrs.push_back(a);
     for (int c = 0; c < Classes; c++) begin
-      for (int o = 0; o <= 16'h30; o += 4) plain_addrs.push_back(class_addr(c, o));
+      for (int o = 0; o <= 16'h38; o += 4) plain_addrs.push_back(class_addr(c, o));
     end
     foreach (plain_addrs[i]) begin
       if (kind_of(plain_addrs[i]) == 2) rw_addrs.push_back(plain_addrs[i]);
@@ -826,7 +864,8 @@ module tb;
       read_check(16'h0014);
     end
     for (int c = 0; c < Classes; c++) begin
-      read_check(class_addr(c, 16'h34));
+      read_check(class_addr(c, 16'h3C));
+      write_check(class_addr(c, 16'h38), 32'h1);
       write_check(class_addr(c, 16'h3C), 32'h1);
     end
     access (1'b0, 16'h0002, '0, '0);
@@ -979,7 +1018,7 @@ module tb;
     for (int n = 0; n < 2000; n++) begin
       int unsigned c;
       c = pick(Classes);
-      read_check(class_addr(c, 16'h18 + 4 * pick(7)));
+      read_check(class_addr(c, 16'h18 + 4 * pick(9)));
       if (pick(8) == 0) read_check(16'h0030);
     end
 

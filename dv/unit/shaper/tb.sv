@@ -6,7 +6,7 @@ module tb;
   import tul_pkg::*;
 
   localparam int unsigned Classes = NumClasses;
-  localparam int unsigned Watchdog = 200_000;
+  localparam int unsigned Watchdog = 400_000;
   localparam longint BitUnits = longint'(1) << CreditFracBits;
   localparam longint CreditMax = (longint'(1) << (CreditWidth - 1)) - 1;
   localparam longint CreditMin = -(longint'(1) << (CreditWidth - 1));
@@ -30,6 +30,7 @@ module tb;
   end
 
   // DUT
+  global_cfg_t               global_cfg = '0;
   class_cfg_t                class_cfg           [Classes];
   link_rate_e                link_rate = Rate10G;
   logic        [Classes-1:0] gate_now = '1;
@@ -38,12 +39,14 @@ module tb;
   frag_start_t               frag_start = '0;
   credit_t                   credit              [Classes];
   logic        [Classes-1:0] eligible;
+  logic        [Classes-1:0] cqf_overrun;
 
   tul_shaper_bank #(
       .Classes(Classes)
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .global_cfg_i(global_cfg),
       .class_cfg_i (class_cfg),
       .link_rate_i (link_rate),
       .gate_now_i  (gate_now),
@@ -51,7 +54,8 @@ module tb;
       .head_i      (head),
       .frag_start_i(frag_start),
       .credit_o    (credit),
-      .eligible_o  (eligible)
+      .eligible_o  (eligible),
+      .cqf_overrun_o(cqf_overrun)
   );
 
   function automatic int unsigned pick(int unsigned range);
@@ -124,6 +128,9 @@ module tb;
   longint     model_total   [Classes];
   link_rate_e model_rate    [Classes];
   longint     total_charged [Classes];
+  bit         model_overrun [Classes];
+  bit         gate_before   [Classes];
+  int unsigned overruns = 0;
 
   task automatic model_reset();
     for (int c = 0; c < Classes; c++) begin
@@ -136,6 +143,8 @@ module tb;
       model_total[c] = 0;
       model_rate[c] = Rate10G;
       total_charged[c] = 0;
+      model_overrun[c] = 1'b0;
+      gate_before[c] = 1'b1;
     end
   endtask
 
@@ -160,6 +169,12 @@ module tb;
 
         hd = head[c];
         cf = class_cfg[c];
+
+        // A frame of a CQF pair class still queued as its gate closes
+        model_overrun[c] = global_cfg.cqf_enable && gate_before[c] && !gate_now[c] && hd.valid &&
+            (int'(global_cfg.cqf_odd) == c || int'(global_cfg.cqf_even) == c);
+        gate_before[c] = gate_now[c];
+
         held = model_cfg[c];
         start = frag_start.valid && frag_start.tclass == class_t'(c);
         sending = model_on[c] || start;
@@ -219,6 +234,12 @@ module tb;
   always @(negedge clk) begin
     if (rst_n && check_on) begin
       for (int c = 0; c < Classes; c++) begin
+        if (cqf_overrun[c] !== model_overrun[c]) begin
+          fail($sformatf("class %0d cqf_overrun %b, model %b", c, cqf_overrun[c], model_overrun[c]));
+        end
+        if (cqf_overrun[c]) begin
+          overruns++;
+        end
         if (longint'(credit[c]) != model_credit[c] || eligible[c] !== model_eligible[c]) begin
           fail($sformatf(
                "class %0d credit %0d eligible %b, model %0d %b",
@@ -256,6 +277,50 @@ module tb;
     endcase
   endfunction
 
+  // Backlogged class sent whenever it is eligible and the wire is free
+  task automatic run_backlogged(input int unsigned c, input int unsigned wire_bytes,
+                                input int unsigned cycles, output longint sent_bits);
+    int unsigned bytes_before;
+    bytes_before = sent_bytes[c];
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      #1;
+      frag_start.valid = 1'b0;
+      if (cycle >= wire_free && eligible[c]) begin
+        send(c, wire_bytes);
+      end
+    end
+    sent_bits = longint'(sent_bytes[c] - bytes_before) * 8;
+  endtask
+
+  function automatic longint port_bits(link_rate_e rate, int unsigned cycles);
+    case (rate)
+      Rate10G: return longint'(cycles) * 32;
+      Rate5G:  return longint'(cycles) * 16;
+      Rate2G5: return longint'(cycles) * 8;
+      default: return longint'(cycles) * 16 / 5;
+    endcase
+  endfunction
+
+  // Share of the port after a rate change, checked against the slope fraction. The window
+  // error is at most one frame either way plus the credit swing, which the tolerance allows.
+  task automatic check_share(input string what, input int unsigned c, input longint slope,
+                             input link_rate_e rate, input int unsigned wire_bytes,
+                             input int unsigned cycles);
+    longint sent_bits;
+    longint expected_bits;
+    longint tolerance;
+    run_backlogged(c, wire_bytes, cycles, sent_bits);
+    expected_bits = port_bits(rate, cycles) * slope / (longint'(1) << IdleSlopeWidth);
+    tolerance = 3 * longint'(wire_bytes) * 8;
+    $display("%s: %0d bits sent, %0d expected, error %0.3f%%", what, sent_bits, expected_bits,
+             100.0 * real'(sent_bits - expected_bits) / real'(expected_bits));
+    if (sent_bits > expected_bits + tolerance || sent_bits + tolerance < expected_bits) begin
+      fail($sformatf("%s: sent %0d bits, expected %0d within %0d", what, sent_bits, expected_bits,
+                     tolerance));
+    end
+  endtask
+
   // TESTS
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -285,6 +350,11 @@ module tb;
       frag_start.valid = 1'b0;
       if (pick(6000) == 0) begin
         link_rate = link_rate_e'(pick(4));
+      end
+      if (pick(3000) == 0) begin
+        global_cfg.cqf_enable = pick(4) != 0;
+        global_cfg.cqf_odd = class_t'(pick(Classes));
+        global_cfg.cqf_even = class_t'(pick(Classes));
       end
       for (int c = 0; c < Classes; c++) begin
         head_info_t h;
@@ -385,6 +455,67 @@ module tb;
     class_cfg[6] = make_cfg(ModeStrict, 0);
     repeat (600) @(negedge clk);
     if (credit[6] != '0 || !eligible[6]) fail("leaving CBS did not clear the credit");
+
+    // Link-rate change with negative credit and a large idle slope
+    @(negedge clk);
+    #1;
+    frag_start.valid = 1'b0;
+    link_rate = Rate10G;
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg[c] = make_cfg(ModeStrict, 0);
+      head[c] = '0;
+      gate_now[c] = 1'b1;
+    end
+    repeat (100) @(negedge clk);
+    begin
+      head_info_t h;
+      longint     slope;
+      h.valid = 1'b1;
+      h.length = len_t'(MinFabricBytes);
+      head[5] = h;
+      slope = longint'(3) << (IdleSlopeWidth - 2);
+      class_cfg[5] = make_cfg(ModeCbs, slope);
+      check_share("share at 10 Gb/s", 5, slope, Rate10G, MinFabricBytes + OverheadBytes, 20_000);
+      while (!(cycle >= wire_free && eligible[5])) begin
+        @(negedge clk);
+        #1;
+        frag_start.valid = 1'b0;
+      end
+      send(5, MinFabricBytes + OverheadBytes);
+      @(negedge clk);
+      #1;
+      frag_start.valid = 1'b0;
+      repeat (2) @(negedge clk);
+      if (credit[5] >= 0) fail("credit not negative at the rate change");
+      link_rate = Rate1G;
+      check_share("share at 1 Gb/s after the change", 5, slope, Rate1G,
+                  MinFabricBytes + OverheadBytes, 60_000);
+      link_rate = Rate5G;
+      check_share("share at 5 Gb/s after the change", 5, slope, Rate5G,
+                  MinFabricBytes + OverheadBytes, 20_000);
+
+      // Mode change with a frame on the wire, frames queued and credit negative
+      wait (!(cycle >= wire_free && eligible[5]));
+      while (!(cycle >= wire_free && eligible[5])) begin
+        @(negedge clk);
+        #1;
+        frag_start.valid = 1'b0;
+      end
+      link_rate = Rate10G;
+      send(5, 1000 + OverheadBytes);
+      @(negedge clk);
+      #1;
+      frag_start.valid = 1'b0;
+      repeat (4) @(negedge clk);
+      if (credit[5] >= 0) fail("credit not negative at the mode change");
+      class_cfg[5] = make_cfg(ModeStrict, 0);
+      repeat (100) @(negedge clk);
+      if (credit[5] >= 0) fail("credit cleared before the end of the frame on the wire");
+      repeat (300) @(negedge clk);
+      if (credit[5] != '0 || !eligible[5]) fail("credit not cleared at the frame boundary");
+      head[5] = '0;
+    end
+    if (overruns == 0) fail("no CQF overrun was seen");
 
     if (errors == 0) begin
       $display("TEST PASSED seed %0d, %0d cycles", seed, cycle);
