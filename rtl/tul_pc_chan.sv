@@ -9,14 +9,17 @@ module tul_pc_chan
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          reserve_i,
+    input  logic          resume_i,        // continue the started frame, no buffer manager pulses
     /* verilator lint_off UNUSEDSIGNAL */
     input  cand_t         cand_i,          // valid is checked by assertion only
     /* verilator lint_on UNUSEDSIGNAL */
     input  link_rate_e    link_rate_i,
+    input  link_rate_e    sample_rate_i,   // link rate at the selection sample
     input  logic          step_i,
     input  logic          tx_ready_i,
     input  logic          word_valid_i,
     output logic          reserved_o,      // reserved and not started
+    output logic          resume_o,
     output class_t        class_o,
     output len_t          length_o,
     output link_rate_e    rate_o,
@@ -35,6 +38,7 @@ module tul_pc_chan
 
   // RESERVATION STATE
   logic                       reserved_q;
+  logic                       resume_q;
   class_t                     class_q;
   len_t                       length_q;
   link_rate_e                 rate_q;
@@ -50,6 +54,7 @@ module tul_pc_chan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q      <= 1'b0;
+      resume_q        <= 1'b0;
       class_q         <= '0;
       length_q        <= '0;
       rate_q          <= Rate10G;
@@ -61,9 +66,10 @@ module tul_pc_chan
     end else begin
       if (reserve_i) begin
         reserved_q   <= 1'b1;
+        resume_q     <= resume_i;
         class_q      <= cand_i.tclass;
         length_q     <= cand_i.length;
-        rate_q       <= link_rate_i;
+        rate_q       <= sample_rate_i;
         wire_units_q <= (wire_bytes << 3) + (wire_bytes << 1);
         lead_q       <= LeadLoad;
         step_seen_q  <= step_i;
@@ -84,6 +90,7 @@ module tul_pc_chan
   end
 
   assign reserved_o = reserved_q;
+  assign resume_o = resume_q;
   assign class_o = class_q;
   assign length_o = length_q;
   assign rate_o = rate_q;
@@ -98,6 +105,8 @@ module tul_pc_chan
   assign cancel_o = launch_q & ~start_o;
 
   // BUFFER MANAGER PULSES
+  // A resume continues a frame that the channel already holds as started, so the buffer manager
+  // sees none of its reservation, start or cancel.
   chan_reserve_t chan_reserve_q;
   logic          chan_start_q;
   logic          chan_cancel_q;
@@ -108,10 +117,10 @@ module tul_pc_chan
       chan_start_q   <= 1'b0;
       chan_cancel_q  <= 1'b0;
     end else begin
-      chan_reserve_q.valid  <= reserve_i;
+      chan_reserve_q.valid  <= reserve_i & ~resume_i;
       chan_reserve_q.tclass <= cand_i.tclass;
-      chan_start_q          <= start_o;
-      chan_cancel_q         <= cancel_o;
+      chan_start_q          <= start_o & ~resume_q;
+      chan_cancel_q         <= cancel_o & ~resume_q;
     end
   end
 

@@ -8,12 +8,13 @@ module tul_pc_wire
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
-    input  logic       book_i,      // reservation made
-    input  logic       unbook_i,    // booked fragment started or cancelled
-    input  logic       start_i,     // first word of a fragment transferred
-    input  wire_t      units_i,     // wire units of that fragment, gap included
+    input  logic       book_i,       // reservation made
+    input  logic       unbook_i,     // booked fragment started or cancelled
+    input  logic       start_i,      // first word of a fragment transferred
+    input  wire_t      units_i,      // wire units of that fragment, gap included
     input  link_rate_e rate_i,
-    output logic       lead_free_o  // free by the planned start of a reservation made now
+    input  wire_t      cut_units_i,  // units given back by a cut decided now, else 0
+    output logic       lead_free_o   // free by the planned start of a reservation made now
 );
 
   function automatic wire_t lead_units(link_rate_e rate);
@@ -43,10 +44,13 @@ module tul_pc_wire
   // only taken up again by the next fragment.
   wire_t                    wire_q;
   wire_t                    wire_d;
+  wire_t                    wire_left;
   link_rate_e               drain_rate_q;
   logic       [WireWidth:0] drained;
 
-  assign drained = {1'b0, wire_q} - (WireWidth + 1)'(wire_units_per_cycle(drain_rate_q));
+  // A cut never gives back more than the data not yet presented, so wire_left cannot wrap.
+  assign wire_left = wire_q - cut_units_i;
+  assign drained   = {1'b0, wire_left} - (WireWidth + 1)'(wire_units_per_cycle(drain_rate_q));
 
   always_comb begin
     if (start_i) begin
@@ -70,12 +74,14 @@ module tul_pc_wire
     end
   end
 
-  assign lead_free_o = ~booked_q & (wire_q <= lead_units(drain_rate_q));
+  assign lead_free_o = ~booked_q & (wire_left <= lead_units(drain_rate_q));
 
   // ASSERTIONS
   `TUL_ASSERT_NEVER(DoubleBooked, book_i && booked_q, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(StartOnBusyWire, start_i && wire_q != '0, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(StartUnbooked, start_i && !booked_q, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(UnbookUnbooked, unbook_i && !booked_q, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(CutBeyondWire, cut_units_i > wire_q, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(CutAndStart, start_i && cut_units_i != '0, clk_i, rst_ni)
 
 endmodule

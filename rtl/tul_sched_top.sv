@@ -109,6 +109,9 @@ module tul_sched_top
 
   // EVENTS
   frag_start_t  frag_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  frag_start_t  frag_cut;  // the shaper does not yet take back the bytes a cut removes
+  /* verilator lint_on UNUSEDSIGNAL */
   class_event_t tx_frame;
   drop_event_t  drop_event;
   drop_event_t  tx_discard;
@@ -315,6 +318,7 @@ module tul_sched_top
     .remainder_class_o (remainder_class),
     .preempt_active_o  (preempt_active),
     .frag_start_o      (frag_start),
+    .frag_cut_o        (frag_cut),
     .tx_frame_o        (tx_frame),
     .tx_discard_o      (tx_discard),
     .hold_advance_o    (hold_advance),

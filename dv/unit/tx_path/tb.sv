@@ -46,6 +46,14 @@ module tb;
     return (total + units_of(rate) - 1) / units_of(rate);
   endfunction
 
+  // Hold advance in ns: the largest frame that cannot be cut, 119 + 64 x addFragSize bytes plus
+  // 24 bytes of overhead, in whole cycles, less the cycle by which it can lead the hold
+  function automatic int hold_advance_of(int rate, int add_frag_size);
+    int cycles;
+    cycles = wire_cycles(119 + 64 * add_frag_size, rate) - 1;
+    return (cycles * 32 + 9) / 10;
+  endfunction
+
   function automatic int words_of(int length);
     return (length + 3) / 4;
   endfunction
@@ -121,6 +129,9 @@ module tb;
   logic          [              1:0] tx_frag_cnt;
   logic                              tx_final;
   frag_start_t                       frag_start;
+  frag_start_t                       frag_cut;
+  logic          [              1:0] chan_discard;
+  drop_event_t                       tx_discard;
   class_event_t                      tx_frame;
   logic          [    WireWidth-1:0] hold_advance;
   logic          [    WireWidth-1:0] release_advance;
@@ -143,7 +154,7 @@ module tb;
     end
     assign class_cfg[c] = cfg;
     assign head[c] = {head_valid[c], head_len[c]};
-    assign gate_info[c] = '{open: gate_open[c], time_left: time_left[c], longest: TimeLeftMax};
+    assign gate_info[c] = {gate_open[c], time_left[c], TimeLeftMax};
   end
 
   assign chan_word[ChanExpress] = {word_data, word_keep, word_last};
@@ -187,6 +198,7 @@ module tb;
       .chan_cancel_o    (chan_cancel),
       .chan_start_o     (chan_start),
       .chan_done_o      (chan_done),
+      .chan_discard_o   (chan_discard),
       .chan_word_i      (chan_word),
       .chan_word_valid_i(chan_word_valid),
       .chan_word_ready_o(chan_word_ready),
@@ -205,7 +217,9 @@ module tb;
       .remainder_class_o(remainder_class),
       .preempt_active_o (preempt_active),
       .frag_start_o     (frag_start),
+      .frag_cut_o       (frag_cut),
       .tx_frame_o       (tx_frame),
+      .tx_discard_o     (tx_discard),
       .hold_advance_o   (hold_advance),
       .release_advance_o(release_advance)
   );
@@ -295,6 +309,8 @@ module tb;
   // Selection pipeline
   logic pick1_valid, pick2_valid;
   int pick1_class, pick2_class, pick1_len, pick2_len;
+  int pick1_rate, pick2_rate;
+  int prev_rate;
 
   // Reservation in flight
   logic res_active;
@@ -370,7 +386,7 @@ module tb;
       logic pick_valid;
       int pick_class, pick_len;
       logic cand_valid;
-      int cand_class, cand_len;
+      int cand_class, cand_len, cand_rate;
       logic nx_reserve, nx_start, nx_cancel, nx_done, nx_frag;
       logic slot_expected;
       int   slot_index;
@@ -390,6 +406,7 @@ module tb;
 
       // Candidate from the sample two cycles back
       cand_valid = pick2_valid;
+      cand_rate  = pick2_rate;
       cand_class = pick2_class;
       cand_len   = pick2_len;
       if (express_cand.valid !== cand_valid ||
@@ -428,9 +445,11 @@ module tb;
       pick2_valid = pick1_valid;
       pick2_class = pick1_class;
       pick2_len   = pick1_len;
+      pick2_rate  = pick1_rate;
       pick1_valid = pick_valid;
       pick1_class = pick_class;
       pick1_len   = pick_len;
+      pick1_rate  = rate;
 
       // Pulses due this cycle
       if (reserve_express.valid !== exp_reserve ||
@@ -468,7 +487,13 @@ module tb;
              exp_wire_bytes,
              exp_rate
              ));
-      if (hold_advance !== '0 || release_advance !== '0) fail("advance outputs not zero");
+      // The advance registers take the rate one cycle late
+      if (cyc > 12 && hold_advance !== 16'(hold_advance_of(prev_rate, 0)))
+        fail($sformatf("hold_advance %0d, expected %0d", hold_advance, hold_advance_of(prev_rate, 0)));
+      if (release_advance !== '0) fail("release_advance not zero");
+      prev_rate = rate;
+      if (chan_discard !== '0 || tx_discard.valid !== 1'b0) fail("remainder discarded");
+      if (frag_cut.valid !== 1'b0) fail("fragment cut while preemption is off");
 
       // Planned start
       was_reserved  = res_active;
@@ -531,7 +556,8 @@ module tb;
         res_class = cand_class;
         res_cycle = t;
         res_start = t + Lead - CandDelay;
-        res_rate = rate;
+        // The start is planned at the rate of the selection sample
+        res_rate = cand_rate;
         res_step = step;
         res_id = head_id(cand_class);
         nx_reserve = 1;

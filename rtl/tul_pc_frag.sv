@@ -1,0 +1,207 @@
+// Preempted frame bookkeeping: remainder, resume candidate, discard and sideband counts.
+`include "tul_assert.svh"
+
+module tul_pc_frag
+  import tul_pkg::*;
+#(
+    parameter int unsigned Classes = NumClasses
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             active_i,
+    input logic       [1:0] add_frag_size_i,
+    input gate_info_t       gate_info_i    [Classes],
+    input logic             hold_i,
+    input link_rate_e       link_rate_i,
+
+    // FRAGMENT EVENTS
+    input logic   frame_begin_i,   // first fragment of a preemptable frame started
+    input class_t frame_class_i,
+    input len_t   frame_length_i,
+    input logic   cut_i,
+    input len_t   cut_rest_i,
+    input logic   resume_book_i,
+    input logic   resume_start_i,
+    input logic   resume_cancel_i,
+    input logic   frag_done_i,     // a preemptable fragment has left
+    input logic   frame_end_i,     // with frag_done_i: it was the last of its frame
+
+    // REMAINDER
+    output logic   remainder_valid_o,
+    output class_t remainder_class_o,
+    output len_t   left_bytes_o,       // bytes of the frame still to send
+    output logic   resume_valid_o,
+    output len_t   resume_bytes_o,
+    output logic   resume_final_o,
+    output logic   discard_o,
+    output logic   held_o,             // a hold blocks preemptable frames at the transmit instant
+
+    // SIDEBAND COUNTS
+    output logic [1:0] frame_cnt_o,
+    output logic [1:0] frag_cnt_o
+);
+
+  localparam int unsigned RoomWidth = TimeLeftWidth + 3;
+  typedef logic [RoomWidth-1:0] room_t;
+
+  // Whole bytes of wire time in a span of nanoseconds: ns x 10 / (tenths of a ns per byte)
+  function automatic room_t bytes_in(time_left_t span, link_rate_e rate);
+    room_t five;
+    five = (room_t'(span) << 2) + room_t'(span);
+    case (rate)
+      Rate10G: return five >> 2;
+      Rate5G:  return five >> 3;
+      Rate2G5: return five >> 4;
+      default: return room_t'(span) >> 3;
+    endcase
+  endfunction
+
+  // FRAME STATE
+  logic         remainder_q;  // cut at least once and not finished
+  logic         waiting_q;  // remainder off the wire and not booked
+  class_t       class_q;
+  len_t         left_q;
+  len_t         left_after_q;  // what this fragment leaves, once it has left
+  logic   [1:0] frame_cnt_q;
+  logic   [1:0] frag_cnt_q;
+  logic         discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remainder_q  <= 1'b0;
+      waiting_q    <= 1'b0;
+      class_q      <= '0;
+      left_q       <= '0;
+      left_after_q <= '0;
+      frame_cnt_q  <= '0;
+      frag_cnt_q   <= '0;
+    end else begin
+      if (frame_begin_i) begin
+        class_q      <= frame_class_i;
+        left_q       <= frame_length_i;
+        left_after_q <= '0;
+        frag_cnt_q   <= '0;
+      end
+      if (cut_i) begin
+        remainder_q  <= 1'b1;
+        left_after_q <= cut_rest_i;
+      end
+      if (resume_book_i) begin
+        waiting_q    <= 1'b0;
+        left_after_q <= resume_final_o ? '0 : left_q - resume_bytes_o;
+      end
+      if (resume_cancel_i) begin
+        waiting_q <= 1'b1;
+      end
+      if (resume_start_i) begin
+        frag_cnt_q <= frag_cnt_q + 2'd1;
+      end
+      if (frag_done_i) begin
+        if (frame_end_i) begin
+          remainder_q <= 1'b0;
+          frame_cnt_q <= frame_cnt_q + 2'd1;
+        end else begin
+          waiting_q <= 1'b1;
+          left_q    <= left_after_q;
+        end
+      end
+      if (discard_q) begin
+        remainder_q <= 1'b0;
+        waiting_q   <= 1'b0;
+        frame_cnt_q <= frame_cnt_q + 2'd1;
+      end
+    end
+  end
+
+  // RESUME STAGE 1: GATE OF THE REMAINDER'S CLASS
+  // The remainder follows the selection pipeline, so its candidate is seen two cycles after the
+  // sample and leaves at the same lead.
+  gate_info_t gate;
+  logic       s1_valid_q;
+  logic       s1_open_q;
+  logic       s1_held_q;
+  logic       s1_active_q;
+  room_t      s1_room_q;
+  room_t      s1_longest_q;
+
+  assign gate   = gate_info_i[class_q];
+  assign held_o = active_i & hold_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q   <= 1'b0;
+      s1_open_q    <= 1'b0;
+      s1_held_q    <= 1'b0;
+      s1_active_q  <= 1'b0;
+      s1_room_q    <= '0;
+      s1_longest_q <= '0;
+    end else begin
+      s1_valid_q   <= waiting_q;
+      s1_open_q    <= gate.open;
+      s1_held_q    <= held_o;
+      s1_active_q  <= active_i;
+      s1_room_q    <= bytes_in(gate.time_left, link_rate_i);
+      s1_longest_q <= bytes_in(gate.longest, link_rate_i);
+    end
+  end
+
+  // RESUME STAGE 2: FIT, CUT BEFORE THE CLOSE, OR NO WINDOW AT ALL
+  room_t minimum;
+  room_t left;
+  room_t room_cut;
+  room_t left_cut;
+  room_t planned;
+  room_t shortest;
+  logic  whole_fits;
+  logic  cut_fits;
+  logic  window;
+
+  assign minimum = room_t'(MinFragDataBytes) + (room_t'(add_frag_size_i) << 6);
+  assign left = room_t'(left_q);
+  assign whole_fits = s1_room_q >= left + room_t'(PreambleBytes + FcsBytes);
+  assign room_cut = (s1_room_q - room_t'(PreambleBytes + FcsBytes)) & ~room_t'(WordBytes - 1);
+  assign left_cut = (left - room_t'(MinFragDataBytes)) & ~room_t'(WordBytes - 1);
+  assign planned = (room_cut < left_cut) ? room_cut : left_cut;
+  assign cut_fits   = s1_active_q && s1_room_q >= minimum + room_t'(PreambleBytes + FcsBytes) &&
+      planned >= minimum;
+  assign shortest = (s1_active_q && left >= minimum + room_t'(MinFragDataBytes)) ? minimum : left;
+  assign window = s1_longest_q >= shortest + room_t'(PreambleBytes + FcsBytes);
+
+  logic resume_q;
+  logic final_q;
+  len_t bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_q  <= 1'b0;
+      final_q   <= 1'b0;
+      bytes_q   <= '0;
+      discard_q <= 1'b0;
+    end else begin
+      resume_q  <= s1_valid_q & waiting_q & s1_open_q & ~s1_held_q & (whole_fits | cut_fits) &
+          window & ~resume_book_i;
+      final_q <= whole_fits;
+      bytes_q <= whole_fits ? left_q : len_t'(planned);
+      discard_q <= s1_valid_q & waiting_q & ~window & ~resume_book_i & ~discard_q;
+    end
+  end
+
+  assign remainder_valid_o = remainder_q;
+  assign remainder_class_o = class_q;
+  assign left_bytes_o      = left_q;
+  assign resume_valid_o    = resume_q & waiting_q;
+  assign resume_bytes_o    = bytes_q;
+  assign resume_final_o    = final_q;
+  assign discard_o         = discard_q;
+  assign frame_cnt_o       = frame_cnt_q;
+  assign frag_cnt_o        = frag_cnt_q;
+
+  // ASSERTIONS
+  `TUL_ASSERT_NEVER(WaitingWithoutRemainder, waiting_q && !remainder_q, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(BookWithoutWaiting, resume_book_i && !resume_valid_o, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(DiscardWhileBooked, discard_q && !waiting_q, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(BeginWithRemainder, frame_begin_i && remainder_q, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(ShortRemainder, waiting_q && left_q < len_t'(MinFragDataBytes), clk_i, rst_ni)
+  `TUL_ASSERT(ResumeBookedOnce, resume_book_i |=> !resume_valid_o, clk_i, rst_ni)
+
+endmodule
