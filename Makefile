@@ -18,7 +18,7 @@ OUT      ?= build/test
 
 TEST_ARGS = --out $(OUT) --jobs $(JOBS) --timeout $(TIMEOUT) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
 
-.PHONY: help lint filelist-check waiver-check elab test unit mutants model formal clean
+.PHONY: help lint filelist-check waiver-check elab test unit coverage mutants model formal clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(FILELIST) (top $(TOP)), with the waivers in lint/"
@@ -27,6 +27,7 @@ help:
 	@echo "make test            build both testbenches and run dv/tests/regress.list in parallel"
 	@echo "make test TEST=name  one test (SEED=n, SIM=verilator or icarus also work, and on the whole list)"
 	@echo "make unit UNIT=name  the unit testbench dv/unit/name/tb.f (top tb) with rtl/tul_units.f"
+	@echo "make coverage        the regression on Verilator with line and branch coverage of rtl/ (target 90%)"
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
@@ -85,6 +86,14 @@ test:
 unit:
 	@test -n "$(UNIT)" || { echo "usage: make unit UNIT=name"; exit 2; }
 	scripts/run_tests.py $(TEST_ARGS) --test unit:$(UNIT)
+
+# COVERAGE
+COVERAGE_DIR := build/coverage
+
+coverage:
+	scripts/run_tests.py --coverage --out $(COVERAGE_DIR) --jobs $(JOBS) --timeout $(TIMEOUT)
+	scripts/coverage_report.py $(COVERAGE_DIR)/verilator/*.dat --info $(COVERAGE_DIR)/merged.info \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt
 
 # MUTANTS
 mutants:

@@ -103,7 +103,7 @@ def bench_files(bench):
     return "tb", [UNIT_LIST, f"dv/unit/{bench}/tb.f"]
 
 
-def build(root, out, sim, bench, jobs):
+def build(root, out, sim, bench, jobs, coverage=False):
     """Compiles one testbench and returns (ok, log path)."""
     top, lists = bench_files(bench)
     work = Path(out) / sim / ("tb" if bench == "top" else f"unit_{bench}")
@@ -128,6 +128,8 @@ def build(root, out, sim, bench, jobs):
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
                "-j", str(jobs), "--top-module", top, "-Mdir", str(work.resolve()), "-o", top,
                "-f", str(files)]
+        if coverage:
+            cmd[1:1] = ["--coverage-line", "--coverage-user"]
     else:
         cmd = ["iverilog", "-g2012", "-s", top, "-o", str((work / f"{top}.vvp").resolve()),
                "-c", str(files)]
@@ -143,7 +145,7 @@ def build(root, out, sim, bench, jobs):
     return result.returncode == 0, log
 
 
-def run(root, out, test, timeout):
+def run(root, out, test, timeout, coverage=False):
     """Runs one built test and returns (status, detail) with status PASS, FAIL or TIMEOUT."""
     top, _ = bench_files(test.bench)
     work = (Path(out) / test.sim / ("tb" if test.bench == "top" else f"unit_{test.bench}")).resolve()
@@ -151,6 +153,9 @@ def run(root, out, test, timeout):
     if test.sim == "verilator":
         cmd = [str(work / top), *test.plusargs, "+verilator+rand+reset+2",
                f"+verilator+seed+{test.seed}"]
+        if coverage:
+            data = (Path(out) / test.sim / test.log_name).with_suffix(".dat").resolve()
+            cmd.append(f"+verilator+coverage+file+{data}")
     else:
         cmd = ["vvp", "-n", str(work / f"{top}.vvp"), *test.plusargs]
     start = time.monotonic()
@@ -175,13 +180,13 @@ def run(root, out, test, timeout):
     return "PASS", f"{seconds:.1f} s"
 
 
-def run_all(root, out, tests, jobs, timeout):
+def run_all(root, out, tests, jobs, timeout, coverage=False):
     """Builds every bench the tests need and runs each test as soon as its bench is built."""
     benches = sorted({(test.sim, test.bench) for test in tests})
     results = {}
     with concurrent.futures.ThreadPoolExecutor(len(benches)) as builder, \
             concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as runner:
-        builds = {builder.submit(build, root, out, sim, bench, jobs): (sim, bench)
+        builds = {builder.submit(build, root, out, sim, bench, jobs, coverage): (sim, bench)
                   for sim, bench in benches}
         for future in concurrent.futures.as_completed(builds):
             ok, log = future.result()
@@ -189,7 +194,7 @@ def run_all(root, out, tests, jobs, timeout):
                 if (test.sim, test.bench) != builds[future]:
                     continue
                 if ok:
-                    results[index] = runner.submit(run, root, out, test, timeout)
+                    results[index] = runner.submit(run, root, out, test, timeout, coverage)
                 else:
                     results[index] = ("BUILD-ERROR", f"see {log}")
         return [result.result() if isinstance(result, concurrent.futures.Future) else result
@@ -206,7 +211,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
     parser.add_argument("--out", default="build/test")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only: build with line and user coverage, one .dat per test")
     args = parser.parse_args()
+    if args.coverage:
+        if args.sim == "icarus":
+            sys.exit("--coverage runs on Verilator only")
+        args.sim = "verilator"
 
     tests = read_regress(REGRESS_LIST) if Path(REGRESS_LIST).exists() else []
     if args.test:
@@ -228,10 +239,10 @@ def main():
     for sim in SIMS:
         (out / sim).mkdir(parents=True, exist_ok=True)
     if not args.test:
-        for log in out.glob("*/*.log"):
+        for log in [*out.glob("*/*.log"), *out.glob("*/*.dat")]:
             log.unlink()
 
-    results = run_all(".", out, tests, args.jobs, args.timeout)
+    results = run_all(".", out, tests, args.jobs, args.timeout, args.coverage)
 
     passed = failed = 0
     known_failed, known_passed = [], []

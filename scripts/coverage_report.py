@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+import argparse
+import fnmatch
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+EXCLUSIONS = Path("dv/coverage/exclusions.tsv")
+TARGET_PERCENT = 90.0
+
+# Branch records that Verilator writes for each basic block are line coverage, not branches
+BLOCK_RECORD = "block"
+
+
+def read_exclusions():
+    """Rows of 'FILE<tab>LINES<tab>reason'; LINES is *, N or N-M. FILE may be a glob."""
+    rows = []
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        if len(fields) != 3 or not fields[2].strip():
+            sys.exit(f"{EXCLUSIONS}:{number}: expected 'FILE<tab>LINES<tab>reason'")
+        pattern, lines, _ = fields
+        if lines == "*":
+            span = None
+        else:
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
+            if not match:
+                sys.exit(f"{EXCLUSIONS}:{number}: LINES must be *, N or N-M")
+            span = (int(match.group(1)), int(match.group(2) or match.group(1)))
+        rows.append((number, pattern, span))
+    return rows
+
+
+def excluded(rows, path, line, used):
+    for number, pattern, span in rows:
+        if fnmatch.fnmatch(path, pattern) and (span is None or span[0] <= line <= span[1]):
+            used.add(number)
+            return True
+    return False
+
+
+def read_info(path):
+    """Per source file: {line: hits} and [(line, hits)] for branches."""
+    lines = defaultdict(dict)
+    branches = defaultdict(list)
+    source = None
+    for raw in Path(path).read_text().splitlines():
+        if raw.startswith("SF:"):
+            source = raw[3:]
+        elif raw.startswith("DA:"):
+            line, hits = raw[3:].split(",")[:2]
+            lines[source][int(line)] = max(lines[source].get(int(line), 0), int(hits))
+        elif raw.startswith("BRDA:"):
+            line, _, name, hits = raw[5:].split(",")
+            if name != BLOCK_RECORD:
+                branches[source].append((int(line), 0 if hits == "-" else int(hits)))
+    return lines, branches
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Line and branch coverage of rtl/ from Verilator data files.")
+    parser.add_argument("data", nargs="+", help="coverage .dat files")
+    parser.add_argument("--info", required=True, help="merged lcov file to write")
+    parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
+    args = parser.parse_args()
+
+    subprocess.run(["verilator_coverage", "--write-info", args.info, *args.data], check=True)
+    lines, branches = read_info(args.info)
+    rows = read_exclusions()
+    used = set()
+    sources = sorted(s for s in set(lines) | set(branches) if s.startswith("rtl/"))
+    if not sources:
+        sys.exit("coverage: no rtl/ source in the coverage data")
+
+    totals = [0, 0, 0, 0]
+    missed = []
+    print(f"{'file':<34} {'lines':>13} {'branches':>13}")
+    for source in sources:
+        line_hit = line_all = branch_hit = branch_all = 0
+        for line, hits in sorted(lines[source].items()):
+            if excluded(rows, source, line, used):
+                continue
+            line_all += 1
+            line_hit += hits > 0
+            if not hits:
+                missed.append(f"{source}:{line} line")
+        for line, hits in branches[source]:
+            if excluded(rows, source, line, used):
+                continue
+            branch_all += 1
+            branch_hit += hits > 0
+            if not hits:
+                missed.append(f"{source}:{line} branch")
+        if line_all or branch_all:
+            print(f"{source:<34} {line_hit:>5}/{line_all:<5} {percent(line_hit, line_all):5.1f}%"
+                  f" {branch_hit:>5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
+        for index, value in enumerate((line_hit, line_all, branch_hit, branch_all)):
+            totals[index] += value
+
+    stale = [number for number, _, _ in rows if number not in used]
+    line_percent = percent(totals[0], totals[1])
+    branch_percent = percent(totals[2], totals[3])
+    print(f"total lines {totals[0]}/{totals[1]} {line_percent:.1f}%, branches {totals[2]}/{totals[3]} "
+          f"{branch_percent:.1f}%, target {TARGET_PERCENT:.0f}% each")
+    if args.uncovered:
+        Path(args.uncovered).write_text("\n".join(missed) + "\n")
+    failed = False
+    if stale:
+        print(f"coverage: exclusions that match nothing: {EXCLUSIONS} lines {stale}")
+        failed = True
+    if line_percent < TARGET_PERCENT or branch_percent < TARGET_PERCENT:
+        print("coverage: below target")
+        failed = True
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
