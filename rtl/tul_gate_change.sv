@@ -237,7 +237,9 @@ module tul_gate_change
           ChCompile: begin
             if (compile_done_i) begin
               snap_effective_q <= compile_effective_i;
-              snap_longest_q   <= compile_longest_i;
+              for (int c = 0; c < NumClasses; c++) begin
+                snap_longest_q[c] <= compile_longest_i[c];
+              end
               state_q          <= ChLimit;
             end
           end

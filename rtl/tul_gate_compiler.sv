@@ -237,7 +237,9 @@ module tul_gate_compiler
             succ_gates_q <= entry_q.gates;
             succ_dur_q   <= back_dur;
             succ_close_q <= back_close;
-            succ_run_q   <= back_run;
+            for (int c = 0; c < NumClasses; c++) begin
+              succ_run_q[c] <= back_run[c];
+            end
             if (index_q == '0) begin
               index_q <= list_index_t'(effective_q - 1'b1);
               state_q <= CpB2Read;
@@ -263,10 +265,12 @@ module tul_gate_compiler
             succ_gates_q <= entry_q.gates;
             succ_dur_q   <= back_dur;
             succ_close_q <= back_close;
-            succ_run_q   <= back_run;
             win_gates_q  <= entry_q.gates;
             win_dur_q    <= back_dur;
-            win_run_q    <= back_run;
+            for (int c = 0; c < NumClasses; c++) begin
+              succ_run_q[c] <= back_run[c];
+              win_run_q[c]  <= back_run[c];
+            end
             state_q      <= CpB2Write;
           end
 

@@ -133,6 +133,7 @@ module tul_gate_executor
   assign new_single    = pend_effective_i == ListLenWidth'(1);
 
   // BOUNDARY CROSSINGS
+  rem_t rem_cycle_now;  // cycle end in force, without an extension that a cancel drops
   logic cross_end;
   logic cross_cycle;
   logic cross_change;
@@ -142,7 +143,7 @@ module tul_gate_executor
   logic do_next;
 
   assign cross_end = rem_end_q <= delta;
-  assign cross_cycle = !endless_q && rem_cycle_q <= delta;
+  assign cross_cycle = !endless_q && rem_cycle_now <= delta;
   assign cross_change = armed_q && rem_change_q <= delta;
   assign cross_start = rem_start_q <= delta;
 
@@ -305,13 +306,14 @@ module tul_gate_executor
   assign use_cut    = plan_cut_q && !disarm;
   assign unplanned  = disarm && armed_q;
   assign extended   = cycle_len_q > {1'b0, list_cycle_q};
+  assign rem_cycle_now = (unplanned && extended) ? rem_free_cycle_q : rem_cycle_q;
 
   // Next cycle without the change, from the end of the current one
   rem_t free_cycle_end;
   rem_t free_first_end;
 
-  assign free_cycle_end = rem_cycle_q + to_rem(list_cycle_q) - delta;
-  assign free_first_end = rem_cycle_q + rem_t'(first_end) - delta;
+  assign free_cycle_end = rem_cycle_now + to_rem(list_cycle_q) - delta;
+  assign free_first_end = rem_cycle_now + rem_t'(first_end) - delta;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,7 +476,7 @@ module tul_gate_executor
         rem_end_q        <= use_cut ? rem_plan_first_q - delta : free_first_end;
         rem_cycle_q      <= use_cut ? rem_plan_cycle_q - delta : free_cycle_end;
         rem_free_cycle_q <= free_cycle_end;
-        pos_q            <= delta - rem_cycle_q;
+        pos_q            <= delta - rem_cycle_now;
         cycle_len_q      <= use_cut ? plan_len_q : {1'b0, list_cycle_q};
         next_valid_q     <= 1'b0;
       end

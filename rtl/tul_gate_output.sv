@@ -40,15 +40,19 @@ module tul_gate_output
     assign unused_cfg = ^{cfg.preemptable, cfg.idle_slope, cfg.incr_1g, cfg.incr_2g5, cfg.incr_5g,
                           cfg.incr_10g, cfg.cells_reserved, cfg.cells_max};
 
+    gate_info_t info_d;
+
+    always_comb begin
+      info_d.open      = !gated[c] || open_i[c];
+      info_d.time_left = !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : '0;
+      info_d.longest   = !gated[c] ? TimeLeftMax : longest_i[c];
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        info_q[c] <= '{open: 1'b1, time_left: TimeLeftMax, longest: TimeLeftMax};
+        info_q[c] <= {1'b1, TimeLeftMax, TimeLeftMax};
       end else begin
-        info_q[c] <= '{
-            open: !gated[c] || open_i[c],
-            time_left: !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : time_left_t'(0),
-            longest: !gated[c] ? TimeLeftMax : longest_i[c]
-        };
+        info_q[c] <= info_d;
       end
     end
   end

@@ -158,6 +158,7 @@ module tb;
   logic [7:0] m_gates[2][Entries];
   bit m_hold[2][Entries];
   int m_close[2][Entries][Classes];
+  longint signed m_longest[2][Classes];
 
   logic [7:0] m_initial;  // admin gate states at the enable
   int m_pend;  // 0 none, 1 requested, 2 change time known, 3 either
@@ -207,6 +208,28 @@ module tb;
           else sum = sum + m_end[slot][j] - m_start[slot][j];
         end
         m_close[slot][i][c] = (!found || sum > CloseSat) ? CloseSat : sum;
+      end
+    end
+    // longest open window of each class, joined across the wrap, infinite if never closed
+    for (int c = 0; c < Classes; c++) begin
+      bit ever_closed;
+      longint signed run;
+      ever_closed = 1'b0;
+      for (int i = 0; i < m_eff[slot]; i++) if (!m_gates[slot][i][c]) ever_closed = 1'b1;
+      m_longest[slot][c] = ever_closed ? 0 : LeftMax;
+      if (ever_closed) begin
+        for (int i = 0; i < m_eff[slot]; i++) begin
+          int j;
+          if (!m_gates[slot][i][c]) continue;
+          run = 0;
+          j = i;
+          while (m_gates[slot][j][c] && run <= LeftMax) begin
+            run = run + m_end[slot][j] - m_start[slot][j];
+            j = (j + 1) % m_eff[slot];
+          end
+          if (run > LeftMax) run = LeftMax;
+          if (run > m_longest[slot][c]) m_longest[slot][c] = run;
+        end
       end
     end
   endtask
@@ -296,6 +319,12 @@ module tb;
     end
   endtask
 
+  function automatic longint signed longest_at(longint signed t, int c);
+    if ((m_pend == 2 || m_pend == 3) && t >= m_change) return m_longest[1][c];
+    if (!m_valid[0]) return LeftMax;
+    return m_longest[0][c];
+  endfunction
+
   function automatic longint signed extra_of(int c);
     longint signed value;
     if (!m_gates[1][0][c]) return 0;
@@ -304,6 +333,9 @@ module tb;
   endfunction
 
   // CHECKS ON EVERY CYCLE
+  // A cancel in cycle x reaches the outputs in cycle x + CancelLatency, like a swap.
+  localparam longint unsigned CancelLatency = 5;
+  longint unsigned cancel_cycle = 0;
   logic check_time = 1'b1;
   logic check_gates = 1'b0;
   longint unsigned time_checks = 0;
@@ -361,6 +393,10 @@ module tb;
       bit loose;
       t = longint'(instant_of(cycle, GateLatency));
       loose = t < loose_until;
+      if (cancel_cycle != 0 && cycle >= cancel_cycle + CancelLatency) begin
+        m_pend = 0;
+        cancel_cycle = 0;
+      end
       if (gate_cfg.gate_enabled) begin
         model_at(t, open, hold_exp);
       end else begin
@@ -380,6 +416,10 @@ module tb;
         exp_open = !class_gated(c) || open[c];
         exp_left = !class_gated(c) ? LeftMax : open[c] ? left[c] : 0;
         closed_ok = loose && class_gated(c) && !info.open && info.time_left == 0;
+        if (longint'(info.longest) != (class_gated(c) ? longest_at(t, c) : LeftMax)) begin
+          fail($sformatf("class %0d at instant %0d: longest window %0d, expected %0d", c, t,
+                         info.longest, class_gated(c) ? longest_at(t, c) : LeftMax));
+        end
         if (!closed_ok) begin
           if (info.open !== exp_open) begin
             fail($sformatf(
@@ -677,6 +717,7 @@ module tb;
     m_ext[0]   = m_ext[1];
     m_len[0]   = m_len[1];
     m_eff[0]   = m_eff[1];
+    for (int c = 0; c < Classes; c++) m_longest[0][c] = m_longest[1][c];
     for (int i = 0; i < m_eff[1]; i++) begin
       m_start[0][i] = m_start[1][i];
       m_end[0][i]   = m_end[1][i];
@@ -712,6 +753,11 @@ module tb;
     end
     copy_cycles = longint'(cycle - swap_cycle);
     @(negedge clk);
+    check_after_change(readback);
+  endtask
+
+  // Checks the unlocked state, the operational values and both banks.
+  task automatic check_after_change(input int readback);
     if (gate_status.list_locked || gate_status.config_pending)
       fail("still locked after the change");
     commit_model();
@@ -953,6 +999,175 @@ module tb;
     run_ns(10_000);
   endtask
 
+  // LOCK RELEASE
+  // The lock clears, and the completion pulse comes, in cycle S + 4 x L + 64, where S is the first
+  // cycle whose gate outputs describe an instant at or after the change time.
+  localparam int unsigned ReleaseSlack = 64;
+
+  task automatic window_write_in(input longint unsigned at, input int unsigned index,
+                                 input logic [31:0] interval, output bit error);
+    while (cycle < at) @(negedge clk);
+    if (cycle != at) fail("window write cycle missed");
+    list_req.valid = 1'b1;
+    list_req.write = 1'b1;
+    list_req.oper  = 1'b0;
+    list_req.index = ListIndexWidth'(index);
+    list_req.word  = 1'b1;
+    list_req.wdata = interval;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!list_rsp.done);
+    error = list_rsp.error;
+    @(negedge clk);
+    list_req = '0;
+  endtask
+
+  task automatic change_with_release(input int len, input bit write_at_release);
+    longint unsigned swap_seen;
+    longint unsigned release_at;
+    bit error;
+    set_admin(len, 1000, 0, now_instant() + 40_000);
+    request_change(1'b0);
+    while (now_instant() < m_change) @(negedge clk);
+    swap_seen = cycle;
+    release_at = swap_seen + 4 * len + ReleaseSlack;
+    while (cycle < release_at - 1) begin
+      @(negedge clk);
+      if (list_change_done || !gate_status.list_locked) begin
+        fail($sformatf("lock released in cycle %0d, before %0d", cycle, release_at));
+        break;
+      end
+    end
+    if (write_at_release) begin
+      window_write_in(release_at, 3, 32'd200, error);
+      if (error) fail("admin write in the release cycle refused");
+      adm_interval[3] = 200;
+      if (!list_change_done && cycle == release_at) fail("no completion pulse in the release cycle");
+    end else begin
+      config_change = 1'b1;
+      window_write_in(release_at - 1, 3, 32'd300, error);
+      config_change = 1'b0;
+      if (!error) fail("admin write in the cycle before the release accepted");
+    end
+    while (cycle <= release_at) @(negedge clk);
+    check_after_change(len);
+    repeat (20) @(negedge clk);
+    if (gate_status.config_pending) fail("CONFIG_CHANGE in the cycle before the release was taken");
+    run_ns(3_000);
+  endtask
+
+  task automatic test_release_cycle();
+    $display("test: lock release cycle, entry 0 of the shortest interval");
+    set_entry(0, 8'h81, 2'd0, MinIntervalNs);
+    set_entry(1, 8'h42, 2'd0, 300);
+    set_entry(2, 8'h24, 2'd1, 300);
+    set_entry(3, 8'h18, 2'd2, 368);
+    write_list(4);
+    change_with_release(4, 1'b0);
+    set_entry(0, 8'h18, 2'd2, MinIntervalNs);
+    set_entry(3, 8'h81, 2'd0, 200);
+    write_list(4);
+    change_with_release(4, 1'b1);
+  endtask
+
+  // SAME-VALUE ADMIN WRITE
+  task automatic admin_strobe();
+    @(negedge clk);
+    gate_cfg.admin_write = 1'b1;
+    cancel_cycle = cycle;
+    @(negedge clk);
+    gate_cfg.admin_write = 1'b0;
+  endtask
+
+  task automatic test_same_value_cancel();
+    $display("test: rewriting an admin register with its value cancels the change");
+    set_entry(0, 8'h33, 2'd0, 500);
+    set_entry(1, 8'hCC, 2'd0, 500);
+    write_list(2);
+    set_admin(2, 1000, 0, now_instant() + 100_000);
+    request_change(1'b0);
+    run_ns(1_000);
+    admin_strobe();
+    repeat (20) @(negedge clk);
+    if (gate_status.config_pending) fail("same-value admin write did not cancel the change");
+    run_ns(2_000);
+  endtask
+
+  // CHANGES AND CANCELS NEAR A BOUNDARY
+  // The running list has three entries, a 5 us cycle and a 3 us extension. A change 1.5 us into a
+  // cycle extends the cycle before it, and a change 3.5 us into a cycle truncates that cycle at
+  // the boundary of entries 1 and 2.
+  task automatic install_boundary_list();
+    set_entry(0, 8'h0F, 2'd0, 2000);
+    set_entry(1, 8'hF0, 2'd0, 1500);
+    set_entry(2, 8'h3C, 2'd0, 1500);
+    write_list(3);
+    set_admin(3, 5000, 3000, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(3);
+    run_ns(6_000);
+  endtask
+
+  function automatic longint signed boundary_after(longint signed lead);
+    return m_base[0] + (floor_div(now_instant() + lead - m_base[0], m_cycle[0]) + 1) * m_cycle[0];
+  endfunction
+
+  task automatic change_near_boundary(input bit extension, input int cancel_cycles);
+    longint signed boundary;
+    longint signed target;
+    boundary = boundary_after(30_000);
+    $display("  %s at %0d, cancel %0d cycles before", extension ? "extension" : "truncation", boundary,
+             cancel_cycles);
+    target = boundary + (extension ? 1500 : 3500);
+    set_entry(0, 8'h55, 2'd0, 700);
+    set_entry(1, 8'hAA, 2'd0, 900);
+    write_list(2);
+    set_admin(2, 1600, 0, target);
+    request_change(1'b0);
+    if (m_change != target) fail("change time not the base time");
+    if (cancel_cycles == 0) begin
+      wait_change_done(2);
+      run_ns(4_000);
+      install_boundary_list();
+      return;
+    end
+    // The executor sees the cancel five cycles after the instant of the outputs.
+    while (now_instant() + 16 + cancel_cycles * 32 / 10 < boundary) @(negedge clk);
+    admin_strobe();
+    repeat (20) @(negedge clk);
+    if (gate_status.config_pending) fail("cancel near the boundary not taken");
+    run_ns(4_000);
+  endtask
+
+  task automatic test_boundary_changes();
+    $display("test: changes that extend and truncate a cycle, cancels 1 to 8 cycles before");
+    install_boundary_list();
+    change_near_boundary(1'b1, 0);
+    change_near_boundary(1'b0, 0);
+    for (int k = 1; k <= 8; k++) change_near_boundary(1'b0, k);
+  endtask
+
+  task automatic test_cancel_in_extension();
+    $display("test: cancels 1 to 8 cycles before the end of a cycle that the change extends");
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg_t cfg;
+      cfg = class_cfg[c];
+      cfg.mode = ModeGated;
+      class_cfg[c] = cfg;
+    end
+    gate_cfg.admin_gate_states = 8'hFF;
+    @(negedge clk);
+    gate_cfg.gate_enabled = 1'b1;
+    m_initial = 8'hFF;
+    m_valid[0] = 1'b0;
+    m_pend = 0;
+    check_gates = 1'b1;
+    repeat (50) @(negedge clk);
+    install_boundary_list();
+    for (int k = 1; k <= 8; k++) change_near_boundary(1'b1, k);
+  endtask
+
   task automatic test_reset_mid_schedule();
     $display("test: reset in the middle of a schedule");
     check_gates = 1'b0;
@@ -979,6 +1194,8 @@ module tb;
     run_ns(5_000);
   endtask
 
+  string only;
+
   initial begin
     gate_cfg = '0;
     gate_cfg.admin_gate_states = 8'hFF;
@@ -996,6 +1213,12 @@ module tb;
     drive_time();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    if ($value$plusargs("test=%s", only)) begin
+      repeat (30) @(negedge clk);
+      if (only == "cancel_in_extension") test_cancel_in_extension();
+      else fail($sformatf("unknown test %s", only));
+      finish_checks(1'b0);
+    end
 
     test_reset_state();
     test_steps();
@@ -1009,21 +1232,34 @@ module tb;
     test_steps_running();
     for (int cut = 4; cut <= 10; cut += 3) test_cut_entry(cut);
     test_cancel_and_replace();
+    test_same_value_cancel();
+    test_release_cycle();
+    test_boundary_changes();
     test_long_entries();
     test_steps_long_entries();
-    test_full_list();
+    if (!$test$plusargs("short")) test_full_list();
     test_reset_mid_schedule();
 
-    if (time_checks < 400) fail("time base checked too few times");
-    if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
-    if (gate_checks < 500_000) fail($sformatf("only %0d gate checks", gate_checks));
-    if (disabled_checks < 100) fail($sformatf("only %0d checks with gating disabled", disabled_checks));
+    finish_checks(1'b1);
+  end
+
+  task automatic finish_checks(input bit whole);
+    if (whole) begin
+      if (time_checks < 400) fail("time base checked too few times");
+      if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
+      if (gate_checks < 500_000) fail($sformatf("only %0d gate checks", gate_checks));
+      if (disabled_checks < 100) begin
+        fail($sformatf("only %0d checks with gating disabled", disabled_checks));
+      end
+    end else if (gate_checks < 10_000) begin
+      fail($sformatf("only %0d gate checks", gate_checks));
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
       $display("ERROR %0d checks failed", errors);
     end
     $finish;
-  end
+  endtask
 
 endmodule
