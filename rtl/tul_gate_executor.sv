@@ -112,6 +112,7 @@ module tul_gate_executor
   logic [IntervalWidth:0] plan_len_q;
   logic plan_first_end_q;
   logic plan_cut_q;  // the plan above ends the next cycle at the change
+  logic plan_current_q;  // the plan above saw the arming state now in force
   logic use_cut;
 
   // PENDING CHANGE
@@ -239,7 +240,8 @@ module tul_gate_executor
     PlCalc,
     PlApply,
     PlNext,
-    PlNextLen
+    PlNextLen,
+    PlResume
   } plan_state_e;
 
   plan_state_e                   plan_state_q;
@@ -558,6 +560,7 @@ module tul_gate_executor
       plan_len_q          <= '0;
       plan_first_end_q    <= 1'b0;
       plan_cut_q          <= 1'b0;
+      plan_current_q      <= 1'b0;
     end else begin
       rem_change_q     <= rem_change_q - delta;
       rem_swap_cycle_q <= rem_swap_cycle_q - delta;
@@ -614,14 +617,19 @@ module tul_gate_executor
       end
 
       // PLAN
+      // A new cycle that starts from a current plan needs only the plan of the cycle after it.
       if (plan_restart) begin
-        plan_ready_q <= 1'b0;
-        if (mode_q == ExRun || list_loaded) begin
+        plan_ready_q   <= 1'b0;
+        plan_current_q <= 1'b0;
+        if (do_cycle && !list_loaded && !plan_redo && plan_current_q) begin
+          plan_state_q <= PlResume;
+        end else if (mode_q == ExRun || list_loaded) begin
           plan_state_q <= PlChange;
         end else begin
           plan_state_q <= PlIdle;
         end
       end else if (plan_redo) begin
+        plan_current_q <= 1'b0;
         if (mode_q == ExRun) begin
           plan_state_q <= PlChange;
         end
@@ -661,6 +669,12 @@ module tul_gate_executor
 
           PlApply: plan_state_q <= PlNext;
 
+          PlResume: begin
+            change_from_start_q <= rem_change_q + pos_q;
+            cut_len_q           <= cycle_len_q;
+            plan_state_q        <= PlNext;
+          end
+
           PlNext: begin
             next_from_start_q <= change_from_start_q - rem_t'(cut_len_q);
             plan_state_q      <= PlNextLen;
@@ -683,6 +697,7 @@ module tul_gate_executor
                     && rem_t'(first_end) >= next_from_start_q)
                    ? next_from_start_q : rem_t'(first_end)) - delta;
             plan_cut_q <= armed_q && next_from_start_q <= rem_t'(list_cycle_ext_q);
+            plan_current_q <= 1'b1;
             plan_ready_q <= 1'b1;
             plan_state_q <= PlIdle;
           end
