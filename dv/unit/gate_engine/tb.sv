@@ -1145,7 +1145,9 @@ module tb;
     install_boundary_list();
     change_near_boundary(1'b1, 0);
     change_near_boundary(1'b0, 0);
-    for (int k = 1; k <= 8; k++) change_near_boundary(1'b0, k);
+    for (int k = 1; k <= 8; k++) begin
+      if (!short_run || k == 1 || k == 8) change_near_boundary(1'b0, k);
+    end
   endtask
 
   task automatic test_cancel_in_extension();
@@ -1195,6 +1197,7 @@ module tb;
   endtask
 
   string only;
+  bit short_run = 1'b0;
 
   initial begin
     gate_cfg = '0;
@@ -1220,6 +1223,10 @@ module tb;
       finish_checks(1'b0);
     end
 
+    // Icarus runs about 1,500 cycles a second, so its short run leaves out the long entries, the
+    // list of 1,024 entries, the compile boundary, two of the three cut entries, the cancel and
+    // replace sequence and six of the eight cancel distances.
+    short_run = $test$plusargs("short");
     test_reset_state();
     test_steps();
     test_list_window();
@@ -1228,16 +1235,18 @@ module tb;
     test_multi_entry();
     test_base_in_past();
     test_change_in_extension();
-    test_compile_boundary();
+    if (!short_run) test_compile_boundary();
     test_steps_running();
-    for (int cut = 4; cut <= 10; cut += 3) test_cut_entry(cut);
-    test_cancel_and_replace();
+    for (int cut = 4; cut <= 10; cut += 3) begin
+      if (!short_run || cut == 4) test_cut_entry(cut);
+    end
+    if (!short_run) test_cancel_and_replace();
     test_same_value_cancel();
     test_release_cycle();
     test_boundary_changes();
-    test_long_entries();
+    if (!short_run) test_long_entries();
     test_steps_long_entries();
-    if (!$test$plusargs("short")) test_full_list();
+    if (!short_run) test_full_list();
     test_reset_mid_schedule();
 
     finish_checks(1'b1);
@@ -1247,7 +1256,9 @@ module tb;
     if (whole) begin
       if (time_checks < 400) fail("time base checked too few times");
       if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
-      if (gate_checks < 500_000) fail($sformatf("only %0d gate checks", gate_checks));
+      if (gate_checks < (short_run ? 200_000 : 500_000)) begin
+        fail($sformatf("only %0d gate checks", gate_checks));
+      end
       if (disabled_checks < 100) begin
         fail($sformatf("only %0d checks with gating disabled", disabled_checks));
       end
