@@ -405,6 +405,121 @@ are:
 
 The known-issues list in the README says which of these are built.
 
+Credit-based shaper and CQF
+---------------------------
+
+Every class has a credit machine after IEEE 802.1Q, clause 8.6.8.2. It is active in CBS and in
+gated with CBS mode. Credit is kept in bits as a 40-bit two's complement number with 20 fraction
+bits, and it reads 0 in every other mode. ``IDLE_SLOPE`` holds the idle slope f as a fraction of
+the port rate, so the slopes rescale with the link rate and f can never exceed the port rate.
+
+Credit rules
+~~~~~~~~~~~~
+
+The register file turns f into one increment per rate: 32f, 16f and 8f bits per cycle at 10, 5
+and 2.5 Gb/s, and 3.2f bits at 1 Gb/s, rounded to the nearest 2^-20 bit. In every cycle, for a
+class in a CBS mode:
+
+- While its gate is open at the current time, the credit rises by the increment of the current
+  rate if the class has a head frame, is being charged for a fragment, or has negative credit.
+- Every fragment is charged 8 bits per wire byte, which is its data bytes plus 24 (preamble and
+  SMD, FCS or mCRC, and the gap). A fragment whose first word is transferred in cycle S is
+  charged from cycle S + 2, at 32, 16, 8 or 3.2 bits per cycle for the rate it was sent at, so
+  the charge ends with its wire time. The total is exactly 8 bits per wire byte. Together with the
+  rise this gives sendSlope = idleSlope - portTransmitRate.
+- While the gate is closed the credit does not rise. The charge of a fragment on the wire goes on,
+  which happens only after a time step.
+- When the gate is open, the class has no head frame and it is not being charged, positive credit
+  is set to 0. Negative credit keeps rising.
+- The credit saturates at -2^19 and 2^19 - 2^-20 bits and never wraps.
+
+A class in a CBS mode is shaper-eligible in the sample of cycle t when C + 13 x g - R >= 0, where C
+is its credit in cycle t - 1, g the increment of the rate in force in cycle t - 2 (0 if the gate
+was closed in cycle t - 1), and R the charge still owed for its own fragment on the wire. This is
+the credit at the release instant t + 12 when the gate stays open. A class in any other mode is
+always shaper-eligible, and a preempted remainder needs no credit.
+
+Credit bounds
+~~~~~~~~~~~~~
+
+With D = ``MAX_FRAME`` - 4, the largest fabric frame, the credit of a class never falls below
+
+  loCredit = -(8 x (D + 24 x floor(D / 60)) + 13 x 32 x f) bits.
+
+The first term is the charge of the largest frame cut into the most fragments, which carry 60 data
+bytes each. Without preemption a frame is charged at most 8 x (D + 24) bits. The second term is
+the lead: a frame can start with credit down to -13 x 32 x f when its gate closes inside the lead
+and reopens by the release instant. The IEEE 802.1Q value maxFrameSize x sendSlope /
+portTransmitRate would also count the credit earned while the frame is sent. We leave it out,
+because a frame that runs under a closed gate after a time step earns none.
+
+Credit rises above 0 only while the class has a head frame that waits with its gate open. The
+upper bound therefore depends on the interference that the class sees, which we assume to be:
+
+- no class in strict mode above it, because a backlogged strict class can hold it off without
+  limit and the credit then saturates,
+- at most one frame of a lower class already on the wire when it becomes eligible,
+- for a class in gated with CBS mode, its own head frame waiting for a fit while the gate is open,
+  which adds at most one frame of its own,
+- the classes in CBS modes above it, which are limited by their own credit.
+
+For the highest class in a CBS mode this gives hiCredit = f x (8 x (D + 24) + 13 x 32) bits, and
+8 x (D + 24) bits more in gated with CBS mode. For a lower class c the interference of the CBS
+classes above it adds, as in IEEE 802.1Q Annex L, 8 x (D + 24) bits for each such class d and
+the bits that class d can send on its credit, hiCredit[d] / (1 - f[d]).
+
+The lower bound is proved for four classes by k-induction at depth 20 (``formal/credit_bounds``),
+for every rate, mode, gate and head sequence and any mix of fragments that follows the selection
+contract: a new frame starts 12 or 13 cycles after a sample in which its class was eligible, and
+every fragment but the last carries at least 60 data bytes. The upper bound is not proved.
+
+CQF
+~~~
+
+``CQF_PAIR`` names the odd and the even class of the pair. Both must be in CQF member mode, so that
+their gates follow the operational list. A write with ``ENABLE`` set and ``ODD`` equal to ``EVEN``
+is refused. While ``ENABLE`` is set, a frame whose start word carries the odd or the even class is
+queued as follows:
+
+- It goes to the member whose gate is closed at the current time in the cycle its start word is
+  transferred (the CQF receive phase).
+- If both gates are open or both closed in that cycle, it goes to the member chosen in the last
+  cycle in which exactly one gate was closed. This choice is kept in every cycle while ``ENABLE``
+  is set, with or without frames.
+- If no such cycle has occurred since reset, the frame stays in its own class.
+
+A member's frames leave while its gate is open. If a member class still has a head frame in the
+cycle its gate closes at the current time, ``CQF_OVERRUN`` of that class counts 1. A frame that
+started before the close has left the head by then, so every count is a frame that misses its CQF
+cycle.
+
+Mode changes
+~~~~~~~~~~~~
+
+A write of ``CLASS_MODE`` or ``IDLE_SLOPE`` whose access phase completes in cycle a is applied by
+each unit at its own frame boundary:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - unit
+     - takes the new value
+   * - shaper
+     - at the end of the first cycle b >= a + 1 (a + 9 for ``IDLE_SLOPE``) in which no fragment of
+       the class is being charged or starting. Between two fragments of a preempted frame is such
+       a cycle, because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when
+       the class enters or leaves a CBS mode.
+   * - gate control engine
+     - ``MODE`` from cycle a + 1, with no boundary. A class that leaves a gated mode sees its gate
+       open at once.
+   * - enqueue
+     - does not read the mode. A ``CQF_PAIR`` write applies to start words from cycle a + 1.
+
+Because the gate control engine takes the mode at once, a change into a gated mode while a frame of
+the class is reserved or on the wire can close its gate under that frame. Software should make
+that change while the class has no frames queued or while ``GATE_ENABLED`` is 0.
+
 Registers
 ---------
 
@@ -701,6 +816,12 @@ Class c has a block of registers at 0x0100 + 0x40 x c.
      - counter
      - 0
 
+``TX_FRAMES`` counts frames whose final word was transferred, and the five ``DROP_`` counters
+before ``CQF_OVERRUN`` count the reasons of the frame checks. ``DROP_NOWINDOW`` counts head frames
+dropped because they cannot fit the longest window of their class (see Gate control list), and
+``DROP_REMAINDER`` counts preempted remainders discarded for lack of a usable window (see
+Preemption). ``CQF_OVERRUN`` is described under CQF.
+
 Gate list windows
 ~~~~~~~~~~~~~~~~~
 
@@ -749,7 +870,7 @@ Requests that meet
    * - a write of ``MAX_FRAME`` during a frame
      - the frame keeps the value in force at its start word
    * - a write of ``CLASS_MODE`` or ``IDLE_SLOPE`` while the class transmits
-     - the new value takes effect at the class's next frame boundary
+     - each unit takes the new value at its own frame boundary (see Mode changes)
    * - a counter read and its increment in the same cycle
      - the read returns the value before the increment
    * - ``tx_ready_i`` low at a planned start and a frame of higher priority becoming eligible

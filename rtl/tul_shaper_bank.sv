@@ -22,6 +22,8 @@ module tul_shaper_bank
 
   `include "tul_assert.svh"
 
+  logic [Classes-1:0] queued;
+
   for (genvar c = 0; c < Classes; c++) begin : gen_class
     head_info_t head;
     logic       frag_start;
@@ -45,6 +47,7 @@ module tul_shaper_bank
         .eligible_o  (eligible)
     );
 
+    assign queued[c]     = head.valid;
     assign credit_o[c]   = credit;
     assign eligible_o[c] = eligible;
 
@@ -58,14 +61,12 @@ module tul_shaper_bank
   // when it closes missed its own cycle. A frame that started in time has left the head by then.
   logic [Classes-1:0] cqf_pair;
   logic [Classes-1:0] gate_now_q;
-  logic [Classes-1:0] queued;
   logic [Classes-1:0] overrun_q;
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
       cqf_pair[c] = global_cfg_i.cqf_enable && (global_cfg_i.cqf_odd == class_t'(c)
                                                 || global_cfg_i.cqf_even == class_t'(c));
-      queued[c] = head_i[c].valid;
     end
   end
 

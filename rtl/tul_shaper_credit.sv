@@ -235,4 +235,55 @@ module tul_shaper_credit
       clk_i, rst_ni)
   `TUL_ASSERT(CreditZeroOutsideCbs, !cbs_q |-> credit_q == '0, clk_i, rst_ni)
 
+  // DEBIT STILL OWED
+  // The debit left in the sequence is worked out from the cycle count again, for the invariants
+  // only. The division by 5 counts the cycles that carry the extra unit at 1 Gb/s.
+`ifdef FORMAL
+  `define TUL_SHAPER_OWED
+`elsif TUL_SVA
+  `define TUL_SHAPER_OWED
+`endif
+`ifdef TUL_SHAPER_OWED
+  logic [  RemWidth-1:0] owed;
+  logic [CountWidth-1:0] first_offset;
+  logic [CountWidth-1:0] first_cycles;
+  logic                  tail_legal;
+
+  always_comb begin
+    first_offset = (phase_q == 3'd0) ? '0 : CountWidth'(3'd5 - phase_q);
+    first_cycles = (count_q > first_offset) ?
+        (count_q - first_offset - 1'b1) / CountWidth'(5) + 1'b1 : '0;
+    case (rate_q)
+      Rate10G: begin
+        owed = RemWidth'(count_q) * RemWidth'(Debit10G) + RemWidth'(tail_q);
+        tail_legal = tail_q[ByteShift-1:0] == '0 && tail_q <= (debit_t'(3) << ByteShift);
+      end
+      Rate5G: begin
+        owed = RemWidth'(count_q) * RemWidth'(Debit5G) + RemWidth'(tail_q);
+        tail_legal = tail_q == '0 || tail_q == (debit_t'(1) << ByteShift);
+      end
+      Rate2G5: begin
+        owed = RemWidth'(count_q) * RemWidth'(Debit2G5) + RemWidth'(tail_q);
+        tail_legal = tail_q == '0;
+      end
+      default: begin
+        owed = RemWidth'(count_q) * RemWidth'(Debit1GOther) + RemWidth'(first_cycles)
+            + RemWidth'(tail_q);
+        tail_legal = tail_q == '0 || tail_q == Debit1GTail;
+      end
+    endcase
+  end
+
+  `TUL_ASSERT(RemainingDebit, rem_q == owed, clk_i, rst_ni)
+  `TUL_ASSERT(DebitTailLegal, tail_legal && phase_q <= 3'd4, clk_i, rst_ni)
+
+  always_comb begin
+    if (rst_ni) begin
+      `TUL_PROVE(rem_q == owed)
+      `TUL_PROVE(tail_legal && phase_q <= 3'd4)
+    end
+  end
+  `undef TUL_SHAPER_OWED
+`endif
+
 endmodule

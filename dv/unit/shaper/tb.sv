@@ -254,6 +254,29 @@ module tb;
     end
   end
 
+  // CREDIT BOUND
+  // In the phases where fragments start only on eligibility, credit stays at or above loCredit,
+  // worked out for the largest frame cut into 60-byte fragments and the 13-cycle lead.
+  localparam longint MaxData = MaxFrameLimit - FcsBytes;
+  localparam longint WorstCharge = (MaxData + OverheadBytes * (MaxData / MinFragDataBytes)) * 8;
+
+  bit bound_on = 1'b0;
+
+  function automatic longint lo_credit(int unsigned c);
+    class_cfg_t held;
+    held = model_cfg[c];
+    return -(WorstCharge * BitUnits + LeadFactor * longint'(held.incr_10g));
+  endfunction
+
+`ifdef VERILATOR
+  for (genvar c = 0; c < Classes; c++) begin : g_bound
+    CreditAboveLo :
+    assert property (@(posedge clk) disable iff (!rst_n || !bound_on)
+                     longint'(credit[c]) >= lo_credit(c))
+    else $error("class %0d credit %0d below loCredit", c, credit[c]);
+  end
+`endif
+
   // FRAGMENT SOURCE
   int unsigned wire_free = 0;
   int unsigned sent_bytes[Classes];
@@ -389,6 +412,7 @@ module tb;
       head[c] = h;
     end
     repeat (3000) @(negedge clk);
+    bound_on = 1'b1;
     begin
       head_info_t  h;
       int unsigned start;
@@ -424,6 +448,7 @@ module tb;
     end
 
     // Saturation at both limits
+    bound_on = 1'b0;
     @(negedge clk);
     #1;
     frag_start.valid = 1'b0;
@@ -457,6 +482,7 @@ module tb;
     if (credit[6] != '0 || !eligible[6]) fail("leaving CBS did not clear the credit");
 
     // Link-rate change with negative credit and a large idle slope
+    bound_on = 1'b1;
     @(negedge clk);
     #1;
     frag_start.valid = 1'b0;

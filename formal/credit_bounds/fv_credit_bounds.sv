@@ -1,0 +1,202 @@
+// Formal harness: credit of every class stays at or above loCredit.
+module fv_credit_bounds
+  import tul_pkg::*;
+#(
+    parameter int unsigned Classes = 4
+) (
+    input logic clk_i,
+
+    // FREE EACH CYCLE
+    input link_rate_e                link_rate_i,
+    input logic        [Classes-1:0] gate_now_i,
+    input logic        [Classes-1:0] head_valid_i,
+    input class_mode_e               mode_i       [Classes],
+    input logic                      start_i,
+    input class_t                    start_class_i,
+    input len_t                      frame_bytes_i,           // data bytes of a new frame
+    input len_t                      frag_bytes_i             // data bytes of this fragment
+);
+
+  `include "tul_assert.svh"
+
+  localparam int unsigned Lead = TxLeadCycles;
+  localparam int unsigned History = Lead + 1;
+  localparam int unsigned BitShift = CreditFracBits + 3;  // credit units per byte, as a shift
+  localparam int unsigned MaxData = MaxFrameLimit - FcsBytes;
+  localparam int unsigned FragOverhead = OverheadBytes;
+
+  typedef logic signed [CreditWidth+1:0] wide_t;
+
+  // RESET
+  logic [1:0] reset_q = '0;
+  logic       rst_n;
+
+  always_ff @(posedge clk_i) reset_q <= {reset_q[0], 1'b1};
+  assign rst_n = reset_q[1];
+
+  // CONFIGURATION
+  // Slopes and the largest frame are picked once by the solver and then hold.
+  logic  [IdleSlopeWidth-1:0] slope_q    [Classes];
+  incr_t                      incr_1g_q  [Classes];
+  len_t                       max_data_q;
+
+  always_ff @(posedge clk_i) begin
+    slope_q    <= slope_q;
+    incr_1g_q  <= incr_1g_q;
+    max_data_q <= max_data_q;
+  end
+
+  class_cfg_t  class_cfg  [Classes];
+  global_cfg_t global_cfg;
+
+  always_comb begin
+    global_cfg = '0;
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg[c]          = '0;
+      class_cfg[c].mode     = mode_i[c];
+      class_cfg[c].incr_10g = incr_t'(slope_q[c]) << 5;
+      class_cfg[c].incr_5g  = incr_t'(slope_q[c]) << 4;
+      class_cfg[c].incr_2g5 = incr_t'(slope_q[c]) << 3;
+      class_cfg[c].incr_1g  = incr_1g_q[c];
+    end
+  end
+
+  // FRAGMENT SOURCE
+  head_info_t  head       [Classes];
+  frag_start_t frag_start;
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      head[c]        = '0;
+      head[c].valid  = head_valid_i[c];
+      head[c].length = len_t'(MinFabricBytes);
+    end
+    frag_start            = '0;
+    frag_start.valid      = start_i;
+    frag_start.tclass     = start_class_i;
+    frag_start.wire_bytes = (LenWidth + 1)'(frag_bytes_i) + (LenWidth + 1)'(FragOverhead);
+    frag_start.rate       = link_rate_i;
+  end
+
+  // DUT
+  credit_t               credit      [Classes];
+  logic    [Classes-1:0] eligible;
+  logic    [Classes-1:0] cqf_overrun;
+
+  tul_shaper_bank #(
+      .Classes(Classes)
+  ) u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .global_cfg_i (global_cfg),
+      .class_cfg_i  (class_cfg),
+      .link_rate_i  (link_rate_i),
+      .gate_now_i   (gate_now_i),
+      .gate_info_i  ('{default: '0}),
+      .head_i       (head),
+      .frag_start_i (frag_start),
+      .credit_o     (credit),
+      .eligible_o   (eligible),
+      .cqf_overrun_o(cqf_overrun)
+  );
+
+  // SELECTION CONTRACT
+  // A new frame's first word leaves Lead cycles after a sample in which its class was eligible,
+  // and its start event reaches the shaper then or one cycle later. A preempted frame's
+  // remainder needs no credit. Every fragment but the last carries at least 60 data bytes, and
+  // so does what is left after it.
+  logic [Classes-1:0] eligible_q [History];
+  logic [Classes-1:0] pending_q;
+  len_t               remaining_q[Classes];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      for (int i = 0; i < History; i++) eligible_q[i] <= '0;
+      pending_q <= '0;
+      for (int c = 0; c < Classes; c++) remaining_q[c] <= '0;
+    end else begin
+      eligible_q[0] <= eligible;
+      for (int i = 1; i < History; i++) eligible_q[i] <= eligible_q[i-1];
+      if (start_i) begin
+        remaining_q[start_class_i] <= (pending_q[start_class_i] ? remaining_q[start_class_i]
+                                                                : frame_bytes_i) - frag_bytes_i;
+        pending_q[start_class_i] <= (pending_q[start_class_i] ? remaining_q[start_class_i]
+                                                              : frame_bytes_i) != frag_bytes_i;
+      end
+    end
+  end
+
+  logic  start_pending;
+  len_t  start_left;
+  wide_t charge_max;
+  wide_t lead_gain_max [Classes];
+  wide_t future        [Classes];
+
+  assign start_pending = pending_q[start_class_i];
+  assign start_left = start_pending ? remaining_q[start_class_i] : frame_bytes_i;
+
+  // Worst charge of one frame: its data and the overhead of every fragment it can be cut into
+  assign charge_max = wide_t'(32'(max_data_q) + FragOverhead * (32'(max_data_q) / MinFragDataBytes))
+      <<< BitShift;
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      lead_gain_max[c] = wide_t'(Lead + 1) * wide_t'(class_cfg[c].incr_10g);
+      future[c] = pending_q[c] ? wide_t'(32'(remaining_q[c]) + FragOverhead
+                                         * (32'(remaining_q[c]) / MinFragDataBytes)) <<< BitShift
+                               : '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      `TUL_ASSUME(max_data_q >= len_t'(MinFabricBytes) && max_data_q <= len_t'(MaxData))
+      for (int c = 0; c < Classes; c++) begin
+        `TUL_ASSUME(mode_i[c] <= ModeGatedCbs)
+        `TUL_ASSUME(
+            32'(incr_1g_q[c]) * 5 + 2 >= 32'(slope_q[c]) * 16
+                    && 32'(incr_1g_q[c]) * 5 <= 32'(slope_q[c]) * 16 + 2)
+      end
+      if (start_i) begin
+        `TUL_ASSUME(32'(start_class_i) < Classes)
+        `TUL_ASSUME(
+            start_pending || eligible_q[Lead-1][start_class_i] || eligible_q[Lead][start_class_i])
+        `TUL_ASSUME(
+            start_pending || (frame_bytes_i >= len_t'(MinFabricBytes) && frame_bytes_i <= max_data_q))
+        `TUL_ASSUME(
+            frag_bytes_i == start_left || (frag_bytes_i >= len_t'(MinFragDataBytes) && start_left - frag_bytes_i >= len_t'(MinFabricBytes)))
+        `TUL_ASSUME(frag_bytes_i <= start_left)
+      end
+    end
+  end
+
+  // PROPERTIES
+  // credit - owed - future never falls below -(lead gain + worst frame charge), which gives the
+  // bound because the owed and future charges are never negative.
+  for (genvar c = 0; c < Classes; c++) begin : g_class
+    wide_t credit_now;
+    wide_t owed;
+    wide_t lo_credit;
+    logic  debit_done;
+
+    assign credit_now = wide_t'(credit[c]);
+    assign owed = wide_t'(u_dut.gen_class[c].u_credit.rem_q);
+    assign lo_credit = -(lead_gain_max[c] + charge_max);
+    assign debit_done = u_dut.gen_class[c].u_credit.count_q == '0
+        || (u_dut.gen_class[c].u_credit.count_q == 1 && u_dut.gen_class[c].u_credit.tail_q == '0);
+
+    always_comb begin
+      if (rst_n) begin
+        if (start_i && start_class_i == class_t'(c)) begin
+          `TUL_ASSUME(debit_done)
+        end
+        `TUL_PROVE(credit_now - owed - future[c] >= lo_credit)
+        `TUL_PROVE(owed + future[c] <= charge_max + (wide_t'(32) <<< CreditFracBits))
+        `TUL_PROVE(credit_now >= lo_credit)
+      end
+    end
+
+    `TUL_ASSERT(CreditAboveLo, credit_now >= lo_credit, clk_i, rst_n)
+  end
+
+endmodule
