@@ -114,7 +114,8 @@ FORMAL_DIR := build/formal
 
 formal:
 	mkdir -p $(FORMAL_DIR)
+	@# sby resolves the [files] paths from the folder it runs in
 	@for f in formal/*/*.sby; do \
 	  name=$$(basename $$f .sby); \
-	  sby -f --prefix $(FORMAL_DIR)/$$name $$f || exit 1; \
+	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name $$name.sby) || exit 1; \
 	done

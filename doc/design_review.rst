@@ -65,7 +65,10 @@ Plan review
      - high
      - idleSlope is a fraction of the port rate with four precomputed increments, and credit
        saturates.
-     - Shaper unit testbench. Top-level rate change with negative credit not written yet.
+     - Shaper unit testbench: a backlogged class at f = 0.75 keeps its share at 10 Gb/s, after a
+       change to 1 Gb/s made with negative credit, and after a change to 5 Gb/s, each within
+       three frames over its window. ``make unit UNIT=shaper`` prints the error per window. No
+       top-level test in this branch.
    * - R7
      - A hold does not stop preemptable frames or remainders starting, so an express window opens
        late.
@@ -97,7 +100,9 @@ Plan review
      - medium
      - Every grant needs a free cell, and shared cells are counted net of other classes' unused
        reservations.
-     - ``buffer_full`` at the top level, enqueue unit testbench.
+     - ``buffer_full`` at the top level. The enqueue unit testbench raises a reservation with the
+       pool empty and checks that the frame is refused, then that shared cells are counted net of
+       the other classes' unused reservations, with every decision checked against its model.
    * - R12
      - The entry cut by the cycle time can be shorter than the executor's pace.
      - medium

@@ -3,7 +3,7 @@ int refused_cases;
 localparam int UnmappedCount = 11;
 localparam int ReadOnlyCount = 26;
 logic [15:0] unmapped_addresses [UnmappedCount] = '{
-  16'h0034, 16'h0038, 16'h003C, 16'h0088, 16'h00FC, 16'h0134, 16'h02FC, 16'h0300, 16'h3FFC,
+  16'h0034, 16'h0038, 16'h003C, 16'h0088, 16'h00FC, 16'h013C, 16'h02FC, 16'h0300, 16'h3FFC,
   16'h8000, 16'hFFFC
 };
 logic [15:0] read_only_addresses [ReadOnlyCount] = '{

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 20
 cover: mode cover
-cover: depth 24
+cover: depth 40
 multiclock off
 
 [engines]

@@ -190,6 +190,13 @@ module fv_credit_bounds
         if (start_i && start_class_i == class_t'(c)) begin
           `TUL_ASSUME(debit_done)
         end
+        `TUL_PROVE(
+            !pending_q[c] || (remaining_q[c] >= len_t'(MinFabricBytes) && remaining_q[c] <= max_data_q))
+        for (int r = 0; r < 4; r++) begin
+          `TUL_PROVE(u_dut.gen_class[c].u_credit.incr_q[r] <= class_cfg[c].incr_10g)
+        end
+        `TUL_PROVE(wide_t'(u_dut.gen_class[c].u_credit.lead_gain_q) <= lead_gain_max[c])
+        `TUL_PROVE(u_dut.gen_class[c].u_credit.cbs_q || credit[c] == '0)
         `TUL_PROVE(credit_now - owed - future[c] >= lo_credit)
         `TUL_PROVE(owed + future[c] <= charge_max + (wide_t'(32) <<< CreditFracBits))
         `TUL_PROVE(credit_now >= lo_credit)
@@ -198,5 +205,17 @@ module fv_credit_bounds
 
     `TUL_ASSERT(CreditAboveLo, credit_now >= lo_credit, clk_i, rst_n)
   end
+
+  // REACHABILITY
+  // A new frame of a CBS class that starts on negative credit, and a remainder, show that the
+  // assumptions leave the cases of the bound open.
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n && start_i && 32'(start_class_i) < Classes) begin
+      cover (!start_pending && credit[start_class_i] < 0);
+      cover (start_pending);
+    end
+  end
+`endif
 
 endmodule

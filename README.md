@@ -49,8 +49,9 @@ Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet a
   validation, compiler, change time by modular reduction, bank swap and copy-back with the list
   lock, cycle-time extension, executor with time left per class, hold and release, step resync.
 - Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
-  closed and saturation.
-- CQF queue choice in enqueue.
+  closed, saturation, mode and slope changes at the class's frame boundary, and CQF overrun
+  events. The lower credit bound is proved (`make formal`).
+- CQF queue choice in enqueue, with the CQF phase kept in every cycle.
 
 ## Running
 
@@ -93,7 +94,8 @@ Features not built yet:
 - A head frame that cannot fit the longest window of its class is not dropped, because the
   compiler does not record the longest window yet, so one such frame still blocks its class.
 - A preempted remainder with no usable window is not discarded (preemption is not built).
-- `CQF_OVERRUN` is not driven and reads 0.
+- `DROP_NOWINDOW` and `DROP_REMAINDER` count their events, but nothing drives them yet (head
+  drops and remainder discards are not built), so they read 0.
 - Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
   delays (planner, fetch calculation and resync load) and the enqueue admission decision is an
   estimated 1.5 adder delays, none of them checked by a timing tool.
@@ -119,6 +121,12 @@ Deviations and weaknesses:
   about 14 minutes and 7.6 GB). m025 and m029 are equivalent by analysis without a proof, and m028
   survives because it only moves the end of the copy-back by a cycle, which the specification does
   not fix.
+- The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
+  frame boundary. A change into a gated mode can therefore close the gate under a frame of that
+  class that is reserved or on the wire. The specification tells software to make that change
+  with the class empty or the gate list disabled.
+- Only the lower credit bound is proved. The upper bound rests on the interference that the
+  specification assumes and is not proved or checked by a unit test.
 - If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that
   the change would have cut, the executor can load the stale cut plan and report a time left that
   is too small for about 4 cycles. This is on the safe side and has not been simulated.
