@@ -43,7 +43,7 @@ module tul_pc_output
     output logic   pop_now_o,
     output len_t   popped_o,
     output logic   frag_busy_o,
-    output chan_e  frag_chan_o,
+    output logic   frag_preempt_o,   // the fragment is on the preemptable channel
     output class_t frag_class_o,
     output logic   frag_express_o,
     output logic   frag_started_o,
@@ -220,7 +220,7 @@ module tul_pc_output
   assign pop_now_o = pop_next;
   assign popped_o = popped_q;
   assign frag_busy_o = first_q | active_q;
-  assign frag_chan_o = chan_q;
+  assign frag_preempt_o = chan_q == ChanPreemptable;
   assign frag_class_o = class_q;
   assign frag_started_o = active_q;
 

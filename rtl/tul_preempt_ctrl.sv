@@ -99,19 +99,26 @@ module tul_preempt_ctrl
   assign release_advance_o = '0;
 
   // PREEMPTION STATUS
+  // Candidates are checked against the activity and link rate of their own selection sample.
   logic       active_q;
+  logic       active_d1_q;
+  logic       sample_active_q;
   link_rate_e rate_d1_q;
   link_rate_e sample_rate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q      <= 1'b0;
-      rate_d1_q     <= Rate10G;
-      sample_rate_q <= Rate10G;
+      active_q        <= 1'b0;
+      active_d1_q     <= 1'b0;
+      sample_active_q <= 1'b0;
+      rate_d1_q       <= Rate10G;
+      sample_rate_q   <= Rate10G;
     end else begin
-      active_q      <= global_cfg_i.preempt_enable & mac_verified_i;
-      rate_d1_q     <= link_rate_i;
-      sample_rate_q <= rate_d1_q;
+      active_q        <= global_cfg_i.preempt_enable & mac_verified_i;
+      active_d1_q     <= active_q;
+      sample_active_q <= active_d1_q;
+      rate_d1_q       <= link_rate_i;
+      sample_rate_q   <= rate_d1_q;
     end
   end
 
@@ -149,8 +156,8 @@ module tul_preempt_ctrl
 
   // A candidate whose class has changed status since the selection sample is refused until the
   // class is idle and this controller has taken up the new status.
-  assign express_ok = express_cand_i.valid & ~(active_q & status_q[express_cand_i.tclass]);
-  assign preempt_ok = preempt_cand_i.valid & active_q & status_q[preempt_cand_i.tclass] &
+  assign express_ok = express_cand_i.valid & ~(sample_active_q & status_q[express_cand_i.tclass]);
+  assign preempt_ok = preempt_cand_i.valid & sample_active_q & status_q[preempt_cand_i.tclass] &
       ~remainder & ~cut;
   assign resume_ok = resume_valid;
 
@@ -254,7 +261,7 @@ module tul_preempt_ctrl
   logic pop_now;
   len_t popped;
   logic frag_busy;
-  chan_e frag_chan;
+  logic frag_preempt;
   class_t frag_class;
   logic frag_express;
   logic frag_started;
@@ -294,7 +301,7 @@ module tul_preempt_ctrl
       .pop_now_o         (pop_now),
       .popped_o          (popped),
       .frag_busy_o       (frag_busy),
-      .frag_chan_o       (frag_chan),
+      .frag_preempt_o    (frag_preempt),
       .frag_class_o      (frag_class),
       .frag_express_o    (frag_express),
       .frag_started_o    (frag_started),
@@ -321,7 +328,7 @@ module tul_preempt_ctrl
   logic held;
   logic yield;
 
-  assign preempt_on_wire = frag_busy & (frag_chan == ChanPreemptable) & ~frag_express;
+  assign preempt_on_wire = frag_busy & frag_preempt & ~frag_express;
   assign yield = express_ok | held | step_i | step_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -340,7 +347,7 @@ module tul_preempt_ctrl
       .planned_units_i(reserved_units[ChanPreemptable]),
       .rest_bytes_i   (resuming[ChanPreemptable] ? left_bytes : reserved_length[ChanPreemptable]),
       .pop_i          (pop_now),
-      .enable_i       (active_q & frag_started & (frag_chan == ChanPreemptable) & ~frag_express),
+      .enable_i       (active_q & frag_started & frag_preempt & ~frag_express),
       .request_i      (yield),
       .cut_o          (cut),
       .cut_words_o    (cut_words),
@@ -351,7 +358,7 @@ module tul_preempt_ctrl
   // PREEMPTED FRAME
   logic preempt_done;
 
-  assign preempt_done = frag_done & (frag_chan == ChanPreemptable) & ~frag_express;
+  assign preempt_done = frag_done & frag_preempt & ~frag_express;
 
   tul_pc_frag #(
       .Classes(Classes)
