@@ -165,6 +165,81 @@ presents one word per slot, every 1, 2, 4 or 10 cycles. A 64-byte frame at 10 Gb
 which is 21 cycles, so back-to-back minimum frames keep the line full when commit, pop and the head
 update each repeat within 21 cycles.
 
+One counter in ``tul_pc_wire`` holds the units still owed by the fragment on the wire. It is loaded
+when a fragment starts and drains at the rate that fragment started with. A reservation is made only
+when the counter, less what a cut decided in the same cycle gives back, is within the lead, so the
+planned start is never before the wire is free. A cut gives back 10 units for every byte the
+fragment no longer carries.
+
+Preemption controller
+---------------------
+
+The controller is split into six files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - job
+   * - ``tul_preempt_ctrl``
+     - activity, class status, the choice between express, remainder and new preemptable frame,
+       events to the buffer manager, shaper and counters, hold advance table
+   * - ``tul_pc_chan``
+     - one per read channel: reservation, lead count, start or cancel decision
+   * - ``tul_pc_wire``
+     - wire counter and the lead check
+   * - ``tul_pc_output``
+     - slot timing, fragment end, held first word of a cancelled resume, sideband
+   * - ``tul_pc_cut``
+     - the earliest legal cut of the preemptable fragment on the wire
+   * - ``tul_pc_frag``
+     - remainder state, its two-stage eligibility pipeline, discard and the sideband counts
+
+We reserve at most one fragment at a time. In each cycle with the wire free within the lead, the
+express candidate goes first, then a waiting remainder, then a new preemptable candidate. A
+remainder is reserved like a frame but sends no reservation, start or cancel to the buffer manager,
+because its frame is already started in the preemptable channel.
+
+Cuts
+~~~~
+
+A cut must mark a word as the fragment's last before that word is popped from the channel, one
+slot ahead of the port. ``tul_pc_cut`` therefore keeps two cut points in registers, one for a
+decision in a cycle without a pop and one for a cycle with a pop. Each point holds the fragment's
+word count at the cut, the wire units it gives back and the bytes it leaves in the frame, and each
+pop moves them on by one word once the minimum fragment is reached. The decision itself is a mux
+and two compares on registered values, so the yield request can come straight from the express
+candidate, the hold input or a step. The same cycle's lead check uses the units given back, which
+is why an express frame can start in the first free cycle after the cut fragment.
+
+A resumed remainder is checked like a selector candidate, in two registered stages from the sample:
+the gate, hold and time left of its class are taken in the first, and the whole fit, the cut before
+the close and the discard test in the second. Byte times are taken from nanoseconds by shifts and
+one add (x 5/4, 5/8, 5/16 and 1/8), so there is no divider.
+
+Resume and cancel
+~~~~~~~~~~~~~~~~~
+
+The output pops the second word of a fragment only when the start is certain. A cancelled resume
+has already popped its first word, and the channel keeps only what was not popped, so the output
+keeps that word in a holding register and uses it for the next attempt. A discard clears it.
+
+Shaper charge
+~~~~~~~~~~~~~
+
+``frag_start_o`` reports each fragment's planned wire bytes, overhead included, in the cycle after
+its first word. A cut is not known at that time, so ``frag_cut_o`` reports the fragment's final
+wire bytes in the cycle after the cut is decided. The shaper must replace the planned size by the
+final one. Until the shaper takes ``frag_cut_o`` a cut fragment is charged as if it had run to its
+planned end.
+
+Hold advance
+~~~~~~~~~~~~
+
+``HOLD_ADVANCE`` comes from a 16-entry constant table built at elaboration from the blocking bound,
+indexed by the link rate and ``ADD_FRAG_SIZE`` and registered.
+
 Invariants
 ----------
 
@@ -186,6 +261,9 @@ Invariants
      - controller assertion, unit testbench
    * - ``tx_ready_i`` is high in every slot of a fragment after its first word
      - controller assertion
+   * - a cut leaves at least 60 bytes and a non-final fragment carries the minimum
+     - ``tul_pc_cut`` assertions, preemption unit testbench
+   * - no new preemptable frame is reserved while a remainder is pending
+     - controller assertion, preemption unit testbench
 
-The preemptable invariants (yield at the first legal boundary, minimum fragment size) and the
-credit bounds belong to the preemption controller and the shaper and are listed in the test plan.
+The credit bounds belong to the shaper and are listed in the test plan.

@@ -48,17 +48,23 @@ Plan review
      - A class overtakes its own preempted frame when ``mac_verified_i`` falls or the class becomes
        express while a remainder is pending.
      - high
-     - A class with a pending remainder is masked from both selectors, and express or preemptable
-       changes apply only when the class has nothing on the wire or pending.
-     - Not written yet: preemption tests with a verified drop and a status change while a
-       remainder is pending.
+     - A class with a pending remainder is masked from both selectors until the remainder's last
+       word, and the transmit path takes up a new express or preemptable status only when the
+       class has nothing reserved, on the wire or pending. A remainder left when preemption stops
+       finishes as continuation fragments without further cuts.
+     - Preemption unit testbench (``make unit UNIT=preempt``): verified drop mid-fragment, verified
+       drop and status change with a remainder pending, each checking that the class's next frame
+       leaves after the remainder. Top-level tests and the ordering proof not written yet.
    * - R5
      - A lump charge at commit breaks the credit bounds, stalls remainders and misses fragment
        overhead.
      - high
      - Credit is charged at the port rate as bytes are sent, fragment overhead included, and
-       remainders need no credit.
-     - Shaper unit testbench. Credit-bounds proof and CBS bandwidth test not written yet.
+       remainders need no credit. The controller reports every fragment's planned wire bytes at
+       its start and a cut fragment's final wire bytes when the cut is decided.
+     - Shaper unit testbench. The preemption unit testbench checks that the last report for every
+       fragment equals its wire bytes. The shaper does not take the cut report yet, so a cut
+       fragment is overcharged. Credit-bounds proof and CBS bandwidth test not written yet.
    * - R6
      - An idleSlope in bits per second exceeds the port rate after a rate drop, and credit grows
        without bound.
@@ -70,14 +76,19 @@ Plan review
      - A hold does not stop preemptable frames or remainders starting, so an express window opens
        late.
      - high
-     - No hold in force is part of preemptable eligibility.
-     - Not written yet: hold ahead of an express window.
+     - No hold in force is part of preemptable eligibility, for new frames in selection and for
+       remainders in the controller, and a hold makes the fragment on the wire yield.
+     - Preemption unit testbench at four rates: a 119-byte frame started one cycle before the
+       hold, a backlogged preemptable class, no preemptable start under the hold and the express
+       frame exactly at its window. Hold yield and resume one lead after the release. Top-level
+       test not written yet.
    * - R8
      - The express blocking bound ignores ``ADD_FRAG_SIZE`` and the output rounding.
      - medium
      - The largest uncuttable frame is 119 + 64 x ``ADD_FRAG_SIZE`` fabric bytes, and the bound is
-       stated in cycles per rate.
-     - Not written yet: express blocking test at four rates and four ``ADD_FRAG_SIZE`` values.
+       stated in cycles per rate, with the decision latency of -1 cycle apart.
+     - Preemption unit testbench: measured wait equal to the bound at four rates and four
+       ``ADD_FRAG_SIZE`` values. The top-level measurement is not written yet.
    * - R9
      - A lead of about 4 cycles cannot meet the 2-cycle gate accuracy target.
      - high
@@ -150,9 +161,13 @@ Second reading
    * - S5
      - A preempted remainder whose gate never reopens stops every preemptable class.
      - high
-     - A remainder with no usable window is discarded and counted, and the encoder treats the next
-       start fragment as abandoning it. Not built yet.
-     - Not written yet: list change that never reopens a preempted class.
+     - A waiting remainder is discarded when the longest open window of its class cannot hold its
+       shortest legal next fragment at the current rate. Its cells return, the frame count
+       advances and the encoder treats the next start fragment as abandoning it.
+     - Preemption unit testbench: a window 1 ns too short discards, an exact one keeps the
+       remainder, and another preemptable class sends next. Depends on the gate engine reporting
+       the longest window (0 for a class that never opens) and on the channel discard in the
+       buffer manager, neither built yet. Top-level list change not written yet.
    * - S6
      - A pending change cannot be cancelled, so a time step far back locks scheduling out for a day.
      - high

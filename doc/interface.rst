@@ -286,8 +286,12 @@ slot period of the link rate in force for the fragment.
 
 ``tx_valid_o`` is high exactly in the slot cycles of a fragment and low in every other cycle.
 ``tx_data_o``, ``tx_keep_o`` and ``tx_last_o`` are meaningful when ``tx_valid_o`` is high.
-``tx_keep_o`` is 4'b1111 except on the last word of a fragment, ``tx_last_o`` marks that word, and
-the sideband outputs are held from the first to the last word of the fragment.
+``tx_keep_o`` is 4'b1111 except on the last word of a frame, and ``tx_last_o`` marks the last word
+of a fragment. ``tx_express_o``, ``tx_start_o``, ``tx_frame_cnt_o`` and ``tx_frag_cnt_o`` are held
+from the first to the last word of the fragment. ``tx_final_o`` is read with ``tx_last_o``, because
+a preemptable fragment can still be cut after its first word has left. It is 1 on every word of an
+express fragment, and on a preemptable fragment it is 0 on every word but the last word of its
+frame.
 
 The encoder must hold ``tx_ready_i`` high in every slot of a fragment after its first word. The block
 asserts this rule and its behaviour is undefined otherwise. If ``tx_ready_i`` is low in the cycle of
@@ -298,7 +302,9 @@ may choose a different frame. The link rate is sampled when a fragment starts an
 A planned start is also cancelled when ``mac_link_rate_i`` changes between the selection sample and
 the planned start. After a cancellation the frame is selected again, and when it is still the
 chosen frame and the wire is free its first word leaves exactly 16 cycles after the cancelled
-planned start.
+planned start. A cancelled remainder of a preempted frame is sampled again in the next cycle, so it
+leaves exactly 13 cycles after the cancelled start when its gate, the hold and the fit still allow
+it and the wire is free.
 
 Wire time
 ~~~~~~~~~
@@ -309,7 +315,8 @@ interframe gap. The encoder adds the preamble, SMD, FCS or mCRC and gap, and non
 this port. The wire drains the per-cycle units of the table above. The next fragment may start in
 the first cycle at or after the instant the wire becomes free, and a fraction of a cycle is not
 carried over. At 10 Gb/s a 64-byte frame (60 fabric bytes) therefore occupies exactly 21 cycles,
-and a 61-byte fabric frame 22.
+and a 61-byte fabric frame 22. Every fragment of a preempted frame pays the 24 bytes of overhead
+again, and a fragment cut short occupies the wire only for the bytes it carried.
 
 Release instant and selection lead
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,8 +344,34 @@ and preemptable classes are chosen separately when preemption is active.
 Sideband
 ~~~~~~~~
 
-An unfragmented frame is sent with ``tx_express_o`` = 1, ``tx_start_o`` = 1, ``tx_final_o`` = 1 and
-both counts 0. The fragment rules for preemptable frames are given under Preemption.
+An express frame is sent with ``tx_express_o`` = 1, ``tx_start_o`` = 1, ``tx_final_o`` = 1 and
+both counts 0. A preemptable frame is sent with ``tx_express_o`` = 0 and the counts below, also
+when it is not cut.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 30 28
+
+   * - fragment
+     - ``tx_start_o``
+     - ``tx_frame_cnt_o``
+     - ``tx_frag_cnt_o``
+   * - first fragment of a frame
+     - 1
+     - frame count
+     - 0
+   * - first continuation
+     - 0
+     - frame count
+     - 0
+   * - each later continuation
+     - 0
+     - frame count
+     - previous + 1, modulo 4
+
+The frame count is 0 after reset and advances by one, modulo 4, after the last word of every
+preemptable frame and after every discarded remainder. ``tx_final_o`` is 1 on the last word of the
+fragment that ends the frame.
 
 Time of day
 -----------
@@ -387,23 +420,141 @@ list in the README says which of its features are built.
 Preemption
 ----------
 
-Preemption is active while ``CTRL.PREEMPT_EN`` is 1 and ``mac_verified_i`` is high. While it is not
-active, every frame is sent express and unfragmented. The fragment rules, which follow IEEE 802.3br,
-are:
+Preemption is active in a cycle when ``CTRL.PREEMPT_EN`` was 1 and ``mac_verified_i`` was high in
+the cycle before (``STATUS.PREEMPT_ACTIVE``). While it is active, classes with ``PREEMPTABLE`` set
+are chosen by a selector of their own and their frames may be cut into fragments. While it is not
+active every class goes through the express selector and nothing new is cut. A new frame whose
+first word leaves in cycle S is sent express if preemption was not active in cycle S - 1, whichever
+selector chose it. The fragment rules follow IEEE 802.3br.
 
-- A non-final fragment carries at least 60 data bytes (64 with its mCRC), plus 64 bytes for each
-  step of ``ADD_FRAG_SIZE``. A cut is legal only on a 4-byte word boundary where the remainder carries
-  at least 60 data bytes. A frame of fewer than 120 fabric bytes (124 with the FCS) is never cut.
-- The first fragment has ``tx_start_o`` = 1 and the frame count. Continuation fragments have
-  ``tx_start_o`` = 0, the same frame count, and a fragment count that is 0 for the first
-  continuation and increments modulo 4. The last fragment has ``tx_final_o`` = 1.
-- A preempted frame resumes before any other preemptable frame starts, and its class is masked from
-  selection until it has finished.
-- A preempted remainder that the operational list or the link rate leaves with no usable window is
-  discarded and counted, and its cells return to the free pool. The encoder treats the next start
-  fragment as abandoning the incomplete frame.
+Fragment sizes
+~~~~~~~~~~~~~~
 
-The known-issues list in the README says which of these are built.
+A cut falls on a 4-byte word boundary of the frame. A non-final fragment carries at least
+60 + 64 x ``ADD_FRAG_SIZE`` data bytes (64 + 64 x ``ADD_FRAG_SIZE`` with its mCRC), and a cut is
+legal only where the rest of the frame keeps at least 60 data bytes. A frame of fewer than
+120 + 64 x ``ADD_FRAG_SIZE`` fabric bytes is therefore never cut. With ``ADD_FRAG_SIZE`` = 0 a
+120-byte frame is cut only into 60 + 60, and 119 bytes is the largest frame that is never cut.
+
+Yield
+~~~~~
+
+A preemptable fragment on the wire yields when, in a cycle c after its first word, one of these
+holds while preemption is active:
+
+- an express frame was eligible in the selection sample of cycle c - 2,
+- a hold is in force at the transmit instant of cycle c (the hold input is seen 12 cycles ahead of
+  its instant, like the gates),
+- a time step was seen in cycle c or earlier during the fragment.
+
+The fragment then ends with the first word presented in cycle c + 2 or later at which a cut is
+legal, counted from the first cycle c in which the condition held. If there is no such word the
+fragment runs to the end it was planned with. A fragment is cut by a yield at most once. A cut
+never moves a word that has already been taken from the read channel, which is why the earliest
+last word is the one presented two cycles after the decision.
+
+An express frame that was eligible in the sample of cycle t leaves in the first cycle at or after
+t + 12 in which the wire is free, counting the cut fragment only up to its new end. The reserved
+express frame always goes ahead of a remainder and of a new preemptable frame.
+
+Resume
+~~~~~~
+
+From the cycle after a cut until the last word of its frame has been transferred, the frame's class
+is masked from both selectors and no other preemptable frame is reserved. The rest of the frame
+(the remainder, R bytes) waits off the wire from the second cycle after the last word of the cut
+fragment. In every sample t while it waits it is a candidate when, at the instant t + 12:
+
+- the gate of its class is open,
+- no hold is in force, if preemption is active,
+- it fits whole, 8 + R + 4 byte times from the port time ending no later than the gate closes, or,
+  if preemption is active, a cut before the close is legal.
+
+A cut before the close sends F = min(4 x floor((B - 12) / 4), 4 x floor((R - 60) / 4)) bytes, where
+B is the number of whole byte times in the time left (floor of time left in ns x 10 / tenths of a
+ns per byte), and is legal when F is at least the minimum non-final fragment. The candidate leaves
+at exactly t + 12 when the wire is free by then and no express frame takes that slot. A remainder
+therefore leaves no earlier than 14 cycles after the last word of the fragment before it. Each
+resumed fragment can itself be cut again by a yield.
+
+Remainders need no credit, because credit only decides when a frame starts.
+
+Preemption ending and status changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+If preemption stops being active while a frame is preempted, its remainder is still sent as
+continuation fragments (``tx_express_o`` = 0), with no yield and no cut before the close, so it
+waits until it fits whole. The hold does not apply to it then. It goes before any other frame of its
+class, because the class stays masked until the remainder's last word.
+
+A write of ``CLASS_MODE.PREEMPTABLE`` takes effect in the transmit path only when the class has no
+frame reserved, on the wire or preempted. Until then a frame of that class offered by the other
+selector is refused each cycle, and while it is refused that selector offers no other class.
+
+Discard of a remainder
+~~~~~~~~~~~~~~~~~~~~~~
+
+A waiting remainder is discarded when, in a sample t, the longest open window of its class in the
+operational list (as the gate engine reports it, 0 when the gate never opens) cannot hold the
+shortest legal next fragment at the link rate of that sample. The shortest fragment is
+60 + 64 x ``ADD_FRAG_SIZE`` bytes when preemption is active and R >= 120 + 64 x ``ADD_FRAG_SIZE``,
+and R bytes otherwise. It fits when 8 + bytes + 4 byte times are no longer than the window.
+
+The discard takes effect in cycle t + 2. The read channel drops the rest of the frame and its cells
+return to the free pool, the class's ``DROP_REMAINDER`` counter counts it, the frame count advances,
+and the class is unmasked one cycle later. No continuation of the frame follows, and the encoder
+must treat the next start fragment as abandoning the incomplete frame.
+
+Express blocking bound
+~~~~~~~~~~~~~~~~~~~~~~
+
+The longest wait of an express frame behind preemptable traffic comes from the largest frame that
+cannot be cut, 119 + 64 x ``ADD_FRAG_SIZE`` fabric bytes, which holds the wire for
+(143 + 64 x ``ADD_FRAG_SIZE``) x 10 units with its overhead and one interframe gap. Rounded up to
+whole cycles as the output rounds, this is W = ceil((143 + 64 x ``ADD_FRAG_SIZE``) x 10 / u) for u
+wire units per cycle.
+
+The block's fixed decision latency is -1 cycle. A preemptable frame reserved in the same cycle as an
+express candidate loses to it, so the blocking frame starts no later than one cycle before the
+express frame's release instant (sample + 12). The wait, from the release instant to the express
+frame's first word, is therefore at most B = W - 1 cycles, and this worst case is reached when the
+largest uncut frame starts exactly one cycle before the release instant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - ``ADD_FRAG_SIZE``
+     - 1 Gb/s
+     - 2.5 Gb/s
+     - 5 Gb/s
+     - 10 Gb/s
+   * - 0
+     - 357
+     - 142
+     - 71
+     - 35
+   * - 1
+     - 517
+     - 206
+     - 103
+     - 51
+   * - 2
+     - 677
+     - 270
+     - 135
+     - 67
+   * - 3
+     - 837
+     - 334
+     - 167
+     - 83
+
+``HOLD_ADVANCE`` reads ceil(B x 3.2) ns for the link rate and ``ADD_FRAG_SIZE`` of the cycle before.
+A hold that takes effect that long before an express window lets the last preemptable fragment
+clear the wire, gap included, by the window's start. ``RELEASE_ADVANCE`` reads 0, because the hold
+is evaluated at the transmit instant and a preemptable frame can start at the instant its release
+takes effect.
 
 Registers
 ---------
@@ -746,6 +897,11 @@ Requests that meet
      - the order is free: either frame may be the next one sent
    * - two frames of different classes eligible in the same sample
      - the higher class number is sent first
+   * - an express candidate, a waiting remainder and a preemptable candidate in one cycle with the
+       wire free
+     - the express frame is reserved, then the remainder, then the new preemptable frame
+   * - a hold and a remainder's sample in the same cycle
+     - the remainder waits, the hold being in force at its instant
    * - the data RAM, the list RAM and the link memories
      - internal, with a fixed priority. No access at any port ever waits for them except the
        gate list windows, which take wait states.
