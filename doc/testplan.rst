@@ -200,6 +200,44 @@ We count a feature as covered when a test reaches it and checks the result:
 - back-to-back 64-byte frames at full line rate
 - a rate change while frames wait (with a cancelled start) and while the port is idle
 
+Preemption unit testbench
+-------------------------
+
+Until preemption is tested at the top level, ``make unit UNIT=preempt`` runs the real selection and
+preemption controller against stand-ins for the read channels, with the gate state, hold and
+``mac_verified_i`` driven directly. Its monitor reassembles every fragment and checks the word
+order, ``tx_keep_o``, the sideband rules, the minimum fragment and remainder sizes and the shaper
+charge of each fragment. The expected cycles come from the rules of the specification, coded again
+in the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - case
+     - checks
+   * - cut sizes
+     - Frames of 119, 120, 123, 124 and 600 bytes at four rates with an express frame arriving
+       early, mid-frame and too late to cut, a remainder of exactly 60 bytes, and
+       ``ADD_FRAG_SIZE`` 1 to 3. Cut point, express start and resume cycle.
+   * - express blocking
+     - The largest uncut frame started one cycle before the express release instant, at four
+       rates and ``ADD_FRAG_SIZE`` 0 to 3. The wait equals the bound and ``HOLD_ADVANCE`` its value
+       in ns. Prints ``express wait``.
+   * - many cuts
+     - A 1500-byte frame cut six times, so the fragment count wraps.
+   * - hold
+     - Hold ahead of an express window at four rates, hold yield and resume one lead after the
+       release.
+   * - refused resume
+     - ``tx_ready_i`` low at a remainder's planned start. Resume 13 cycles later with every word.
+   * - preemption ending
+     - ``mac_verified_i`` falling mid-fragment and with a remainder pending, and a status change
+       with a remainder pending.
+   * - discard, cut before the close, reset
+     - Longest window exactly enough and 1 ns short, a remainder cut at the last boundary before
+       its close, and a reset with a remainder pending.
+
 Not yet written
 ---------------
 

@@ -51,6 +51,9 @@ Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet a
 - Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
   closed and saturation.
 - CQF queue choice in enqueue.
+- Preemption controller: cuts at the first legal boundary for an express frame, a hold or a step,
+  resume before any other preemptable frame with a cut before the close, sideband counts, remainder
+  discard, status changes only on an idle class, and `HOLD_ADVANCE` (`make unit UNIT=preempt`).
 
 ## Running
 
@@ -73,7 +76,7 @@ The design builds and tests from this repository alone.
 | 64-byte line rate at 10 Gb/s | one frame every 21 cycles | 1,200 frames, every gap 21 cycles | `make test TEST=line_rate_64` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | gate accuracy | first word within 2 cycles | not measured | none yet |
-| express blocking | bound plus one gap | not measured | none yet |
+| express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
 | list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
@@ -83,16 +86,21 @@ The design builds and tests from this repository alone.
 
 Features not built yet:
 
-- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
-  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
-  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
-  fragment stream exists, and the model of the controller pipeline does not.
+- Preemption is tested only in its unit testbench, with stand-ins for selection inputs, the gate
+  engine and the read channels. No top-level preemption test exists yet, and the encoder model
+  still expects `tx_final_o` to be held through a fragment, while the specification now gives it
+  on the last word only. The Murphi model of the fragment stream exists, and the model of the
+  controller pipeline does not.
+- The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
+  bytes it was planned with.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
 - A head frame that cannot fit the longest window of its class is not dropped, because the
   compiler does not record the longest window yet, so one such frame still blocks its class.
-- A preempted remainder with no usable window is not discarded (preemption is not built).
+- A preempted remainder with no usable window is discarded by the controller, but the gate engine
+  still reports every class's longest window as saturated and the buffer manager ignores
+  `chan_discard_i`, so at the top level no remainder is discarded yet.
 - `CQF_OVERRUN` is not driven and reads 0.
 - Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
   delays (planner, fetch calculation and resync load) and the enqueue admission decision is an
@@ -103,6 +111,9 @@ Deviations and weaknesses:
 
 - The gate engine sees an admin register write only as a change of value, so rewriting the same
   value does not cancel a pending change as the specification says. Window writes always cancel.
+- A frame offered by one selector while its class's express or preemptable status is still
+  changing is refused until the class is idle, and that selector offers no other class meanwhile,
+  for at most one frame time of the class.
 - The change-time margin for a frame on the wire uses the largest allowed frame (2,048 bytes at
   1 Gb/s) rather than the `MAX_FRAME` register, which is stronger than required.
 - The gate exclusion proof is bounded at depth 22, which covers about 5 steps after a list change
