@@ -165,9 +165,8 @@ Second reading
        shortest legal next fragment at the current rate. Its cells return, the frame count
        advances and the encoder treats the next start fragment as abandoning it.
      - Preemption unit testbench: a window 1 ns too short discards, an exact one keeps the
-       remainder, and another preemptable class sends next. Depends on the gate engine reporting
-       the longest window (0 for a class that never opens) and on the channel discard in the
-       buffer manager, neither built yet. Top-level list change not written yet.
+       remainder, and another preemptable class sends next. Top-level list change not written
+       yet.
    * - S6
      - A pending change cannot be cancelled, so a time step far back locks scheduling out for a day.
      - high

@@ -98,9 +98,7 @@ Features not built yet:
   targets are not measured, and no top-level test exists for the review cases that need them.
 - A head frame that cannot fit the longest window of its class is not dropped, because the
   compiler does not record the longest window yet, so one such frame still blocks its class.
-- A preempted remainder with no usable window is discarded by the controller, but the gate engine
-  still reports every class's longest window as saturated and the buffer manager ignores
-  `chan_discard_i`, so at the top level no remainder is discarded yet.
+- The discard of a preempted remainder with no usable window has no top-level test yet.
 - `CQF_OVERRUN` is not driven and reads 0.
 - Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
   delays (planner, fetch calculation and resync load) and the enqueue admission decision is an
