@@ -30,6 +30,7 @@ help:
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
+	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 8 minutes)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
@@ -118,3 +119,21 @@ formal:
 	  name=$$(basename $$f .sby); \
 	  sby -f --prefix $(FORMAL_DIR)/$$name $$f || exit 1; \
 	done
+
+# SYNTHESIS
+# The flow runs on a copy of syn/ in build/syn, never inside $(FLOW_HOME).
+SYN_DIR     := build/syn
+SYN_RESULTS := $(SYN_DIR)/results/asap7/tul_sched_top/base
+SYN_REPORTS := $(SYN_DIR)/reports/asap7/tul_sched_top/base
+SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(JOBS)
+
+.PHONY: synth
+synth:
+	rm -rf $(SYN_DIR)
+	mkdir -p $(SYN_DIR)
+	cp syn/config.mk syn/constraints.sdc $(SYN_DIR)/
+	$(SYN_FLOW) synth > $(SYN_DIR)/synth.log 2>&1 || { tail -30 $(SYN_DIR)/synth.log; exit 1; }
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing \
+	  > $(SYN_DIR)/timing.log 2>&1 || { tail -30 $(SYN_DIR)/timing.log; exit 1; }
+	scripts/synth_report.py --reports $(SYN_REPORTS) --results $(SYN_RESULTS) | tee $(SYN_DIR)/summary.txt
