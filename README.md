@@ -61,6 +61,7 @@ make test     # unit and top-level tests on Verilator and Icarus
 make mutants  # one-line faults against their tests
 make model    # Murphi model of the preemptable fragment stream (outside CI)
 make formal   # SymbiYosys proofs (outside CI)
+make synth    # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test` and `make mutants`.
@@ -77,7 +78,50 @@ The design builds and tests from this repository alone.
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
 | list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | not run | none yet |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +177 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+
+### Synthesis
+
+`make synth` runs the stock OpenROAD flow on `syn/config.mk` and `syn/constraints.sdc` in a
+copy under `build/syn`. Yosys with the slang frontend maps the full-size design onto ASAP7 RVT
+cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clock, setup at the
+slow corner (WC) and hold at the fast corner (BC). The seven units keep their own hierarchy so
+that cells can be counted per unit. The run takes about 9 minutes and fails on negative slack or on
+a report that is missing or cannot be parsed.
+
+| unit | standard cells | macros |
+| --- | ---: | --- |
+| enqueue | 7,077 | |
+| buffer manager | 29,648 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 56,973 | 8 `fakeram7_256x256` |
+| shaper | 23,114 | |
+| selection | 6,005 | |
+| preemption controller | 5,153 | |
+| register file | 18,935 | |
+| top level | 5 | |
+| total | 146,910 | 20 |
+
+| check | corner | worst slack | failing endpoints |
+| --- | --- | ---: | --- |
+| setup | WC | +177 ps | 0 of 24,045 |
+| hold | BC | +14 ps | 0 of 24,045 |
+
+The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
+removal are not checked either, as the reset tree is not buffered before placement. Wires will take
+a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
+slack, which hold more than about two adder delays of logic:
+
+- Buffer manager, 1,220 endpoints, worst +177 ps. The admission decision in `tul_enqueue` runs
+  from the held-cell counts to `alloc_req_o` in about 1.75 ns, and the buffer manager uses the
+  request in the same cycle for its counters, class queues, free list and descriptor RAM address.
+- Preemption controller, 153 endpoints, worst +728 ps, all from `tx_ready_i`, which the
+  constraints let arrive at half the period.
+- Register file, 55 endpoints, worst +677 ps, from `paddr_i` into the reservation total check.
+- One port path, `penable_i` to `pslverr_o`, +384 ps.
+
+At about 147,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
+will therefore go unit by unit, each unit as the top of its own run from the same config and SDC. The gate engine is over
+the limit on its own and will be split along its submodules.
 
 ## Known issues
 
@@ -94,9 +138,12 @@ Features not built yet:
   compiler does not record the longest window yet, so one such frame still blocks its class.
 - A preempted remainder with no usable window is not discarded (preemption is not built).
 - `CQF_OVERRUN` is not driven and reads 0.
-- Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
-  delays (planner, fetch calculation and resync load) and the enqueue admission decision is an
-  estimated 1.5 adder delays, none of them checked by a timing tool.
+- Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
+  wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
+  through `tul_enqueue` and back has 177 ps of slack there and is likely to fail once wires are
+  added.
+- `make pnr` does not exist yet. `syn/constraints.sdc` names only the top-level ports, so it
+  cannot yet constrain a unit laid out on its own.
 - Coverage, and proofs other than gate exclusion, are not set up.
 
 Deviations and weaknesses:
