@@ -14,6 +14,7 @@ UNITS = {
     "u_regfile": "register file",
 }
 
+
 class ReportError(Exception):
     pass
 
@@ -35,16 +36,27 @@ def module_cells(stat_text, stat_path):
     """Local cell count of every module section, macros included."""
     counts = {}
     module = None
+    total = None
     for line in stat_text.splitlines():
-        header = re.match(r"=== (\S+) ===$", line.strip())
+        header = re.match(r"=== (.+) ===$", line.strip())
         if header:
             module = header.group(1)
             continue
         cells = re.match(r"\s*(\d+)\s+\S+\s+cells$", line)
-        if module and cells and module not in counts:
+        if module == "design hierarchy" and cells:
+            total = int(cells.group(1))
+        elif module and cells and module not in counts:
             counts[module] = int(cells.group(1))
-    if not counts:
-        raise ReportError(f"{stat_path}: no module cell counts")
+    if not counts or total is None:
+        raise ReportError(f"{stat_path}: no module cell counts or no design total")
+
+    if sum(counts.values()) != total:
+        raise ReportError(f"{stat_path}: module counts add up to {sum(counts.values())}, "
+                          f"the design holds {total}")
+
+    # A module kept below a unit would drop out of the unit counts.
+    if len(counts) != len(UNITS) + 1:
+        raise ReportError(f"{stat_path}: {len(counts)} modules kept, expected the units and the top")
     return counts
 
 
