@@ -1,5 +1,6 @@
 +incdir+dv/tests
 dv/tb/tul_tb_pkg.sv
+dv/tb/tul_tb_gate_model.sv
 dv/tb/tul_tb_model.sv
 dv/tb/tul_tb_scoreboard.sv
 dv/tb/tul_tb_fabric.sv

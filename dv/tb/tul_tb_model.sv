@@ -2,6 +2,7 @@
 
 package tul_tb_model_pkg;
   import tul_tb_pkg::*;
+  import tul_tb_gate_model_pkg::*;
 
   localparam int MaxFrames   = 1 << 17;
   localparam int QueueDepth  = 2048;
@@ -171,14 +172,13 @@ package tul_tb_model_pkg;
   endfunction
 
   // FEATURE COVERAGE
-  // The model covers the disabled gate list, strict mode and inactive preemption. Anything else
+  // The model covers the gate list, strict and gated mode and inactive preemption. Anything else
   // that reaches traffic is reported so that a test cannot pass on an unmodelled feature.
   function automatic string uncovered_feature(input int cls);
-    if (gate_enabled) return "gate list enabled";
     if (preempt_en && mac_verified_now) return "preemption active";
     if (cqf_pair[0]) return "CQF pair enabled";
-    if (class_mode[cls][2:0] != 3'd0) return $sformatf("class %0d in mode %0d",
-                                                       cls, class_mode[cls][2:0]);
+    if (class_mode[cls][2:0] != 3'd0 && class_mode[cls][2:0] != 3'd3)
+      return $sformatf("class %0d in mode %0d", cls, class_mode[cls][2:0]);
     return "";
   endfunction
 
@@ -198,7 +198,28 @@ package tul_tb_model_pkg;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
+    if (!gate_certainly_open(cls, sample, fr_len[frame])) return 1'b0;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
+  endfunction
+
+  // The gate was open GateSettleCycles before the sample instant and the frame fits with a cycle
+  // to spare. The margin is the gate accuracy target, so an opening later than that is an error.
+  localparam longint GateSettleCycles = 3;
+
+  function automatic bit gate_certainly_open(input int cls, input longint sample, input int len);
+    longint instant;
+    longint from;
+    longint need;
+    longint close;
+    if (!follows_list(cls)) return 1'b1;
+    if (gm_pending() && gm_change_time() < 0) return 1'b0;
+    if (gm_last_step() >= sample + 1 - 2 * TxLeadCycles - StoreLatencyMax) return 1'b0;
+    instant = gm_time_at(sample + 1) + LeadPs;
+    from    = instant - GateSettleCycles * ClockPs;
+    need    = 64'(8 + len + FcsBytes) * (ClockPs * 10 / longint'(wire_units_per_cycle(mac_rate_now))) +
+              ClockPs + 1000;
+    close   = gm_close_after(cls, from);
+    return close == NeverPs || close >= instant + need;
   endfunction
 
   // CLASS QUEUES

@@ -59,7 +59,6 @@ module tul_tb_monitors (
   localparam int ReadyRiseCycles = 3;
   localparam int CancelDelayCycles = 16;
   localparam int RingDepth = 1024;
-  localparam int ListDepth = 1024;
   localparam int QuietCycles = 32;
   localparam int StableCycles = 4;
   localparam int CyclePs = 3200;
@@ -86,6 +85,7 @@ module tul_tb_monitors (
 
   // Errors go to the testbench count, errors_o only repeats the monitor share of it.
   import tul_tb_pkg::tb_error;
+  import tul_tb_gate_model_pkg::*;
 
   task automatic report(input string message);
     error_count++;
@@ -104,13 +104,11 @@ module tul_tb_monitors (
   logic verified_previous;
   int config_stable_cycles;                 // cycles since a write that changes selection
   logic [1:0] rate_history [16];
-  longint ptp_ps_history [16];
 
   // Register model, indexed by word address
   logic [31:0] reg_value [16384];
   bit reg_known [16384];
   bit config_change_seen;
-  bit lock_unknown;
   bit gate_enable_seen;
   bit cqf_enable_seen;
   bit preempt_enable;
@@ -162,7 +160,6 @@ module tul_tb_monitors (
   int frag_bytes;
   int frag_context;
   bit frag_preempt_off;
-  longint frag_instant_ps;
   logic [6:0] frag_sideband;
   longint wire_free;
   bit idle_reported;                        // one report per idle stretch
@@ -202,23 +199,8 @@ module tul_tb_monitors (
   int fabric_first;
   int apb_first;
 
-  // Gate list model
+  // Gate list
   bit gate_enabled;
-  bit oper_valid;
-  longint oper_base_ns;
-  longint oper_cycle_ns;
-  int oper_length;
-  logic [7:0] oper_gates [ListDepth];
-  longint oper_interval [ListDepth];
-  bit pending_valid;
-  bit pending_time_known;
-  longint pending_time_ns;
-  longint pending_write_ns;
-  longint pending_base_ns;
-  longint pending_cycle_ns;
-  int pending_length;
-  logic [7:0] pending_gates [ListDepth];
-  longint pending_interval [ListDepth];
   logic [31:0] change_time_low;
   bit change_time_low_seen;
   int class_mode [NumClasses];
@@ -279,12 +261,6 @@ module tul_tb_monitors (
   function automatic int wire_cycles(input int data_bytes, input int rate);
     int units = (8 + data_bytes + 4 + 12) * 10;
     return (units + units_per_cycle(rate) - 1) / units_per_cycle(rate);
-  endfunction
-
-  function automatic longint ptp_to_ps(input logic [47:0] sec, input logic [29:0] nsec,
-                                       input logic [15:0] frac);
-    longint ns = longint'(sec) * 64'd1000000000 + longint'(nsec);
-    return ns * 1000 + ((longint'(frac) * 1000) >>> 16);
   endfunction
 
   // REGISTER MAP
@@ -378,74 +354,17 @@ module tul_tb_monitors (
     return int'(address[9:6]) - 4;
   endfunction
 
-  // GATE LIST MODEL
-  // Nanoseconds from t until the gate of the class closes, 0 if closed at t, -1 if it never
-  // closes within the next two cycles.
-  function automatic longint time_to_close(input int class_index, input longint t_ns);
-    longint offset;
-    longint entry_start;
-    longint entry_end;
-    longint cycle_start;
-    if (!oper_valid || t_ns < oper_base_ns || oper_cycle_ns <= 0) return -1;
-    offset = (t_ns - oper_base_ns) % oper_cycle_ns;
-    cycle_start = t_ns - offset;
-
-    // walk entries from the cycle start, two cycles at most
-    for (int pass = 0; pass < 3; pass++) begin
-      entry_start = 0;
-      for (int i = 0; i < oper_length; i++) begin
-        entry_end = (i == oper_length - 1) ? oper_cycle_ns : entry_start + oper_interval[i];
-        if (entry_end > oper_cycle_ns) entry_end = oper_cycle_ns;
-        if (entry_start >= oper_cycle_ns) break;
-        if (cycle_start + entry_end > t_ns && !oper_gates[i][class_index])
-          return (cycle_start + entry_start > t_ns) ? cycle_start + entry_start - t_ns : 0;
-        entry_start = entry_end;
-      end
-      cycle_start += oper_cycle_ns;
-    end
-    return -1;
-  endfunction
-
-  function automatic bit follows_list(input int class_index);
-    return gate_enabled && class_mode[class_index] >= 2 && class_mode[class_index] <= 4;
-  endfunction
-
-  // Gate open at the selection instant, and the fragment fits before it closes
+  // GATE LIST
+  // A fragment ends: its bytes against the gate list model, and the fit of a whole express frame
   task automatic check_gate(input int class_index, input int data_bytes);
-    longint t_ns;
-    longint close_ns;
-    longint need_ps;
-    if (!follows_list(class_index)) return;
-    t_ns = frag_instant_ps / 1000;
-    if (pending_valid && !pending_time_known) begin
-      report($sformatf("class %0d sent while a list change is pending and CHANGE_TIME was not read",
-                       class_index));
-      return;
-    end
-    if (pending_valid && t_ns >= pending_time_ns) promote_pending();
-    if (!oper_valid) return;
-    close_ns = time_to_close(class_index, t_ns);
-    if (close_ns >= 0) begin
-      need_ps = longint'(8 + data_bytes + 4) * byte_time_ps(frag_rate);
-      if (close_ns == 0)
-        report($sformatf("class %0d fragment at cycle %0d while its gate is closed (t=%0d ns)",
-                         class_index, frag_port_time, t_ns));
-      else if (need_ps > close_ns * 1000 - (frag_instant_ps % 1000))
-        report($sformatf("class %0d fragment of %0d bytes does not fit its gate (%0d ps needed, %0d ns left)",
-                         class_index, data_bytes, need_ps, close_ns));
-    end
-  endtask
-
-  task automatic promote_pending();
-    oper_valid = 1'b1;
-    oper_base_ns = pending_time_ns;
-    oper_cycle_ns = pending_cycle_ns;
-    oper_length = pending_length;
-    for (int i = 0; i < ListDepth; i++) begin
-      oper_gates[i] = pending_gates[i];
-      oper_interval[i] = pending_interval[i];
-    end
-    pending_valid = 1'b0;
+    longint port;
+    longint instant;
+    bit whole;
+    port = gm_time_at(frag_port_time);
+    instant = gm_time_at(frag_port_time - TxLeadCycles) + TxLeadCycles * CyclePs;
+    whole = frag_sideband[6] && frag_sideband[5] && frag_sideband[4];
+    gm_check_fragment(class_index, instant, port, longint'(data_bytes), byte_time_ps(frag_rate), whole,
+                      frag_port_time);
   endtask
 
   // RESET
@@ -472,15 +391,12 @@ module tul_tb_monitors (
     // admin window has no reset value
     for (int i = 'h4000 / 4; i < 'h8000 / 4; i++) reg_known[i] = 1'b0;
     config_change_seen = 1'b0;
-    lock_unknown = 1'b0;
     gate_enable_seen = 1'b0;
     cqf_enable_seen = 1'b0;
     preempt_enable = 1'b0;
     gate_enabled = 1'b0;
-    oper_valid = 1'b0;
-    pending_valid = 1'b0;
-    pending_time_known = 1'b0;
     change_time_low_seen = 1'b0;
+    gm_reset();
 
     free_cells = NumCells;
     max_frame = 1522;
@@ -661,7 +577,6 @@ module tul_tb_monitors (
     frag_period = 0;
     frag_preempt_off = !preempt_enable;
     frag_sideband = {tx_express_o, tx_start_o, tx_final_o, tx_frame_cnt_o, tx_frag_cnt_o};
-    frag_instant_ps = ptp_ps_history[history_index(cycle - TxLeadCycles)] + TxLeadCycles * CyclePs;
 
     // link rates in force between the selection sample and the port time
     for (int k = 0; k <= TxLeadCycles; k++) rate_mask |= 1 << rate_history[history_index(cycle - k)];
@@ -827,9 +742,10 @@ module tul_tb_monitors (
     else if (kind == KindReadOnly || kind == KindOperWindow) refuse = 1'b1;
     else if (pstrb_i != 4'b1111) refuse = 1'b1;
     else if (!value_valid(address, pwdata_i)) refuse = 1'b1;
-    else if (locked_address(address, pwdata_i) && lock_unknown) begin
-      predictable = 1'b0;
-      refuse = pslverr_o;
+    else if (locked_address(address, pwdata_i) && gm_locked_write(gm_time_at(cycle)) != 0) begin
+      // inside the window where the swap may have begun the response tells the model
+      predictable = gm_locked_write(gm_time_at(cycle)) > 0;
+      refuse = predictable ? 1'b1 : pslverr_o;
     end else refuse = 1'b0;
 
     if (predictable) begin
@@ -849,6 +765,9 @@ module tul_tb_monitors (
       check_read(address);
       return;
     end
+    if (locked_address(address, pwdata_i))
+      gm_locked_accepted(gm_time_at(cycle), address == 16'h0040);
+    gm_write(address, pwdata_i);
     write_register(address, pwdata_i);
   endtask
 
@@ -883,42 +802,12 @@ module tul_tb_monitors (
         if (data[0]) gate_enable_seen = 1'b1;
         if (data[1]) begin
           config_change_seen = 1'b1;
-          lock_unknown = 1'b1;
-          snapshot_admin();
+          change_time_low_seen = 1'b0;
+          gm_config_change(gm_time_at(cycle), cycle, max_frame);
         end
       end
       default: ;
     endcase
-  endtask
-
-  task automatic snapshot_admin();
-    pending_valid = 1'b1;
-    pending_time_known = 1'b0;
-    change_time_low_seen = 1'b0;
-    pending_write_ns = ptp_ps_history[history_index(cycle)] / 1000;
-    pending_length = int'(reg_value['h48/4][10:0]);
-    pending_cycle_ns = longint'(reg_value['h4C/4]);
-    pending_base_ns = longint'(reg_value['h5C/4][15:0]) * 64'h1_0000_0000 * 64'd1000000000 +
-                      longint'(reg_value['h58/4]) * 64'd1000000000 + longint'(reg_value['h54/4]);
-    for (int i = 0; i < ListDepth; i++) begin
-      pending_gates[i] = reg_value['h4000/4 + 2*i][7:0];
-      pending_interval[i] = longint'(reg_value['h4004/4 + 2*i]);
-      if (i < pending_length && !reg_known['h4000/4 + 2*i])
-        report($sformatf("list change with admin entry %0d never written", i));
-    end
-  endtask
-
-  // The change time read back must follow the base time by whole cycles and leave the lead
-  // plus one MaxFrame at 1 Gb/s after CONFIG_CHANGE.
-  task automatic take_change_time(input longint change_ns);
-    longint earliest = pending_write_ns + TxLeadCycles * CyclePs / 1000 + longint'(max_frame) * 8;
-    pending_time_known = 1'b1;
-    pending_time_ns = change_ns;
-    if (change_ns < earliest)
-      report($sformatf("CHANGE_TIME %0d ns earlier than %0d ns", change_ns, earliest));
-    if (change_ns != pending_base_ns &&
-        (change_ns < pending_base_ns || (change_ns - pending_base_ns) % pending_cycle_ns != 0))
-      report($sformatf("CHANGE_TIME %0d ns is not the base time plus whole cycles", change_ns));
   endtask
 
   task automatic check_read(input logic [15:0] address);
@@ -929,8 +818,6 @@ module tul_tb_monitors (
     bit quiet = quiet_cycles >= QuietCycles && released_cycles >= QuietCycles;
     bit check = reg_known[word];
 
-    // locked admin state is not predicted
-    if (lock_unknown && (locked_address(address, 32'h0) || address == 16'h0040)) check = 1'b0;
     expected = reg_value[word];
 
     // dynamic registers
@@ -960,7 +847,12 @@ module tul_tb_monitors (
         16'h0008: begin
           expected = {24'h0, 1'b0, preempt_enable && mac_verified_i, mac_link_rate_i,
                       1'b0, mac_verified_i, 2'b00};
-          if (config_change_seen) mask[1:0] = 2'b00;
+          // pending and lock are known while no swap can be under way
+          if (config_change_seen) begin
+            gm_lock_seen(prdata_o[1], gm_time_at(cycle));
+            if (gm_locked_write(gm_time_at(cycle)) == 0) expected[1:0] = {1'b0, gm_pending()};
+            else mask[1:0] = 2'b00;
+          end
           if (gate_enable_seen) mask[7] = 1'b0;
           if (rate_stable_cycles < StableCycles) mask[5:4] = 2'b00;
           if (verified_stable_cycles < StableCycles || config_stable_cycles < StableCycles)
@@ -988,10 +880,8 @@ module tul_tb_monitors (
         change_time_low = prdata_o;
         change_time_low_seen = 1'b1;
       end
-      if (address == 16'h0080 && config_change_seen && change_time_low_seen && pending_valid &&
-          !pending_time_known)
-        take_change_time({prdata_o, change_time_low});
-      if (address == 16'h0008 && config_change_seen && !prdata_o[1]) lock_unknown = 1'b0;
+      if (address == 16'h0080 && config_change_seen && change_time_low_seen)
+        gm_take_change_time(longint'({prdata_o, change_time_low}), gm_time_at(cycle));
     end
     if (!check) return;
     read_checks++;
@@ -1048,15 +938,15 @@ module tul_tb_monitors (
     apb_first = -1;
     for (int i = 0; i < 16; i++) begin
       rate_history[i] = 2'd3;
-      ptp_ps_history[i] = 0;
     end
+    gm_init();
     reset_model();
   end
 
   always @(posedge clk_i) begin
     cycle++;
     rate_history[history_index(cycle)] = mac_link_rate_i;
-    ptp_ps_history[history_index(cycle)] = ptp_to_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i);
+    gm_tick(cycle, tul_tb_gate_model_pkg::ptp_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i));
     rate_stable_cycles = (mac_link_rate_i == rate_history[history_index(cycle - 1)]) ? rate_stable_cycles + 1 : 0;
     verified_stable_cycles = (mac_verified_i == verified_previous) ? verified_stable_cycles + 1 : 0;
     verified_previous = mac_verified_i;

@@ -3,6 +3,7 @@
 package tul_tb_scoreboard_pkg;
   import tul_tb_pkg::*;
   import tul_tb_model_pkg::*;
+  import tul_tb_gate_model_pkg::*;
 
   localparam int StatDepth = 1 << 14;
   localparam int GapDepth  = 1 << 16;
@@ -149,6 +150,7 @@ package tul_tb_scoreboard_pkg;
       end
     end
     if (missing > 20) tb_error($sformatf("%0d frames never left in total", missing));
+    gm_final_check();
   endfunction
 
 endpackage

@@ -1,0 +1,593 @@
+`timescale 1ps / 1ps
+
+package tul_tb_gate_model_pkg;
+  import tul_tb_pkg::*;
+
+  // CONSTANTS
+  localparam int     GateListDepth   = 1024;
+  localparam longint NeverPs         = 64'h3FFF_FFFF_FFFF_FFFF;
+  localparam longint CompileBoundNs  = 66000;
+  localparam longint StepThresholdPs = 8000;
+  localparam longint LeadPs          = TxLeadCycles * ClockPs;
+  localparam longint LargestFrame    = 2048;
+  localparam longint TolerancePs      = 999;  // below the nanosecond count of the time base
+  localparam longint SwapMarginPs    = 32 * ClockPs;  // the swap may begin this early
+  localparam int     SegmentDepth    = 4096;
+  localparam int     DeferDepth      = 4096;
+  localparam int     WalkLimit       = 8192;
+
+  // Lists: the one before the last change, the operational one and the pending one
+  localparam int SlotPrevious = 0;
+  localparam int SlotOper     = 1;
+  localparam int SlotPending  = 2;
+
+  // ADMIN SHADOW
+  logic [9:0]  admin_ctrl     [GateListDepth];
+  longint      admin_interval [GateListDepth];
+  bit          admin_written  [GateListDepth];
+  int          admin_length;
+  longint      admin_cycle_ns;
+  longint      admin_ext_ns;
+  longint      admin_base_nsec;
+  longint      admin_base_sec;
+
+  // LISTS
+  bit          list_valid    [3];
+  longint      list_base     [3];  // ps
+  longint      list_cycle    [3];
+  longint      list_ext      [3];
+  longint      list_start    [3];  // instant the list took effect
+  int          list_length   [3];
+  logic [9:0]  list_ctrl     [3][GateListDepth];
+  longint      list_interval [3][GateListDepth];
+
+  // PENDING CHANGE
+  bit          pending_known;
+  longint      pending_write_ps;
+  longint      pending_write_cycle;
+  longint      pending_max_frame;
+  bit          lock_free;        // no change between its swap and the end of its copy-back
+
+  // CONFIGURATION
+  bit          gate_enabled;
+  int          class_mode [ClassCount];
+
+  // TIME SEGMENTS
+  // The time of day is a line of 3.2 ns per cycle between discontinuities.
+  longint      segment_cycle [SegmentDepth];
+  longint      segment_ps    [SegmentDepth];
+  int          segment_count;
+  longint      step_cycle    [SegmentDepth];
+  int          step_count;
+
+  // DEFERRED CHECKS
+  // Fragments whose instants may fall after a change time not yet read back
+  int          defer_class    [DeferDepth];
+  longint      defer_instant  [DeferDepth];
+  longint      defer_port     [DeferDepth];
+  longint      defer_bytes    [DeferDepth];
+  longint      defer_byte_ps  [DeferDepth];
+  bit          defer_fit      [DeferDepth];
+  longint      defer_cycle    [DeferDepth];
+  int          defer_count;
+
+  // RESULTS
+  int unsigned fragments_checked;
+  int unsigned fits_checked;
+  int unsigned changes_taken;
+  int unsigned cancels_seen;
+  int unsigned steps_seen;
+
+  // RESET
+  function automatic void gm_reset();
+    for (int s = 0; s < 3; s++) list_valid[s] = 1'b0;
+    for (int i = 0; i < GateListDepth; i++) admin_written[i] = 1'b0;
+    admin_length    = 1;
+    admin_cycle_ns  = 1000000;
+    admin_ext_ns    = 0;
+    admin_base_nsec = 0;
+    admin_base_sec  = 0;
+    pending_known   = 1'b0;
+    lock_free       = 1'b1;
+    gate_enabled    = 1'b0;
+    for (int c = 0; c < ClassCount; c++) class_mode[c] = 0;
+    defer_count = 0;
+  endfunction
+
+  function automatic void gm_init();
+    segment_count     = 0;
+    step_count        = 0;
+    fragments_checked = 0;
+    fits_checked      = 0;
+    changes_taken     = 0;
+    cancels_seen      = 0;
+    steps_seen        = 0;
+    gm_reset();
+  endfunction
+
+  // TIME OF DAY
+  function automatic longint ptp_ps(input logic [47:0] sec, input logic [29:0] nsec,
+                                    input logic [15:0] frac);
+    return (longint'(sec) * 64'd1000000000 + longint'(nsec)) * 1000 +
+           ((longint'(frac) * 1000 + 32768) >>> 16);
+  endfunction
+
+  function automatic longint gm_time_at(input longint at_cycle);
+    int s;
+    if (segment_count == 0) return 0;
+    s = segment_count - 1;
+    while (s > 0 && segment_cycle[s] > at_cycle) s--;
+    return segment_ps[s] + (at_cycle - segment_cycle[s]) * ClockPs;
+  endfunction
+
+  // First cycle at or after `from_cycle` whose time of day is at least `instant`
+  function automatic longint gm_cycle_of(input longint instant);
+    longint base;
+    base = segment_cycle[segment_count - 1];
+    return base + (instant - segment_ps[segment_count - 1] + ClockPs - 1) / ClockPs;
+  endfunction
+
+  function automatic bit step_between(input longint from_cycle, input longint to_cycle);
+    for (int s = step_count - 1; s >= 0; s--) begin
+      if (step_cycle[s] > from_cycle && step_cycle[s] <= to_cycle) return 1'b1;
+      if (step_cycle[s] <= from_cycle) return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint gm_last_step();
+    return step_count > 0 ? step_cycle[step_count - 1] : -1000000;
+  endfunction
+
+  // FOLLOWING THE LIST
+  function automatic bit follows_list(input int cls);
+    return gate_enabled && class_mode[cls] >= 2 && class_mode[cls] <= 4;
+  endfunction
+
+  // LIST LOOKUP
+  // Icarus has no output arguments on functions, so the lookups leave their second results here.
+  longint      found_start;
+  longint      found_length;
+  longint      found_from;
+  longint      found_stop;
+  longint      found_boundary;
+
+  // End of a list: the start of the one that replaced it, or never
+  function automatic longint list_end(input int slot);
+    if (slot == SlotPrevious) return list_start[SlotOper];
+    if (slot == SlotOper && list_valid[SlotPending] && pending_known) return list_start[SlotPending];
+    return NeverPs;
+  endfunction
+
+  function automatic int slot_at(input longint t);
+    if (list_valid[SlotPending] && pending_known && t >= list_start[SlotPending]) return SlotPending;
+    if (list_valid[SlotOper] && t >= list_start[SlotOper]) return SlotOper;
+    if (list_valid[SlotPrevious] && t >= list_start[SlotPrevious]) return SlotPrevious;
+    return -1;
+  endfunction
+
+  function automatic longint floor_div(input longint a, input longint b);
+    if (a >= 0) return a / b;
+    return -((-a + b - 1) / b);
+  endfunction
+
+  // Cycle of `slot` that contains t. A change time E that falls within the cycle-time extension
+  // after a nominal cycle end stretches the cycle before it up to E, any other E cuts its cycle.
+  function automatic void cycle_at(input int slot, input longint t);
+    longint start;
+    longint length;
+    longint base;
+    longint period;
+    longint finish;
+    longint stretched;
+    base   = list_base[slot];
+    period = list_cycle[slot];
+    start  = base + floor_div(t - base, period) * period;
+    length = period;
+    finish = list_end(slot);
+    found_start  = start;
+    found_length = length;
+    if (finish == NeverPs) return;
+    stretched = base + (floor_div(finish - period - list_ext[slot] - base + period - 1, period)) * period;
+    if (stretched < list_start[slot]) stretched = list_start[slot];
+    if (t >= stretched) begin
+      found_start  = stretched;
+      found_length = finish - stretched;
+    end
+  endfunction
+
+  // Entry in force at offset `offset` of a cycle of `length`, with its window in the cycle
+  function automatic int entry_at(input int slot, input longint offset, input longint length);
+    longint acc;
+    longint stop;
+    acc = 0;
+    for (int i = 0; i < list_length[slot]; i++) begin
+      stop = acc + list_interval[slot][i];
+      if (i == list_length[slot] - 1 || stop > length) stop = length;
+      if (offset < stop) begin
+        found_from = acc;
+        found_stop = stop;
+        return i;
+      end
+      acc = stop;
+    end
+    found_from = acc;
+    found_stop = length;
+    return list_length[slot] - 1;
+  endfunction
+
+  // Gate of `cls` at t, and the instant the state next may change
+  function automatic bit gate_at(input int cls, input longint t);
+    int     slot;
+    int     entry;
+    found_boundary = NeverPs;
+    if (!follows_list(cls)) return 1'b1;
+    slot = slot_at(t);
+    if (slot < 0) begin
+      // before the first list the operational gate states are all open
+      if (list_valid[SlotPending] && pending_known) found_boundary = list_start[SlotPending];
+      else if (list_valid[SlotOper]) found_boundary = list_start[SlotOper];
+      return 1'b1;
+    end
+    cycle_at(slot, t);
+    entry = entry_at(slot, t - found_start, found_length);
+    found_boundary = found_start + found_stop;
+    return list_ctrl[slot][entry][cls];
+  endfunction
+
+  function automatic bit gm_open(input int cls, input longint t);
+    return gate_at(cls, t);
+  endfunction
+
+  // First instant at or after t at which the gate of `cls` is closed
+  function automatic longint gm_close_after(input int cls, input longint t);
+    longint now;
+    now = t;
+    for (int k = 0; k < WalkLimit; k++) begin
+      if (!gate_at(cls, now)) return now;
+      if (found_boundary == NeverPs) return NeverPs;
+      now = found_boundary;
+      if (now - t > 4 * longest_cycle() + 64'd4000000) return NeverPs;
+    end
+    return NeverPs;
+  endfunction
+
+  // First instant at or after t at which the gate of `cls` is open
+  function automatic longint gm_open_after(input int cls, input longint t);
+    longint now;
+    now = t;
+    for (int k = 0; k < WalkLimit; k++) begin
+      if (gate_at(cls, now)) return now;
+      if (found_boundary == NeverPs) return NeverPs;
+      now = found_boundary;
+    end
+    return NeverPs;
+  endfunction
+
+  function automatic longint longest_cycle();
+    longint result;
+    result = 0;
+    for (int s = 0; s < 3; s++) if (list_valid[s] && list_cycle[s] + list_ext[s] > result)
+      result = list_cycle[s] + list_ext[s];
+    return result;
+  endfunction
+
+  // First instant on the grid origin + k x 3.2 ns, at or after `from`, at which the gate of `cls`
+  // is open and stays open for `need` ps
+  function automatic longint gm_first_fit(input int cls, input longint from, input longint need,
+                                          input longint origin);
+    longint now;
+    longint grid;
+    longint close;
+    now = from;
+    for (int k = 0; k < WalkLimit; k++) begin
+      now = gm_open_after(cls, now);
+      if (now == NeverPs) return NeverPs;
+      grid = origin + floor_div(now - origin + ClockPs - 1, ClockPs) * ClockPs;
+      if (!gm_open(cls, grid)) begin
+        now = grid;
+        continue;
+      end
+      close = gm_close_after(cls, grid);
+      if (close == NeverPs || close - grid >= need) return grid;
+      now = close;
+    end
+    return NeverPs;
+  endfunction
+
+  // Longest open window of `cls` in the operational list, 0 if none, NeverPs if always open
+  function automatic longint gm_longest_window(input int cls, input int slot);
+    longint best;
+    longint run;
+    longint acc;
+    longint stop;
+    bit     wrapped;
+    best = 0;
+    run  = 0;
+    acc  = 0;
+    wrapped = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      acc = 0;
+      for (int i = 0; i < list_length[slot]; i++) begin
+        stop = acc + list_interval[slot][i];
+        if (i == list_length[slot] - 1 || stop > list_cycle[slot]) stop = list_cycle[slot];
+        if (list_ctrl[slot][i][cls]) run += stop - acc;
+        else begin
+          wrapped = 1'b0;
+          if (run > best) best = run;
+          run = 0;
+        end
+        acc = stop;
+        if (acc >= list_cycle[slot]) break;
+      end
+    end
+    if (wrapped) return NeverPs;
+    if (run > best) best = run;
+    return best;
+  endfunction
+
+  // CHANGE FLOW
+  function automatic longint admin_base_ps();
+    return (admin_base_sec * 64'd1000000000 + admin_base_nsec) * 1000;
+  endfunction
+
+  function automatic void load_admin(input int slot);
+    list_valid[slot]  = 1'b1;
+    list_base[slot]   = admin_base_ps();
+    list_cycle[slot]  = admin_cycle_ns * 1000;
+    list_ext[slot]    = admin_ext_ns * 1000;
+    list_length[slot] = admin_length;
+    for (int i = 0; i < GateListDepth; i++) begin
+      list_ctrl[slot][i]     = admin_ctrl[i];
+      list_interval[slot][i] = admin_interval[i] * 1000;
+    end
+  endfunction
+
+  function automatic void copy_list(input int to, input int from);
+    list_valid[to]  = list_valid[from];
+    list_base[to]   = list_base[from];
+    list_cycle[to]  = list_cycle[from];
+    list_ext[to]    = list_ext[from];
+    list_start[to]  = list_start[from];
+    list_length[to] = list_length[from];
+    for (int i = 0; i < GateListDepth; i++) begin
+      list_ctrl[to][i]     = list_ctrl[from][i];
+      list_interval[to][i] = list_interval[from][i];
+    end
+  endfunction
+
+  function automatic void cancel_pending(input string why);
+    if (!list_valid[SlotPending]) return;
+    list_valid[SlotPending] = 1'b0;
+    pending_known = 1'b0;
+    cancels_seen++;
+    tb_note({"gate model: pending change cancelled by ", why});
+    resolve_deferred();
+  endfunction
+
+  function automatic void gm_config_change(input longint now_ps, input longint now_cycle,
+                                           input int max_frame);
+    if (list_valid[SlotPending]) cancel_pending("a new CONFIG_CHANGE");
+    for (int i = 0; i < admin_length; i++) begin
+      if (!admin_written[i]) tb_error($sformatf("gate model: list change with admin entry %0d never written", i));
+    end
+    load_admin(SlotPending);
+    list_start[SlotPending] = NeverPs;
+    pending_known       = 1'b0;
+    pending_write_ps    = now_ps;
+    pending_write_cycle = now_cycle;
+    pending_max_frame   = max_frame;
+  endfunction
+
+  // Earliest change time the rules allow: the lead plus one frame at 1 Gb/s after the write
+  function automatic longint earliest_change();
+    return pending_write_ps + LeadPs + pending_max_frame * 8000;
+  endfunction
+
+  // Latest instant by which compilation and the frame margin are both over
+  function automatic longint latest_threshold();
+    longint margin;
+    margin = LeadPs + (LargestFrame + WireExtraBytes) * 8000;
+    if (margin < CompileBoundNs * 1000) margin = CompileBoundNs * 1000;
+    return pending_write_ps + margin;
+  endfunction
+
+  function automatic void gm_take_change_time(input longint change_ns, input longint now_ps);
+    longint change;
+    longint base;
+    longint period;
+    if (!list_valid[SlotPending] || pending_known) return;
+    if (now_ps < pending_write_ps + CompileBoundNs * 1000) return;
+    change = change_ns * 1000;
+    base   = list_base[SlotPending];
+    period = list_cycle[SlotPending];
+    if (change < earliest_change())
+      tb_error($sformatf("gate model: CHANGE_TIME %0d ns is earlier than the lead and one frame after CONFIG_CHANGE (%0d ns)",
+                         change_ns, earliest_change() / 1000));
+    if (change < base || (change - base) % period != 0)
+      tb_error($sformatf("gate model: CHANGE_TIME %0d ns is not the base time %0d ns plus whole cycles",
+                         change_ns, base / 1000));
+    else if (change > base && change - period >= latest_threshold())
+      tb_error($sformatf("gate model: CHANGE_TIME %0d ns is a cycle later than needed (threshold at most %0d ns)",
+                         change_ns, latest_threshold() / 1000));
+    list_start[SlotPending] = change;
+    pending_known = 1'b1;
+    changes_taken++;
+    tb_note($sformatf("gate model: change time %0d ns", change_ns));
+    resolve_deferred();
+  endfunction
+
+  function automatic longint gm_change_time();
+    if (!list_valid[SlotPending] || !pending_known) return -1;
+    return list_start[SlotPending];
+  endfunction
+
+  function automatic bit gm_pending();
+    return list_valid[SlotPending];
+  endfunction
+
+  // Swap at the change time
+  function automatic void promote(input longint now_ps);
+    if (!(list_valid[SlotPending] && pending_known && now_ps >= list_start[SlotPending])) return;
+    copy_list(SlotPrevious, SlotOper);
+    copy_list(SlotOper, SlotPending);
+    list_valid[SlotPending] = 1'b0;
+    pending_known = 1'b0;
+    lock_free = 1'b0;
+  endfunction
+
+  // Outcome of a write to a locked address: 0 accepted, 1 refused, -1 not predictable
+  function automatic int gm_locked_write(input longint now_ps);
+    if (list_valid[SlotPending]) begin
+      if (!pending_known && now_ps < earliest_change() - SwapMarginPs) return 0;
+      if (pending_known && now_ps < list_start[SlotPending] - SwapMarginPs) return 0;
+      return -1;
+    end
+    return lock_free ? 0 : -1;
+  endfunction
+
+  // An accepted admin write or CONFIG_CHANGE at now_ps
+  function automatic void gm_locked_accepted(input longint now_ps, input bit is_change);
+    lock_free = 1'b1;
+    if (list_valid[SlotPending] && pending_known && now_ps >= list_start[SlotPending]) begin
+      tb_error("gate model: a locked write was accepted after the change time");
+      promote(now_ps);
+      lock_free = 1'b1;
+    end
+    if (!is_change) cancel_pending("an admin write");
+  endfunction
+
+  // STATUS or IRQ_STATUS read: the copy-back is over once the change time has passed and the
+  // lock reads clear
+  function automatic void gm_lock_seen(input bit locked, input longint now_ps);
+    if (!locked && !lock_free && !list_valid[SlotPending]) lock_free = 1'b1;
+  endfunction
+
+  // ADMIN WRITES
+  function automatic void gm_write(input logic [15:0] addr, input logic [31:0] data);
+    int index;
+    if (addr >= 16'h4000 && addr < 16'h6000) begin
+      index = int'(addr[12:3]);
+      if (addr[2]) admin_interval[index] = longint'(data);
+      else admin_ctrl[index] = data[9:0];
+      if (!addr[2]) admin_written[index] = 1'b1;
+      return;
+    end
+    if (addr >= 16'h0100 && addr < 16'h0300 && addr[5:0] == 6'h00) begin
+      class_mode[int'(addr[9:6]) - 4] = int'(data[2:0]);
+      return;
+    end
+    case (addr)
+      16'h0040: gate_enabled = data[0];
+      16'h0048: admin_length = int'(data[10:0]);
+      16'h004C: admin_cycle_ns = longint'(data);
+      16'h0050: admin_ext_ns = longint'(data);
+      16'h0054: admin_base_nsec = longint'(data[29:0]);
+      16'h0058: admin_base_sec = (admin_base_sec & 64'hFFFF_0000_0000) | longint'(data);
+      16'h005C: admin_base_sec = (admin_base_sec & 64'h0000_FFFF_FFFF) | (longint'(data[15:0]) << 32);
+      default: ;
+    endcase
+  endfunction
+
+  // TIME TICK
+  // Called at every posedge with the time of day the port shows in that cycle.
+  function automatic void gm_tick(input longint now_cycle, input longint now_ps);
+    longint expected;
+    longint delta;
+    if (segment_count == 0) begin
+      segment_cycle[0] = now_cycle;
+      segment_ps[0]    = now_ps;
+      segment_count    = 1;
+    end else begin
+      expected = gm_time_at(now_cycle);
+      if (now_ps != expected) begin
+        delta = now_ps - gm_time_at(now_cycle - 1);
+        if (delta < 0 || delta > ClockPs + StepThresholdPs) begin
+          if (step_count < SegmentDepth) step_cycle[step_count++] = now_cycle;
+          steps_seen++;
+        end
+        if (segment_count == SegmentDepth) begin
+          for (int s = 1; s < SegmentDepth; s++) begin
+            segment_cycle[s - 1] = segment_cycle[s];
+            segment_ps[s - 1]    = segment_ps[s];
+          end
+          segment_count--;
+        end
+        segment_cycle[segment_count] = now_cycle;
+        segment_ps[segment_count]    = now_ps;
+        segment_count++;
+      end
+    end
+    promote(now_ps);
+  endfunction
+
+  // FRAGMENT CHECKS
+  // A fragment of `bytes` data bytes whose port instant is `port` and whose selection used the
+  // instant `instant`. Every byte, its FCS included, must be on the wire while the gate is open,
+  // and a frame that starts express must fit before the gate closes.
+  function automatic void check_now(input int cls, input longint instant, input longint port,
+                                    input longint bytes, input longint byte_ps, input bit fit,
+                                    input longint port_cycle);
+    longint close;
+    longint first_byte;
+    longint wire_end;
+    fragments_checked++;
+    first_byte = port + 8 * byte_ps;
+    wire_end   = port + (8 + bytes + 4) * byte_ps;
+    close = gm_close_after(cls, first_byte);
+    if (close < wire_end - TolerancePs)
+      tb_error($sformatf("gate: class %0d fragment at cycle %0d has bytes on the wire at %0d ns while its gate is closed (wire busy to %0d ns)",
+                         cls, port_cycle, close / 1000, wire_end / 1000));
+    if (!fit) return;
+    fits_checked++;
+    if (!gm_open(cls, instant))
+      tb_error($sformatf("gate: class %0d frame at cycle %0d selected for %0d ps while its gate is closed",
+                         cls, port_cycle, instant));
+    else begin
+      close = gm_close_after(cls, instant);
+      if (close != NeverPs && close - instant < (8 + bytes + 4) * byte_ps - TolerancePs)
+        tb_error($sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
+                           cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - instant));
+    end
+  endfunction
+
+  function automatic void gm_check_fragment(input int cls, input longint instant,
+                                            input longint port, input longint bytes,
+                                            input longint byte_ps, input bit fit,
+                                            input longint port_cycle);
+    if (!follows_list(cls)) return;
+    if (list_valid[SlotPending] && !pending_known && port + (12 + bytes) * byte_ps >= earliest_change()) begin
+      if (defer_count == DeferDepth) begin
+        tb_error("gate model: too many fragments wait for a change time");
+        return;
+      end
+      defer_class[defer_count]   = cls;
+      defer_instant[defer_count] = instant;
+      defer_port[defer_count]    = port;
+      defer_bytes[defer_count]   = bytes;
+      defer_byte_ps[defer_count] = byte_ps;
+      defer_fit[defer_count]     = fit;
+      defer_cycle[defer_count]   = port_cycle;
+      defer_count++;
+      return;
+    end
+    check_now(cls, instant, port, bytes, byte_ps, fit, port_cycle);
+  endfunction
+
+  function automatic void resolve_deferred();
+    for (int d = 0; d < defer_count; d++)
+      check_now(defer_class[d], defer_instant[d], defer_port[d], defer_bytes[d], defer_byte_ps[d],
+                defer_fit[d], defer_cycle[d]);
+    defer_count = 0;
+  endfunction
+
+  // End of test: nothing may be left unchecked
+  function automatic void gm_final_check();
+    if (defer_count > 0)
+      tb_error($sformatf("gate model: %0d fragments never checked, CHANGE_TIME was not read back",
+                         defer_count));
+    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps",
+                      fragments_checked, fits_checked, changes_taken, cancels_seen, steps_seen));
+  endfunction
+
+endpackage
