@@ -198,6 +198,7 @@ module tul_tb_monitors (
   int pready_rise;
   int fabric_first;
   int apb_first;
+  longint last_apb_cycle;                   // cycle of the last completed APB access
 
   // Gate list
   bit gate_enabled;
@@ -992,6 +993,7 @@ module tul_tb_monitors (
         cells_read_sum = 0;
       end else quiet_cycles++;
       if (psel_i && penable_i && pready_o) begin
+        last_apb_cycle = cycle;
         conservation_read();
         apb_access();
       end

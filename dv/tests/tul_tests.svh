@@ -106,6 +106,8 @@ endfunction
 `include "test_apb_errors.svh"
 `include "test_reg_reset_values.svh"
 `include "test_release_timing.svh"
+`include "test_gate_common.svh"
+`include "test_gate_accuracy.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -138,6 +140,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(apb_list_errors)
 `TUL_TEST_PROCESS(reg_reset_values)
 `TUL_TEST_PROCESS(release_timing)
+`TUL_TEST_PROCESS(gate_accuracy)
 
 task automatic run_test(input string name);
   -> test_start;
