@@ -108,6 +108,8 @@ endfunction
 `include "test_release_timing.svh"
 `include "test_gate_common.svh"
 `include "test_gate_accuracy.svh"
+`include "test_gate_fit_64.svh"
+`include "test_gate_long_entries.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -141,6 +143,8 @@ bit   test_done;
 `TUL_TEST_PROCESS(reg_reset_values)
 `TUL_TEST_PROCESS(release_timing)
 `TUL_TEST_PROCESS(gate_accuracy)
+`TUL_TEST_PROCESS(gate_fit_64)
+`TUL_TEST_PROCESS(gate_long_entries)
 
 task automatic run_test(input string name);
   -> test_start;
