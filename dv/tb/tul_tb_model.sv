@@ -205,6 +205,7 @@ package tul_tb_model_pkg;
   // The gate was open GateSettleCycles before the sample instant and the frame fits with a cycle
   // to spare. The margin is the gate accuracy target, so an opening later than that is an error.
   localparam longint GateSettleCycles = 3;
+  localparam longint GateResyncCycles = 320;  // gated classes may stay closed this long after a step
 
   function automatic bit gate_certainly_open(input int cls, input longint sample, input int len);
     longint instant;
@@ -213,7 +214,7 @@ package tul_tb_model_pkg;
     longint close;
     if (!follows_list(cls)) return 1'b1;
     if (gm_pending() && gm_change_time() < 0) return 1'b0;
-    if (gm_last_step() >= sample + 1 - 2 * TxLeadCycles - StoreLatencyMax) return 1'b0;
+    if (gm_last_step() >= sample + 1 - GateResyncCycles) return 1'b0;
     instant = gm_time_at(sample + 1) + LeadPs;
     from    = instant - GateSettleCycles * ClockPs;
     need    = 64'(8 + len + FcsBytes) * (ClockPs * 10 / longint'(wire_units_per_cycle(mac_rate_now))) +

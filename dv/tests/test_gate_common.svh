@@ -167,3 +167,21 @@ task automatic gate_release_all();
   apb_write(RegGateCtrl, 32'h0);
   for (int c = 0; c < ClassCount; c++) gate_set_mode(c, GateModeStrict);
 endtask
+
+// STATUS until the change has swapped and its copy-back has ended
+task automatic gate_wait_unlocked(input string what);
+  logic [31:0] status;
+  for (int k = 0; k < 2000; k++) begin
+    apb_read(RegStatus, status);
+    if (status[1:0] == 2'b00) return;
+    wait_cycles(16);
+  end
+  tb_error($sformatf("%s: STATUS still shows the change pending or locked", what));
+endtask
+
+// A list change at base_ns, which lies far enough ahead to be the change time itself
+task automatic gate_change_at(input longint base_ns, input string what);
+  longint change_ns;
+  gate_change(change_ns);
+  expect_equal({what, " change time"}, change_ns, base_ns);
+endtask

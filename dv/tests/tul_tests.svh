@@ -110,6 +110,8 @@ endfunction
 `include "test_gate_accuracy.svh"
 `include "test_gate_fit_64.svh"
 `include "test_gate_long_entries.svh"
+`include "test_gate_ext_change.svh"
+`include "test_gate_time_step.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -145,6 +147,8 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_accuracy)
 `TUL_TEST_PROCESS(gate_fit_64)
 `TUL_TEST_PROCESS(gate_long_entries)
+`TUL_TEST_PROCESS(gate_ext_change)
+`TUL_TEST_PROCESS(gate_time_step)
 
 task automatic run_test(input string name);
   -> test_start;
