@@ -106,6 +106,12 @@ endfunction
 `include "test_apb_errors.svh"
 `include "test_reg_reset_values.svh"
 `include "test_release_timing.svh"
+`include "test_gate_common.svh"
+`include "test_gate_accuracy.svh"
+`include "test_gate_fit_64.svh"
+`include "test_gate_long_entries.svh"
+`include "test_gate_ext_change.svh"
+`include "test_gate_time_step.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -138,6 +144,11 @@ bit   test_done;
 `TUL_TEST_PROCESS(apb_list_errors)
 `TUL_TEST_PROCESS(reg_reset_values)
 `TUL_TEST_PROCESS(release_timing)
+`TUL_TEST_PROCESS(gate_accuracy)
+`TUL_TEST_PROCESS(gate_fit_64)
+`TUL_TEST_PROCESS(gate_long_entries)
+`TUL_TEST_PROCESS(gate_ext_change)
+`TUL_TEST_PROCESS(gate_time_step)
 
 task automatic run_test(input string name);
   -> test_start;
