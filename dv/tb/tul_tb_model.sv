@@ -177,6 +177,7 @@ package tul_tb_model_pkg;
     if (gate_enabled) return "gate list enabled";
     if (preempt_en && mac_verified_now) return "preemption active";
     if (cqf_pair[0]) return "CQF pair enabled";
+    if (class_mode[cls][2:0] == 3'd1 && cbs_model_active) return "";
     if (class_mode[cls][2:0] != 3'd0) return $sformatf("class %0d in mode %0d",
                                                        cls, class_mode[cls][2:0]);
     return "";
@@ -198,6 +199,7 @@ package tul_tb_model_pkg;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
+    if (class_mode[cls][2:0] == 3'd1 && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
   endfunction
 
@@ -288,7 +290,7 @@ package tul_tb_model_pkg;
     if (user[3]) begin
       if (in_frame && !cur_dropped) abort_previous = 1'b1;
       if (cqf_pair[0]) check_feature(int'(user[2:0]));
-      start_frame(int'(user[2:0]), cycle);
+      start_frame(fabric_queue(int'(user[2:0])), cycle);
     end else if (!in_frame) begin
       orphan_words = orphan_words + 32'd1;
       return;

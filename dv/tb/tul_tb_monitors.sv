@@ -549,7 +549,7 @@ module tul_tb_monitors (
       if (rx_active && !rx_dropped) drop_frame(ReasonAborted);
       rx_active = 1'b1;
       rx_dropped = 1'b0;
-      rx_class = int'(s_axis_tuser_i[2:0]);
+      rx_class = tul_tb_pkg::fabric_queue(int'(s_axis_tuser_i[2:0]));
       rx_words = 0;
       rx_cells = 0;
       rx_max_frame = max_frame;
@@ -705,6 +705,7 @@ module tul_tb_monitors (
     frag_words++;
     frag_bytes += last ? popcount(tx_keep_o) : 4;
     if (frame_bytes_seen[context_index] == 4 && frame_class[context_index] >= 0 &&
+        !tul_tb_pkg::cqf_member[frame_class[context_index]] &&
         tx_data_o != {16'(frame_length[context_index]), 8'hA5, 8'(frame_class[context_index])})
       report($sformatf("frame %08h word 1 is %08h, class %0d length %0d were stored",
                        frame_word0[context_index], tx_data_o, frame_class[context_index],

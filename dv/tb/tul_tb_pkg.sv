@@ -263,4 +263,25 @@ package tul_tb_pkg;
   bit              dut_in_reset = 1'b1;
   longint          last_reset_release = 0;
 
+  // SHAPER AND CQF STATE
+  // Kept by tul_tb_cbs. The queue choice for a start word in the current cycle is settled just
+  // after the negedge before it, so the monitors and the model read the same value.
+  localparam int CbsHistoryDepth = 8192;
+
+  bit              cbs_model_active = 1'b0;
+  bit              cbs_ready_history [ClassCount][CbsHistoryDepth];
+  bit              cqf_member [ClassCount];
+  int              cqf_choice_now = -1;
+
+  function automatic int fabric_queue(input int user_class);
+    if (cqf_member[user_class] && cqf_choice_now >= 0) return cqf_choice_now;
+    return user_class;
+  endfunction
+
+  // Shaper of a CBS class certainly allows a start in cycle `at`
+  function automatic bit cbs_allows(input int cls, input longint at);
+    if (!cbs_model_active || at < 0) return 1'b0;
+    return cbs_ready_history[cls][at % CbsHistoryDepth];
+  endfunction
+
 endpackage

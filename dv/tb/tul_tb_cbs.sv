@@ -1,0 +1,696 @@
+`timescale 1ps / 1ps
+
+module tul_tb_cbs
+  import tul_tb_pkg::*;
+  import tul_tb_model_pkg::*;
+(
+  input  logic        clk_i,
+  input  logic        rst_ni,
+
+  // FABRIC
+  input  logic        s_axis_tvalid_i,
+  input  logic        s_axis_tready_o,
+  input  logic [31:0] s_axis_tdata_i,
+  input  logic [ 3:0] s_axis_tuser_i,
+
+  // TIME OF DAY
+  input  logic [47:0] ptp_sec_i,
+  input  logic [29:0] ptp_nsec_i,
+
+  // APB
+  input  logic        psel_i,
+  input  logic        penable_i,
+  input  logic        pwrite_i,
+  input  logic [15:0] paddr_i,
+  input  logic [31:0] pwdata_i,
+  input  logic        pready_o,
+  input  logic [31:0] prdata_o,
+  input  logic        pslverr_o,
+
+  // TRANSMIT
+  input  logic [ 1:0] mac_link_rate_i,
+  input  logic        tx_valid_o,
+  input  logic        tx_ready_i,
+  input  logic [31:0] tx_data_o,
+  input  logic [ 3:0] tx_keep_o,
+  input  logic        tx_last_o,
+  input  logic        tx_express_o,
+  input  logic        tx_start_o
+);
+
+  // CONSTANTS
+  // Credit is kept in tenths of 2^-20 bit, so that every per-cycle increment of the four rates
+  // and the 0.8 bit of a tenth of a byte are whole numbers.
+  localparam longint FracOne       = 64'd1 << 20;
+  localparam longint FinePerBit    = 10 * FracOne;
+  localparam longint FinePerUnit   = 8 * FracOne;
+  localparam int     OverheadUnits = WireExtraBytes * 10;
+  localparam int     ListDepth     = 1024;
+  localparam int     TagDepth      = 1 << 17;
+  localparam int     SettleCycles  = 64;   // after a mode, slope or rate change
+  localparam real    SlackBits     = 256.0;
+  localparam int     SlackCycles   = 20;   // store latency and pipeline of the shaper inputs
+  localparam logic [15:0] RegChangeTimeLo = 16'h007C;
+  localparam logic [15:0] RegChangeTimeHi = 16'h0080;
+
+  localparam int ModeStrict    = 0;
+  localparam int ModeCbs       = 1;
+  localparam int ModeCqf       = 2;
+  localparam int ModeGated     = 3;
+  localparam int ModeGatedCbs  = 4;
+
+  // CONFIGURATION AS APPLIED
+  int          mode [ClassCount];
+  logic [19:0] slope [ClassCount];
+  int          mode_written [ClassCount];   // waits for the next frame boundary, -1 when none
+  int          slope_written [ClassCount];
+  longint      last_change [ClassCount];
+  int          max_frame;
+  bit          class_sent [ClassCount];
+
+  // CREDIT
+  longint credit [ClassCount];
+  longint wire_left [ClassCount];
+  int     wire_rate [ClassCount];
+  real    hi_bits [ClassCount];             // below 0 where no bound applies
+  real    lo_bits [ClassCount];
+  bit     bound_reported [ClassCount];
+  int     zero_cycles [ClassCount];         // idle at zero credit
+  real    credit_low_seen [ClassCount];
+  real    credit_high_seen [ClassCount];
+  int unsigned bound_checks;
+  int unsigned start_checks;
+  int unsigned credit_reads_checked;
+  int unsigned errors;
+
+  // TRANSMIT PORT
+  bit     frag_active;
+  int     frag_class;
+  int     last_word_class;                  // class whose final word was sent in this cycle
+  int     context_class [2];
+
+  // BANDWIDTH WINDOW
+  bit     measuring [ClassCount];
+  longint measure_first [ClassCount];
+  longint measure_last [ClassCount];
+  longint measure_bits [ClassCount];
+  longint measure_pending_bits [ClassCount];
+  int     measure_frames [ClassCount];
+  int     measure_rate [ClassCount];
+  int     measure_starved [ClassCount];
+  bit     measure_rate_moved [ClassCount];
+
+  // CREDIT READS, CREDIT_HI then CREDIT_LO then CREDIT_HI of one class
+  int          read_class;
+  int          read_step;
+  logic [31:0] read_high;
+  logic [31:0] read_low;
+  longint      read_model;
+
+  // GATE LIST
+  logic [7:0] admin_gates [ListDepth];
+  longint     admin_interval [ListDepth];
+  int         admin_length;
+  longint     admin_cycle;
+  bit         list_enabled;
+  bit         oper_valid;
+  longint     oper_start_ns;
+  longint     oper_cycle_ns;
+  int         oper_length;
+  logic [7:0] oper_gates [ListDepth];
+  longint     oper_interval [ListDepth];
+  bit         pending_valid;
+  bit         pending_known;
+  longint     pending_ns;
+  longint     pending_cycle_ns;
+  int         pending_length;
+  logic [7:0] pending_gates [ListDepth];
+  longint     pending_interval [ListDepth];
+  logic [31:0] change_low;
+  bit         change_low_seen;
+
+  // CQF
+  bit         cqf_enabled;
+  int         cqf_odd;
+  int         cqf_even;
+  int         cqf_phase;                    // 0 undecided, 1 odd open, 2 even open
+  longint     cqf_index;                    // CQF cycle count
+  int         cqf_last_queue;
+  bit         cqf_tag_valid [TagDepth];
+  longint     cqf_tag_cycle [TagDepth];     // CQF cycle in which the frame must leave
+  bit         cqf_late_allowed;
+  int unsigned cqf_checked;
+  int unsigned cqf_late;
+  int unsigned cqf_overrun_expected [ClassCount];
+  bit         gate_previous [ClassCount];
+
+  longint     cycle;
+  longint     now_ns;
+  logic [1:0] rate_previous;
+
+  // REPORTING
+  function automatic void report(input string message);
+    errors++;
+    tb_error({"credit monitor: ", message});
+  endfunction
+
+  // ARITHMETIC
+  function automatic int units_per_cycle(input int rate);
+    case (rate)
+      3: return 40;
+      2: return 20;
+      1: return 10;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic longint increment(input int class_index, input int rate);
+    return longint'(slope[class_index]) * longint'(units_per_cycle(rate)) * 8;
+  endfunction
+
+  function automatic real to_bits(input longint fine);
+    return real'(fine) / real'(FinePerBit);
+  endfunction
+
+  function automatic real slope_fraction(input int class_index);
+    return real'(slope[class_index]) / real'(FracOne);
+  endfunction
+
+  function automatic bit is_cbs(input int class_index);
+    return mode[class_index] == ModeCbs || mode[class_index] == ModeGatedCbs;
+  endfunction
+
+  function automatic bit follows_list(input int class_index);
+    return mode[class_index] == ModeCqf || mode[class_index] == ModeGated ||
+           mode[class_index] == ModeGatedCbs;
+  endfunction
+
+  function automatic real tolerance_bits(input int class_index);
+    return SlackBits + real'(SlackCycles) * to_bits(increment(class_index, 3));
+  endfunction
+
+  // GATE LIST
+  // Gate states at t_ns. Before the first list change the operational states are all open.
+  function automatic logic [7:0] list_gates(input longint t_ns);
+    bit          from_pending;
+    longint      start_ns;
+    longint      cycle_ns;
+    int          length;
+    longint      offset;
+    longint      entry_start;
+    longint      entry_end;
+    longint      interval;
+    logic [7:0]  gates;
+    if (!list_enabled) return 8'hFF;
+    from_pending = pending_valid && pending_known && t_ns >= pending_ns;
+    if (!from_pending && (!oper_valid || t_ns < oper_start_ns)) return 8'hFF;
+    start_ns = from_pending ? pending_ns : oper_start_ns;
+    cycle_ns = from_pending ? pending_cycle_ns : oper_cycle_ns;
+    length   = from_pending ? pending_length : oper_length;
+    if (cycle_ns <= 0 || length <= 0) return 8'hFF;
+    offset = (t_ns - start_ns) % cycle_ns;
+    entry_start = 0;
+    gates = 8'hFF;
+    for (int i = 0; i < length; i++) begin
+      gates    = from_pending ? pending_gates[i] : oper_gates[i];
+      interval = from_pending ? pending_interval[i] : oper_interval[i];
+      entry_end = (i == length - 1) ? cycle_ns : entry_start + interval;
+      if (offset < entry_end) return gates;
+      entry_start = entry_end;
+    end
+    return gates;
+  endfunction
+
+  function automatic bit gate_open(input int class_index, input longint t_ns);
+    logic [7:0] gates;
+    if (!follows_list(class_index)) return 1'b1;
+    gates = list_gates(t_ns);
+    return gates[class_index];
+  endfunction
+
+  function automatic void promote_pending();
+    if (!(pending_valid && pending_known && now_ns >= pending_ns)) return;
+    oper_valid    = 1'b1;
+    oper_start_ns = pending_ns;
+    oper_cycle_ns = pending_cycle_ns;
+    oper_length   = pending_length;
+    for (int i = 0; i < ListDepth; i++) begin
+      oper_gates[i]    = pending_gates[i];
+      oper_interval[i] = pending_interval[i];
+    end
+    pending_valid = 1'b0;
+  endfunction
+
+  // BOUNDS
+  // A class waits with positive credit only behind one frame that was already chosen, the
+  // selection lead, and the frames of higher CBS classes, which send their idle slope plus their
+  // own hiCredit and one frame. Strict, gated or CQF classes above a CBS class that have sent
+  // anything leave its hiCredit open.
+  function automatic void update_bounds();
+    real frame_bits;
+    real lead_bits;
+    real interference;
+    real share;
+    bit  open_ended;
+    frame_bits = real'((max_frame + 20) * 8);
+    lead_bits  = real'((TxLeadCycles + 8) * 32);
+    for (int c = ClassCount - 1; c >= 0; c--) begin
+      lo_bits[c] = -(1.0 - slope_fraction(c)) * frame_bits;
+      hi_bits[c] = -1.0;
+      if (!is_cbs(c)) continue;
+      interference = frame_bits + lead_bits;
+      if (mode[c] == ModeGatedCbs) interference += frame_bits;
+      share = 0.0;
+      open_ended = 1'b0;
+      for (int h = c + 1; h < ClassCount; h++) begin
+        if (is_cbs(h)) begin
+          if (hi_bits[h] < 0.0) open_ended = 1'b1;
+          interference += hi_bits[h] + frame_bits;
+          share += slope_fraction(h);
+        end else if (class_sent[h]) begin
+          open_ended = 1'b1;
+        end
+      end
+      if (!open_ended && share < 1.0) hi_bits[c] = slope_fraction(c) * interference / (1.0 - share);
+    end
+  endfunction
+
+  // CONFIGURATION
+  function automatic void reset_state();
+    for (int c = 0; c < ClassCount; c++) begin
+      mode[c]             = ModeStrict;
+      slope[c]            = '0;
+      mode_written[c]     = -1;
+      slope_written[c]    = -1;
+      last_change[c]      = cycle;
+      class_sent[c]       = 1'b0;
+      credit[c]           = 0;
+      wire_left[c]        = 0;
+      wire_rate[c]        = 3;
+      bound_reported[c]   = 1'b0;
+      measuring[c]        = 1'b0;
+      gate_previous[c]    = 1'b1;
+      cqf_member[c]       = 1'b0;
+      cqf_overrun_expected[c] = 0;
+      zero_cycles[c]      = 0;
+      credit_low_seen[c]  = 0.0;
+      credit_high_seen[c] = 0.0;
+    end
+    max_frame       = MaxFrameDefault;
+    frag_active     = 1'b0;
+    last_word_class = -1;
+    context_class[0] = -1;
+    context_class[1] = -1;
+    read_step       = 0;
+    admin_length    = 1;
+    admin_cycle     = 1000000;
+    list_enabled    = 1'b0;
+    oper_valid      = 1'b0;
+    pending_valid   = 1'b0;
+    pending_known   = 1'b0;
+    change_low_seen = 1'b0;
+    cqf_enabled     = 1'b0;
+    cqf_phase       = 0;
+    cqf_index       = 0;
+    cqf_last_queue  = -1;
+    cqf_choice_now  = -1;
+    update_bounds();
+  endfunction
+
+  function automatic void apply_mode(input int class_index);
+    bit was_cbs;
+    was_cbs = is_cbs(class_index);
+    if (mode_written[class_index] >= 0) mode[class_index] = mode_written[class_index];
+    if (slope_written[class_index] >= 0) slope[class_index] = 20'(slope_written[class_index]);
+    if (was_cbs != is_cbs(class_index)) credit[class_index] = 0;
+    mode_written[class_index]  = -1;
+    slope_written[class_index] = -1;
+    last_change[class_index]   = cycle;
+    bound_reported[class_index] = 1'b0;
+    update_bounds();
+  endfunction
+
+  function automatic void set_cqf_pair(input logic [31:0] data);
+    for (int c = 0; c < ClassCount; c++) cqf_member[c] = 1'b0;
+    cqf_enabled = data[0];
+    cqf_odd     = int'(data[6:4]);
+    cqf_even    = int'(data[10:8]);
+    if (cqf_enabled) begin
+      cqf_member[cqf_odd]  = 1'b1;
+      cqf_member[cqf_even] = 1'b1;
+    end
+    cqf_phase      = 0;
+    cqf_last_queue = -1;
+  endfunction
+
+  function automatic void list_change();
+    pending_valid    = 1'b1;
+    pending_known    = 1'b0;
+    change_low_seen  = 1'b0;
+    pending_length   = admin_length;
+    pending_cycle_ns = admin_cycle;
+    for (int i = 0; i < ListDepth; i++) begin
+      pending_gates[i]    = admin_gates[i];
+      pending_interval[i] = admin_interval[i];
+    end
+  endfunction
+
+  function automatic void apb_write(input logic [15:0] address, input logic [31:0] data);
+    int class_index;
+    int entry;
+    if (address >= RegClassBase && address < RegClassBase + RegClassStride * ClassCount) begin
+      class_index = int'((address - RegClassBase) / RegClassStride);
+      case ((address - RegClassBase) % RegClassStride)
+        RegClassMode: mode_written[class_index] = int'(data[2:0]);
+        RegIdleSlope: slope_written[class_index] = int'(data[19:0]);
+        default: ;
+      endcase
+      return;
+    end
+    if (address >= AdminWindowBase && address < OperWindowBase) begin
+      entry = int'((address - AdminWindowBase) >> 3);
+      if (address[2]) admin_interval[entry] = longint'(data);
+      else admin_gates[entry] = data[7:0];
+      return;
+    end
+    case (address)
+      RegMaxFrame: begin
+        max_frame = int'(data[11:0]);
+        update_bounds();
+      end
+      RegCqfPair: set_cqf_pair(data);
+      RegAdminListLen: admin_length = int'(data[10:0]);
+      RegAdminCycleTime: admin_cycle = longint'(data);
+      RegGateCtrl: begin
+        list_enabled = data[0];
+        if (data[1]) list_change();
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // CREDIT READS
+  function automatic void check_credit_read(input int class_index);
+    longint value;
+    longint dut_fine;
+    real    difference;
+    value = longint'({{24{read_high[7]}}, read_high[7:0], read_low});
+    dut_fine = value * 10;
+    difference = to_bits(dut_fine - read_model);
+    if (difference < 0.0) difference = -difference;
+    credit_reads_checked++;
+    if (read_high[31:8] != {24{read_high[7]}})
+      report($sformatf("CREDIT_HI of class %0d is %08h, not sign-extended", class_index, read_high));
+    if (difference > tolerance_bits(class_index))
+      report($sformatf("class %0d credit reads %0.1f bits, the model has %0.1f bits", class_index,
+                       to_bits(dut_fine), to_bits(read_model)));
+  endfunction
+
+  function automatic void apb_read(input logic [15:0] address, input logic [31:0] data);
+    int class_index;
+    logic [15:0] offset;
+    if (address == RegChangeTimeLo) begin
+      change_low = data;
+      change_low_seen = 1'b1;
+    end
+    if (address == RegChangeTimeHi && change_low_seen && pending_valid && !pending_known) begin
+      pending_known = 1'b1;
+      pending_ns = longint'({data, change_low});
+    end
+    if (address < RegClassBase || address >= RegClassBase + RegClassStride * ClassCount) return;
+    class_index = int'((address - RegClassBase) / RegClassStride);
+    offset = (address - RegClassBase) % RegClassStride;
+    if (offset == RegCreditHi) begin
+      if (read_step == 2 && read_class == class_index && data == read_high)
+        check_credit_read(class_index);
+      read_step  = 1;
+      read_class = class_index;
+      read_high  = data;
+    end else if (offset == RegCreditLo && read_step == 1 && read_class == class_index) begin
+      read_step  = 2;
+      read_low   = data;
+      read_model = credit[class_index];
+    end else begin
+      read_step = 0;
+    end
+  endfunction
+
+  // TRANSMIT PORT
+  function automatic int class_of_tag(input logic [31:0] tag);
+    int frame;
+    if (tag == 0 || tag_frame[tag % MaxFrames] == 0) return -1;
+    frame = tag_frame[tag % MaxFrames] - 1;
+    if (fr_tag[frame] != tag) return -1;
+    return fr_class[frame];
+  endfunction
+
+  function automatic void check_cqf_start(input logic [31:0] tag, input int class_index);
+    int index;
+    index = int'(tag % TagDepth);
+    if (!cqf_tag_valid[index]) return;
+    cqf_tag_valid[index] = 1'b0;
+    if (cqf_index == cqf_tag_cycle[index] && gate_open(class_index, now_ns)) begin
+      cqf_checked++;
+    end else if (cqf_index > cqf_tag_cycle[index] && cqf_late_allowed) begin
+      cqf_late++;
+    end else begin
+      report($sformatf("CQF frame %08h of queue %0d left in CQF cycle %0d, expected cycle %0d",
+                       tag, class_index, cqf_index, cqf_tag_cycle[index]));
+    end
+  endfunction
+
+  function automatic void start_fragment();
+    int context_index;
+    int class_index;
+    real start_bits;
+    context_index = tx_express_o ? 0 : 1;
+    if (tx_start_o) begin
+      class_index = class_of_tag(tx_data_o);
+      context_class[context_index] = class_index;
+    end else begin
+      class_index = context_class[context_index];
+    end
+    frag_active = 1'b1;
+    frag_class  = class_index;
+    if (class_index < 0) return;
+    if (!class_sent[class_index]) begin
+      class_sent[class_index] = 1'b1;
+      update_bounds();
+    end
+    if (mode_written[class_index] >= 0 || slope_written[class_index] >= 0) apply_mode(class_index);
+
+    // a frame of a CBS class starts on credit that is not negative
+    if (tx_start_o && is_cbs(class_index) && cycle > last_change[class_index] + SettleCycles) begin
+      start_checks++;
+      start_bits = to_bits(credit[class_index]);
+      if (start_bits < -(SlackBits + 2.0 * to_bits(increment(class_index, 3))))
+        report($sformatf("class %0d frame %08h started at cycle %0d with credit %0.1f bits",
+                         class_index, tx_data_o, cycle, start_bits));
+    end
+    if (tx_start_o && cqf_enabled) check_cqf_start(tx_data_o, class_index);
+
+    // bandwidth window: each frame counts once the next one has started
+    if (tx_start_o && measuring[class_index]) begin
+      if (measure_first[class_index] < 0) begin
+        measure_first[class_index] = cycle;
+        measure_rate[class_index]  = int'(mac_link_rate_i);
+      end else begin
+        measure_bits[class_index] += measure_pending_bits[class_index];
+        measure_frames[class_index]++;
+      end
+      measure_last[class_index] = cycle;
+      measure_pending_bits[class_index] = 0;
+      if (int'(mac_link_rate_i) != measure_rate[class_index]) measure_rate_moved[class_index] = 1'b1;
+    end
+
+    wire_left[class_index] += OverheadUnits;
+    wire_rate[class_index] = int'(mac_link_rate_i);
+  endfunction
+
+  function automatic void transmit_cycle();
+    int bytes;
+    last_word_class = -1;
+    if (!tx_valid_o) return;
+    if (!frag_active) begin
+      if (!tx_ready_i) return;
+      start_fragment();
+    end
+    bytes = tx_last_o ? int'(tx_keep_o[0]) + int'(tx_keep_o[1]) + int'(tx_keep_o[2]) +
+                        int'(tx_keep_o[3]) : 4;
+    if (frag_class >= 0) begin
+      wire_left[frag_class] += 10 * bytes;
+      if (measuring[frag_class]) measure_pending_bits[frag_class] += 8 * bytes;
+      if (tx_last_o && measuring[frag_class]) measure_pending_bits[frag_class] += 8 * WireExtraBytes;
+    end
+    if (tx_last_o) begin
+      frag_active = 1'b0;
+      last_word_class = frag_class;
+    end
+  endfunction
+
+  // CQF RECEPTION
+  function automatic int cqf_queue_at(input longint t_ns);
+    logic [7:0] gates;
+    if (!cqf_enabled) return -1;
+    gates = list_gates(t_ns);
+    if (!gates[cqf_odd] && gates[cqf_even]) return cqf_odd;
+    if (!gates[cqf_even] && gates[cqf_odd]) return cqf_even;
+    return cqf_last_queue;
+  endfunction
+
+  function automatic void cqf_receive();
+    int queue;
+    int index;
+    if (!(cqf_enabled && s_axis_tvalid_i && s_axis_tready_o && s_axis_tuser_i[3])) return;
+    if (!cqf_member[s_axis_tuser_i[2:0]]) return;
+    queue = cqf_choice_now;
+    if (queue < 0) return;
+    cqf_last_queue = queue;
+    index = int'(s_axis_tdata_i % TagDepth);
+    cqf_tag_valid[index] = 1'b1;
+
+    // the next CQF cycle in which the chosen queue is open
+    if ((queue == cqf_odd && cqf_phase == 2) || (queue == cqf_even && cqf_phase == 1))
+      cqf_tag_cycle[index] = cqf_index + 1;
+    else
+      cqf_tag_cycle[index] = cqf_index + 2;
+  endfunction
+
+  function automatic void cqf_track();
+    logic [7:0] gates;
+    int phase;
+    if (!cqf_enabled) return;
+    gates = list_gates(now_ns);
+    phase = 0;
+    if (gates[cqf_odd] && !gates[cqf_even]) phase = 1;
+    if (gates[cqf_even] && !gates[cqf_odd]) phase = 2;
+    if (phase != 0 && phase != cqf_phase) begin
+      if (cqf_phase != 0) cqf_index++;
+      cqf_phase = phase;
+    end
+
+    // a member whose gate closes with frames still queued overruns
+    for (int c = 0; c < ClassCount; c++) begin
+      if (cqf_member[c] && gate_previous[c] && !gates[c] && queued_waiting(c) > 0)
+        cqf_overrun_expected[c]++;
+      gate_previous[c] = gates[c];
+    end
+  endfunction
+
+  // The model keeps a frame in its queue until the negedge after its final word.
+  function automatic int queued_waiting(input int class_index);
+    int waiting;
+    waiting = queue_count[class_index];
+    if ((frag_active && frag_class == class_index) || last_word_class == class_index) waiting--;
+    return waiting < 0 ? 0 : waiting;
+  endfunction
+
+  // CREDIT STEP
+  function automatic void credit_cycle();
+    int    rate;
+    bit    open;
+    bit    waiting;
+    bit    sending;
+    longint drained;
+    real   bits;
+    real   tolerance;
+    rate = int'(mac_link_rate_i);
+    for (int c = 0; c < ClassCount; c++) begin
+      sending = wire_left[c] > 0;
+      drained = 0;
+      if (sending) begin
+        drained = wire_left[c] < units_per_cycle(wire_rate[c]) ? wire_left[c]
+                                                                  : units_per_cycle(wire_rate[c]);
+        wire_left[c] -= drained;
+      end
+      if (!sending && (mode_written[c] >= 0 || slope_written[c] >= 0)) apply_mode(c);
+      if (!is_cbs(c)) begin
+        credit[c] = 0;
+        cbs_ready_history[c][cycle % CbsHistoryDepth] = 1'b1;
+        continue;
+      end
+
+      // rise while open and waiting, sending or in debt, fall by the bytes on the wire
+      open    = gate_open(c, now_ns);
+      waiting = queued_waiting(c) > 0;
+      if (open && (waiting || sending || credit[c] < 0)) credit[c] += increment(c, rate);
+      credit[c] -= drained * FinePerUnit;
+      if (!waiting && wire_left[c] == 0 && credit[c] > 0) credit[c] = 0;
+
+      // bandwidth window needs the class backlogged throughout
+      if (measuring[c] && measure_first[c] >= 0 && !waiting && wire_left[c] == 0)
+        measure_starved[c]++;
+
+      zero_cycles[c] = (credit[c] == 0 && wire_left[c] == 0) ? zero_cycles[c] + 1 : 0;
+      bits = to_bits(credit[c]);
+      if (bits < credit_low_seen[c]) credit_low_seen[c] = bits;
+      if (bits > credit_high_seen[c]) credit_high_seen[c] = bits;
+      tolerance = tolerance_bits(c);
+      cbs_ready_history[c][cycle % CbsHistoryDepth] =
+          (bits >= tolerance || zero_cycles[c] > SlackCycles) && cycle > last_change[c] + SettleCycles;
+
+      // credit bounds
+      if (cycle > last_change[c] + SettleCycles) begin
+        bound_checks++;
+        if (bits < lo_bits[c] - tolerance || (hi_bits[c] >= 0.0 && bits > hi_bits[c] + tolerance)) begin
+          if (!bound_reported[c])
+            report($sformatf("class %0d credit %0.1f bits outside loCredit %0.1f and hiCredit %0.1f",
+                             c, bits, lo_bits[c], hi_bits[c]));
+          bound_reported[c] = 1'b1;
+        end else begin
+          bound_reported[c] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // MAIN
+  initial begin
+    cycle = 0;
+    errors = 0;
+    bound_checks = 0;
+    start_checks = 0;
+    credit_reads_checked = 0;
+    cqf_checked = 0;
+    cqf_late = 0;
+    cqf_late_allowed = 1'b0;
+    rate_previous = 2'd3;
+    for (int i = 0; i < TagDepth; i++) cqf_tag_valid[i] = 1'b0;
+    for (int i = 0; i < ListDepth; i++) begin
+      admin_gates[i] = 8'h00;
+      admin_interval[i] = 0;
+    end
+    cbs_model_active = 1'b1;
+    reset_state();
+  end
+
+  // The queue choice for a start word in the next cycle, from that cycle's time of day.
+  always @(negedge clk_i) begin
+    #1;
+    cqf_choice_now = cqf_queue_at(longint'(ptp_sec_i) * 64'd1000000000 + longint'(ptp_nsec_i));
+  end
+
+  always @(posedge clk_i) begin
+    cycle++;
+    now_ns = longint'(ptp_sec_i) * 64'd1000000000 + longint'(ptp_nsec_i);
+    if (!rst_ni) begin
+      reset_state();
+    end else begin
+      promote_pending();
+      if (mac_link_rate_i != rate_previous) begin
+        for (int c = 0; c < ClassCount; c++) last_change[c] = cycle;
+        update_bounds();
+      end
+      rate_previous = mac_link_rate_i;
+      if (psel_i && penable_i && pready_o && !pslverr_o) begin
+        if (pwrite_i) apb_write(paddr_i, pwdata_i);
+        else apb_read(paddr_i, prdata_o);
+      end
+      cqf_receive();
+      cqf_track();
+      transmit_cycle();
+      credit_cycle();
+    end
+  end
+
+endmodule
