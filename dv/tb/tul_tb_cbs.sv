@@ -644,6 +644,36 @@ module tul_tb_cbs
     end
   endfunction
 
+  // BANDWIDTH WINDOW API
+  function automatic void measure_begin(input int class_index);
+    measuring[class_index]            = 1'b1;
+    measure_first[class_index]        = -1;
+    measure_last[class_index]         = -1;
+    measure_bits[class_index]         = 0;
+    measure_pending_bits[class_index] = 0;
+    measure_frames[class_index]       = 0;
+    measure_starved[class_index]      = 0;
+    measure_rate_moved[class_index]   = 1'b0;
+  endfunction
+
+  function automatic void measure_end(input int class_index);
+    measuring[class_index] = 1'b0;
+  endfunction
+
+  // Bits of the frames from the first start to the last start of the window, over the port rate
+  // in that time
+  function automatic real measured_fraction(input int class_index);
+    longint span;
+    span = measure_last[class_index] - measure_first[class_index];
+    if (measure_first[class_index] < 0 || span <= 0) return 0.0;
+    return real'(measure_bits[class_index]) /
+           (real'(span) * 0.8 * real'(units_per_cycle(measure_rate[class_index])));
+  endfunction
+
+  function automatic real credit_bits(input int class_index);
+    return to_bits(credit[class_index]);
+  endfunction
+
   // MAIN
   initial begin
     cycle = 0;

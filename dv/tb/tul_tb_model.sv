@@ -177,7 +177,7 @@ package tul_tb_model_pkg;
     if (gate_enabled) return "gate list enabled";
     if (preempt_en && mac_verified_now) return "preemption active";
     if (cqf_pair[0]) return "CQF pair enabled";
-    if (class_mode[cls][2:0] == 3'd1 && cbs_model_active) return "";
+    if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd4)) return "";
     if (class_mode[cls][2:0] != 3'd0) return $sformatf("class %0d in mode %0d",
                                                        cls, class_mode[cls][2:0]);
     return "";
@@ -199,7 +199,8 @@ package tul_tb_model_pkg;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
-    if (class_mode[cls][2:0] == 3'd1 && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
+    if ((class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd4) &&
+        !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
   endfunction
 

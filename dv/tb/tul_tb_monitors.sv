@@ -1001,6 +1001,33 @@ module tul_tb_monitors (
                        expected, mask));
   endtask
 
+  // HEAD DROP
+  // Takes a stored frame out of its ring when a test knows the block drops it at the head of its
+  // queue, and returns its cells.
+  task automatic forget_stored(input int class_index, input logic [31:0] word0);
+    int depth;
+    depth = -1;
+    for (int k = 0; k < stored_count[class_index] && depth < 0; k++)
+      if (stored_word0[class_index][(stored_head[class_index] + k) % RingDepth] == word0) depth = k;
+    if (depth < 0) begin
+      report($sformatf("frame %08h to be dropped is not stored in class %0d", word0, class_index));
+      return;
+    end
+    returned[class_index] += stored_cells[class_index][(stored_head[class_index] + depth) % RingDepth];
+    for (int k = depth; k > 0; k--) begin
+      int to = (stored_head[class_index] + k) % RingDepth;
+      int from = (stored_head[class_index] + k - 1) % RingDepth;
+      stored_word0[class_index][to] = stored_word0[class_index][from];
+      stored_sum[class_index][to] = stored_sum[class_index][from];
+      stored_length[class_index][to] = stored_length[class_index][from];
+      stored_cells[class_index][to] = stored_cells[class_index][from];
+      stored_tlast[class_index][to] = stored_tlast[class_index][from];
+    end
+    stored_head[class_index] = (stored_head[class_index] + 1) % RingDepth;
+    stored_count[class_index]--;
+    stored_waiting--;
+  endtask
+
   // CONSERVATION
   // FREE_CELLS plus every CELLS_HELD read in one quiet stretch must add up to the pool.
   int cells_read_mask;

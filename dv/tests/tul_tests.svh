@@ -106,6 +106,17 @@ endfunction
 `include "test_apb_errors.svh"
 `include "test_reg_reset_values.svh"
 `include "test_release_timing.svh"
+`include "test_cbs_bandwidth.svh"
+`include "test_cbs_rate_negative_credit.svh"
+`include "test_cbs_rate_large_slope.svh"
+`include "test_cqf_boundary_arrival.svh"
+`include "test_cqf_overrun.svh"
+`include "test_mode_change_queued.svh"
+`include "test_mode_change_negative_credit.svh"
+`include "test_config_reservation_full.svh"
+`include "test_config_errors.svh"
+`include "test_reset_cbs_traffic.svh"
+`include "test_config_drop_nowindow.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -138,6 +149,18 @@ bit   test_done;
 `TUL_TEST_PROCESS(apb_list_errors)
 `TUL_TEST_PROCESS(reg_reset_values)
 `TUL_TEST_PROCESS(release_timing)
+`TUL_TEST_PROCESS(cbs_bandwidth)
+`TUL_TEST_PROCESS(cbs_bandwidth_preempt)
+`TUL_TEST_PROCESS(cbs_rate_negative_credit)
+`TUL_TEST_PROCESS(cbs_rate_large_slope)
+`TUL_TEST_PROCESS(cqf_boundary_arrival)
+`TUL_TEST_PROCESS(cqf_overrun)
+`TUL_TEST_PROCESS(mode_change_queued)
+`TUL_TEST_PROCESS(mode_change_negative_credit)
+`TUL_TEST_PROCESS(config_reservation_full)
+`TUL_TEST_PROCESS(config_errors)
+`TUL_TEST_PROCESS(reset_cbs_traffic)
+`TUL_TEST_PROCESS(config_drop_nowindow)
 
 task automatic run_test(input string name);
   -> test_start;

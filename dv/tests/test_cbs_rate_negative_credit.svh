@@ -1,0 +1,57 @@
+// RATE CHANGE HELPERS
+// The class is fed alone, so every start comes as soon as its credit is back to zero and the
+// window error stays far below the limit.
+localparam int RatePhaseFrames = 40;
+
+task automatic change_rate_in_debt(input int class_index, input int rate, input string what);
+  real bits;
+  int waited;
+  waited = 0;
+  while (u_cbs.credit_bits(class_index) > -1000.0 && waited < 200000) begin
+    @(posedge clk_i);
+    feed_step();
+    waited++;
+  end
+  bits = u_cbs.credit_bits(class_index);
+  if (bits > -1000.0) tb_error($sformatf("%s: class %0d credit never fell below -1000 bits", what, class_index));
+  $display("INFO %s: rate %0d set with class %0d credit at %0.1f bits", what, rate, class_index, bits);
+  mac_set_rate(rate);
+  feed_cycles(2);
+  read_credit(class_index, bits);
+  if (bits >= 0.0) tb_error($sformatf("%s: credit read %0.1f bits just after the change, expected negative",
+                                      what, bits));
+endtask
+
+task automatic rate_phase(input int class_index, input real fraction, input int rate, input int frames,
+                          input string what);
+  feed_until_sent(class_index, 2);
+  u_cbs.measure_begin(class_index);
+  feed_until_sent(class_index, frames + 1);
+  u_cbs.measure_end(class_index);
+  bandwidth_result(class_index, fraction, BandwidthLimitPercent, frames,
+                   $sformatf("%s at rate %0d", what, rate));
+endtask
+
+// LINK-RATE CHANGE WITH NEGATIVE CREDIT
+// Class 5 at 0.3 of the port rate through all four rates, each change made while the class is in
+// debt. The bandwidth after each change is 0.3 of the new rate.
+task automatic test_cbs_rate_negative_credit();
+  int unsigned bound_before;
+  int unsigned start_before;
+  tb_set_budget(3000000);
+  bound_before = u_cbs.bound_checks;
+  start_before = u_cbs.start_checks;
+  set_idle_slope(5, 0.3);
+  set_class_mode(5, 1);
+  feed_min_length = 60;
+  feed_max_length = 1518;
+  feed_classes = '{5};
+  rate_phase(5, 0.3, 3, RatePhaseFrames, "cbs_rate_negative_credit");
+  for (int rate = 0; rate < 4; rate++) begin
+    change_rate_in_debt(5, rate, "cbs_rate_negative_credit");
+    rate_phase(5, 0.3, rate, RatePhaseFrames, "cbs_rate_negative_credit");
+  end
+  feed_stop();
+  expect_monitor_active(bound_before, start_before, "cbs_rate_negative_credit");
+  finish_test();
+endtask

@@ -1,0 +1,62 @@
+// MODE HELPERS
+// Consecutive starts of one class in the monitor log, from frame `first` on, must follow each
+// other by exactly the wire time, as a strict class alone on the port does.
+task automatic expect_back_to_back(input int class_index, input int unsigned first, input int count,
+                                   input string what);
+  int unsigned previous;
+  int checked;
+  previous = first;
+  checked = 0;
+  for (int unsigned i = first + 1; i < sent_total() && checked < count; i++) begin
+    if (sent_class(i) != class_index) continue;
+    expect_equal($sformatf("%s: start after frame of %0d bytes", what, sent_length(previous)),
+                 sent_port_time(i) - sent_port_time(previous),
+                 frame_wire_cycles(sent_length(previous), 3));
+    previous = i;
+    checked++;
+  end
+  expect_equal({what, ": back-to-back starts checked"}, checked, count);
+endtask
+
+function automatic int unsigned last_sent_of(input int class_index);
+  for (int unsigned i = sent_total(); i > 0; i--) if (sent_class(i - 1) == class_index) return i - 1;
+  return 0;
+endfunction
+
+// MODE CHANGE WITH FRAMES QUEUED
+// Class 4 runs strict and backlogged, then turns CBS at 0.25 with frames waiting, then strict
+// again. The new mode holds from the next frame boundary, so the second frame after each write
+// is already paced by the new mode.
+task automatic test_mode_change_queued();
+  int unsigned bound_before;
+  int unsigned start_before;
+  int unsigned first;
+  tb_set_budget(2000000);
+  bound_before = u_cbs.bound_checks;
+  start_before = u_cbs.start_checks;
+  feed_min_length = 60;
+  feed_max_length = 1518;
+  feed_classes = '{4};
+  set_idle_slope(4, 0.25);
+  feed_until_sent(4, 4);
+  expect_back_to_back(4, last_sent_of(4) - 2, 2, "strict before the change");
+
+  // strict to CBS
+  feed_cycles(100);
+  if (queue_count[4] < 2) tb_error("mode_change_queued: fewer than two frames queued at the change to CBS");
+  set_class_mode(4, 1);
+  expect_credit_zero(4, "entering CBS");
+  rate_phase(4, 0.25, 3, RatePhaseFrames, "mode_change_queued CBS");
+
+  // CBS to strict
+  if (queue_count[4] < 2) tb_error("mode_change_queued: fewer than two frames queued at the change to strict");
+  set_class_mode(4, 0);
+  feed_until_sent(4, 2);
+  first = last_sent_of(4);
+  feed_until_sent(4, 8);
+  expect_back_to_back(4, first, 6, "strict after CBS");
+  expect_credit_zero(4, "strict after CBS");
+  feed_stop();
+  expect_monitor_active(bound_before, start_before, "mode_change_queued");
+  finish_test();
+endtask
