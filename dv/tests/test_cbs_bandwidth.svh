@@ -1,6 +1,6 @@
 // SHAPER HELPERS
 localparam real BandwidthLimitPercent = 0.1;
-localparam int  FeedDepth = 3;                 // frames kept waiting in each fed class
+localparam int  FeedDepth = 4;                 // frames stored in each fed class, the one on the wire included
 
 int feed_classes [$];
 int feed_min_length;
@@ -41,11 +41,12 @@ task automatic expect_credit_zero(input int class_index, input string what);
   if (bits != 0.0) tb_error($sformatf("%s: class %0d credit reads %0.2f bits, expected 0", what, class_index, bits));
 endtask
 
-// Keeps every fed class FeedDepth frames deep, one frame at a time on the fabric.
+// Keeps every fed class FeedDepth frames deep. The next frame is queued while the last words of
+// the one before are still on the fabric, so that the fabric never idles between them.
 function automatic void feed_step();
   int chosen;
   int depth;
-  if (fabric_pending() > 0) return;
+  if (fabric_pending() > 2) return;
   chosen = -1;
   depth = FeedDepth;
   foreach (feed_classes[i]) begin

@@ -6,6 +6,7 @@ task automatic test_cbs_rate_large_slope();
   int unsigned bound_before;
   int unsigned start_before;
   real bits;
+  int unsigned reads_before;
   tb_set_budget(3000000);
   bound_before = u_cbs.bound_checks;
   start_before = u_cbs.start_checks;
@@ -20,14 +21,14 @@ task automatic test_cbs_rate_large_slope();
   change_rate_in_debt(6, 3, "cbs_rate_large_slope");
   rate_phase(6, 0.95, 3, RatePhaseFrames, "cbs_rate_large_slope");
 
-  // a read at every rate stays inside the bounds
+  // credit reads at every rate, compared with the model by the credit monitor
+  reads_before = u_cbs.credit_reads_checked;
   for (int rate = 0; rate < 4; rate++) begin
     change_rate_in_debt(6, rate, "cbs_rate_large_slope");
     feed_until_sent(6, 3);
     read_credit(6, bits);
-    if (bits < u_cbs.lo_bits[6] - 256.0 || bits > 256.0 + 0.95 * 8.0 * real'(MaxFrameDefault + 20))
-      tb_error($sformatf("cbs_rate_large_slope: credit %0.1f bits at rate %0d outside its bounds", bits, rate));
   end
+  if (u_cbs.credit_reads_checked - reads_before < 8) tb_error("cbs_rate_large_slope: credit reads were not compared");
   feed_stop();
   expect_monitor_active(bound_before, start_before, "cbs_rate_large_slope");
   finish_test();

@@ -3,23 +3,30 @@
 // window error stays far below the limit.
 localparam int RatePhaseFrames = 40;
 
-task automatic change_rate_in_debt(input int class_index, input int rate, input string what);
-  real bits;
+// Waits until the class is in debt by what a 500-byte frame leaves behind at its slope.
+task automatic wait_debt(input int class_index, input string what);
+  real threshold;
   int waited;
+  threshold = -(1.0 - real'(u_cbs.slope[class_index]) / 1048576.0) * 4000.0;
   waited = 0;
-  while (u_cbs.credit_bits(class_index) > -1000.0 && waited < 200000) begin
+  while (u_cbs.credit_bits(class_index) > threshold && waited < 200000) begin
     @(posedge clk_i);
     feed_step();
     waited++;
   end
-  bits = u_cbs.credit_bits(class_index);
-  if (bits > -1000.0) tb_error($sformatf("%s: class %0d credit never fell below -1000 bits", what, class_index));
-  $display("INFO %s: rate %0d set with class %0d credit at %0.1f bits", what, rate, class_index, bits);
+  if (u_cbs.credit_bits(class_index) > threshold)
+    tb_error($sformatf("%s: class %0d credit never fell below %0.1f bits", what, class_index, threshold));
+endtask
+
+// The credit monitor compares the read after the change with its model.
+task automatic change_rate_in_debt(input int class_index, input int rate, input string what);
+  real bits;
+  wait_debt(class_index, what);
+  $display("INFO %s: rate %0d set with class %0d credit at %0.1f bits", what, rate, class_index,
+           u_cbs.credit_bits(class_index));
   mac_set_rate(rate);
   feed_cycles(2);
   read_credit(class_index, bits);
-  if (bits >= 0.0) tb_error($sformatf("%s: credit read %0.1f bits just after the change, expected negative",
-                                      what, bits));
 endtask
 
 task automatic rate_phase(input int class_index, input real fraction, input int rate, input int frames,

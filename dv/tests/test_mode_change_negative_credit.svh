@@ -2,18 +2,6 @@
 // Class 4 at 0.25 is switched while in debt: to strict (the debt is dropped and frames leave back
 // to back), back to CBS, to gated with CBS (the list is disabled, so the gate is open and the
 // credit and pacing carry on), and to a slope of 0.4.
-task automatic wait_debt(input int class_index, input string what);
-  int waited;
-  waited = 0;
-  while (u_cbs.credit_bits(class_index) > -1000.0 && waited < 200000) begin
-    @(posedge clk_i);
-    feed_step();
-    waited++;
-  end
-  if (u_cbs.credit_bits(class_index) > -1000.0)
-    tb_error($sformatf("%s: class %0d never went into debt", what, class_index));
-endtask
-
 task automatic test_mode_change_negative_credit();
   int unsigned bound_before;
   int unsigned start_before;
