@@ -50,6 +50,9 @@ module tul_tb_cbs
   localparam int     SettleCycles  = 64;   // after a mode, slope or rate change
   localparam real    SlackBits     = 256.0;
   localparam int     SlackCycles   = 20;   // store latency and pipeline of the shaper inputs
+  localparam int     ChargeDelay   = 2;
+  localparam int     SlopeDelay    = 9;
+  localparam int     LeadBits      = 13 * 32;
   localparam logic [15:0] RegChangeTimeLo = 16'h007C;
   localparam logic [15:0] RegChangeTimeHi = 16'h0080;
 
@@ -62,16 +65,21 @@ module tul_tb_cbs
   // CONFIGURATION AS APPLIED
   int          mode [ClassCount];
   logic [19:0] slope [ClassCount];
-  int          mode_written [ClassCount];   // waits for the next frame boundary, -1 when none
+  int          mode_written [ClassCount];   // waits for the shaper's frame boundary, -1 when none
   int          slope_written [ClassCount];
+  longint      mode_due [ClassCount];       // first cycle the boundary may fall in
+  longint      slope_due [ClassCount];
   longint      last_change [ClassCount];
   int          max_frame;
   bit          class_sent [ClassCount];
 
   // CREDIT
   longint credit [ClassCount];
-  longint wire_left [ClassCount];
+  longint wire_left [ClassCount];          // charge still owed, in tenths of a byte
+  longint charge_from [ClassCount];         // a fragment is charged from its start plus 2
   int     wire_rate [ClassCount];
+  bit     starting [ClassCount];            // a fragment of the class starts in this cycle
+  bit     high_waived [ClassCount];         // refused starts held the class off
   real    hi_bits [ClassCount];             // below 0 where no bound applies
   real    lo_bits [ClassCount];
   bit     bound_reported [ClassCount];
@@ -164,7 +172,9 @@ module tul_tb_cbs
     endcase
   endfunction
 
+  // 32f, 16f and 8f bits exactly, 3.2f rounded to the nearest 2^-20 bit
   function automatic longint increment(input int class_index, input int rate);
+    if (rate == 0) return ((longint'(slope[class_index]) * 16 + 2) / 5) * 10;
     return longint'(slope[class_index]) * longint'(units_per_cycle(rate)) * 8;
   endfunction
 
@@ -242,36 +252,34 @@ module tul_tb_cbs
   endfunction
 
   // BOUNDS
-  // A class waits with positive credit only behind one frame that was already chosen, the
-  // selection lead, and the frames of higher CBS classes, which send their idle slope plus their
-  // own hiCredit and one frame. Strict, gated or CQF classes above a CBS class that have sent
-  // anything leave its hiCredit open.
+  // loCredit and hiCredit as the specification derives them from MAX_FRAME and the slopes. Its
+  // interference assumption has no strict class above a CBS class, so a non-CBS class above that
+  // has sent anything leaves hiCredit unchecked.
   function automatic void update_bounds();
     real frame_bits;
-    real lead_bits;
+    real cut_bits;
     real interference;
-    real share;
     bit  open_ended;
-    frame_bits = real'((max_frame + 20) * 8);
-    lead_bits  = real'((TxLeadCycles + 8) * 32);
+    int  largest;
+    largest = max_frame - FcsBytes;
+    frame_bits = real'(8 * (largest + WireExtraBytes));
+    cut_bits   = real'(8 * (largest + WireExtraBytes * (largest / 60)));
     for (int c = ClassCount - 1; c >= 0; c--) begin
-      lo_bits[c] = -(1.0 - slope_fraction(c)) * frame_bits;
+      lo_bits[c] = -(cut_bits + real'(LeadBits) * slope_fraction(c));
       hi_bits[c] = -1.0;
       if (!is_cbs(c)) continue;
-      interference = frame_bits + lead_bits;
+      interference = frame_bits + real'(LeadBits);
       if (mode[c] == ModeGatedCbs) interference += frame_bits;
-      share = 0.0;
       open_ended = 1'b0;
-      for (int h = c + 1; h < ClassCount; h++) begin
-        if (is_cbs(h)) begin
-          if (hi_bits[h] < 0.0) open_ended = 1'b1;
-          interference += hi_bits[h] + frame_bits;
-          share += slope_fraction(h);
-        end else if (class_sent[h]) begin
+      for (int d = c + 1; d < ClassCount; d++) begin
+        if (is_cbs(d)) begin
+          if (hi_bits[d] < 0.0 || slope_fraction(d) >= 1.0) open_ended = 1'b1;
+          else interference += frame_bits + hi_bits[d] / (1.0 - slope_fraction(d));
+        end else if (class_sent[d]) begin
           open_ended = 1'b1;
         end
       end
-      if (!open_ended && share < 1.0) hi_bits[c] = slope_fraction(c) * interference / (1.0 - share);
+      if (!open_ended) hi_bits[c] = slope_fraction(c) * interference;
     end
   endfunction
 
@@ -282,6 +290,11 @@ module tul_tb_cbs
       slope[c]            = '0;
       mode_written[c]     = -1;
       slope_written[c]    = -1;
+      mode_due[c]         = 0;
+      slope_due[c]        = 0;
+      charge_from[c]      = 0;
+      starting[c]         = 1'b0;
+      high_waived[c]      = 1'b0;
       last_change[c]      = cycle;
       class_sent[c]       = 1'b0;
       credit[c]           = 0;
@@ -317,15 +330,26 @@ module tul_tb_cbs
     update_bounds();
   endfunction
 
+  // Pending values whose boundary has come, at the end of a cycle in which the class neither
+  // started a fragment nor owed charge
   function automatic void apply_mode(input int class_index);
     bit was_cbs;
+    bit changed;
     was_cbs = is_cbs(class_index);
-    if (mode_written[class_index] >= 0) mode[class_index] = mode_written[class_index];
-    if (slope_written[class_index] >= 0) slope[class_index] = 20'(slope_written[class_index]);
+    changed = 1'b0;
+    if (mode_written[class_index] >= 0 && cycle >= mode_due[class_index]) begin
+      mode[class_index] = mode_written[class_index];
+      mode_written[class_index] = -1;
+      changed = 1'b1;
+    end
+    if (slope_written[class_index] >= 0 && cycle >= slope_due[class_index]) begin
+      slope[class_index] = 20'(slope_written[class_index]);
+      slope_written[class_index] = -1;
+      changed = 1'b1;
+    end
+    if (!changed) return;
     if (was_cbs != is_cbs(class_index)) credit[class_index] = 0;
-    mode_written[class_index]  = -1;
-    slope_written[class_index] = -1;
-    last_change[class_index]   = cycle;
+    last_change[class_index]    = cycle;
     bound_reported[class_index] = 1'b0;
     update_bounds();
   endfunction
@@ -340,7 +364,6 @@ module tul_tb_cbs
       cqf_member[cqf_even] = 1'b1;
     end
     cqf_phase      = 0;
-    cqf_last_queue = -1;
   endfunction
 
   function automatic void list_change();
@@ -361,8 +384,14 @@ module tul_tb_cbs
     if (address >= RegClassBase && address < RegClassBase + RegClassStride * ClassCount) begin
       class_index = int'((address - RegClassBase) / RegClassStride);
       case ((address - RegClassBase) % RegClassStride)
-        RegClassMode: mode_written[class_index] = int'(data[2:0]);
-        RegIdleSlope: slope_written[class_index] = int'(data[19:0]);
+        RegClassMode: begin
+          mode_written[class_index] = int'(data[2:0]);
+          mode_due[class_index]     = cycle + 1;
+        end
+        RegIdleSlope: begin
+          slope_written[class_index] = int'(data[19:0]);
+          slope_due[class_index]     = cycle + SlopeDelay;
+        end
         default: ;
       endcase
       return;
@@ -463,6 +492,7 @@ module tul_tb_cbs
     int context_index;
     int class_index;
     real start_bits;
+    real allowance;
     context_index = tx_express_o ? 0 : 1;
     if (tx_start_o) begin
       class_index = class_of_tag(tx_data_o);
@@ -477,13 +507,15 @@ module tul_tb_cbs
       class_sent[class_index] = 1'b1;
       update_bounds();
     end
-    if (mode_written[class_index] >= 0 || slope_written[class_index] >= 0) apply_mode(class_index);
 
-    // a frame of a CBS class starts on credit that is not negative
+    // A frame of a CBS class starts on credit that is not negative. Under a gate it may start
+    // with the credit of the lead missing, when its gate closed inside the lead and reopened.
     if (tx_start_o && is_cbs(class_index) && cycle > last_change[class_index] + SettleCycles) begin
       start_checks++;
       start_bits = to_bits(credit[class_index]);
-      if (start_bits < -(SlackBits + 2.0 * to_bits(increment(class_index, 3))))
+      allowance = SlackBits + 2.0 * to_bits(increment(class_index, 3));
+      if (mode[class_index] == ModeGatedCbs) allowance += real'(LeadBits) * slope_fraction(class_index);
+      if (start_bits < -allowance)
         report($sformatf("class %0d frame %08h started at cycle %0d with credit %0.1f bits",
                          class_index, tx_data_o, cycle, start_bits));
     end
@@ -503,16 +535,22 @@ module tul_tb_cbs
       if (int'(mac_link_rate_i) != measure_rate[class_index]) measure_rate_moved[class_index] = 1'b1;
     end
 
+    if (wire_left[class_index] == 0) charge_from[class_index] = cycle + ChargeDelay;
     wire_left[class_index] += OverheadUnits;
     wire_rate[class_index] = int'(mac_link_rate_i);
+    starting[class_index]  = 1'b1;
   endfunction
 
   function automatic void transmit_cycle();
     int bytes;
     last_word_class = -1;
+    for (int c = 0; c < ClassCount; c++) starting[c] = 1'b0;
     if (!tx_valid_o) return;
     if (!frag_active) begin
-      if (!tx_ready_i) return;
+      if (!tx_ready_i) begin
+        for (int c = 0; c < ClassCount; c++) high_waived[c] = 1'b1;
+        return;
+      end
       start_fragment();
     end
     bytes = tx_last_o ? int'(tx_keep_o[0]) + int'(tx_keep_o[1]) + int'(tx_keep_o[2]) +
@@ -529,12 +567,14 @@ module tul_tb_cbs
   endfunction
 
   // CQF RECEPTION
+  // The member closed at t_ns, else the one chosen in the last cycle with exactly one closed
   function automatic int cqf_queue_at(input longint t_ns);
     logic [7:0] gates;
     if (!cqf_enabled) return -1;
     gates = list_gates(t_ns);
     if (!gates[cqf_odd] && gates[cqf_even]) return cqf_odd;
     if (!gates[cqf_even] && gates[cqf_odd]) return cqf_even;
+    if (cqf_last_queue != cqf_odd && cqf_last_queue != cqf_even) return -1;
     return cqf_last_queue;
   endfunction
 
@@ -545,7 +585,6 @@ module tul_tb_cbs
     if (!cqf_member[s_axis_tuser_i[2:0]]) return;
     queue = cqf_choice_now;
     if (queue < 0) return;
-    cqf_last_queue = queue;
     index = int'(s_axis_tdata_i % TagDepth);
     cqf_tag_valid[index] = 1'b1;
 
@@ -568,6 +607,7 @@ module tul_tb_cbs
       if (cqf_phase != 0) cqf_index++;
       cqf_phase = phase;
     end
+    if (phase != 0) cqf_last_queue = phase == 1 ? cqf_even : cqf_odd;
 
     // a member whose gate closes with frames still queued overruns
     for (int c = 0; c < ClassCount; c++) begin
@@ -587,35 +627,36 @@ module tul_tb_cbs
 
   // CREDIT STEP
   function automatic void credit_cycle();
-    int    rate;
-    bit    open;
-    bit    waiting;
-    bit    sending;
+    int     rate;
+    bit     open;
+    bit     waiting;
+    bit     owed;
     longint drained;
-    real   bits;
-    real   tolerance;
+    real    bits;
+    real    tolerance;
     rate = int'(mac_link_rate_i);
     for (int c = 0; c < ClassCount; c++) begin
-      sending = wire_left[c] > 0;
+      owed = wire_left[c] > 0;
       drained = 0;
-      if (sending) begin
+      if (owed && cycle >= charge_from[c]) begin
         drained = wire_left[c] < units_per_cycle(wire_rate[c]) ? wire_left[c]
                                                                   : units_per_cycle(wire_rate[c]);
         wire_left[c] -= drained;
       end
-      if (!sending && (mode_written[c] >= 0 || slope_written[c] >= 0)) apply_mode(c);
       if (!is_cbs(c)) begin
         credit[c] = 0;
         cbs_ready_history[c][cycle % CbsHistoryDepth] = 1'b1;
+        if (!owed && !starting[c]) apply_mode(c);
         continue;
       end
 
-      // rise while open and waiting, sending or in debt, fall by the bytes on the wire
+      // rise while open and waiting, owed or in debt, fall by the bytes on the wire
       open    = gate_open(c, now_ns);
       waiting = queued_waiting(c) > 0;
-      if (open && (waiting || sending || credit[c] < 0)) credit[c] += increment(c, rate);
+      if (open && (waiting || owed || credit[c] < 0)) credit[c] += increment(c, rate);
       credit[c] -= drained * FinePerUnit;
-      if (!waiting && wire_left[c] == 0 && credit[c] > 0) credit[c] = 0;
+      if (open && !waiting && wire_left[c] == 0 && credit[c] > 0) credit[c] = 0;
+      if (credit[c] <= 0) high_waived[c] = 1'b0;
 
       // bandwidth window needs the class backlogged throughout
       if (measuring[c] && measure_first[c] >= 0 && !waiting && wire_left[c] == 0)
@@ -627,12 +668,14 @@ module tul_tb_cbs
       if (bits > credit_high_seen[c]) credit_high_seen[c] = bits;
       tolerance = tolerance_bits(c);
       cbs_ready_history[c][cycle % CbsHistoryDepth] =
-          (bits >= tolerance || zero_cycles[c] > SlackCycles) && cycle > last_change[c] + SettleCycles;
+          (bits >= tolerance || zero_cycles[c] > SlackCycles) && cycle > last_change[c] + SettleCycles &&
+          mode_written[c] < 0 && slope_written[c] < 0;
 
       // credit bounds
       if (cycle > last_change[c] + SettleCycles) begin
         bound_checks++;
-        if (bits < lo_bits[c] - tolerance || (hi_bits[c] >= 0.0 && bits > hi_bits[c] + tolerance)) begin
+        if (bits < lo_bits[c] - tolerance ||
+            (hi_bits[c] >= 0.0 && !high_waived[c] && bits > hi_bits[c] + tolerance)) begin
           if (!bound_reported[c])
             report($sformatf("class %0d credit %0.1f bits outside loCredit %0.1f and hiCredit %0.1f",
                              c, bits, lo_bits[c], hi_bits[c]));
@@ -641,6 +684,7 @@ module tul_tb_cbs
           bound_reported[c] = 1'b0;
         end
       end
+      if (!owed && !starting[c]) apply_mode(c);
     end
   endfunction
 

@@ -409,7 +409,7 @@ package tul_tb_model_pkg;
     cls = class_of(addr);
     if (cls >= 0) begin
       offset = class_offset(addr);
-      if (offset > RegCqfOverrun) return 1;
+      if (offset > RegDropRemainder) return 1;
       if (!write) return 0;
       if (strb != 4'hF) return 1;
       case (offset)

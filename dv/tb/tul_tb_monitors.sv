@@ -296,7 +296,7 @@ module tul_tb_monitors (
     if (address >= 16'h0100 && address < 16'h0300) begin
       offset = int'(address[5:0]);
       if (offset <= 'h08) return KindReadWrite;
-      if (offset <= 'h30) return KindReadOnly;
+      if (offset <= 'h38) return KindReadOnly;
       return KindUnmapped;
     end
     case (address)
@@ -952,6 +952,8 @@ module tul_tb_monitors (
           check = quiet;
         end
         6'h30: check = !cqf_enable_seen;
+        6'h34: check = check && !gate_enable_seen;
+        6'h38: check = 1'b0;
         default: ;
       endcase
     end else if (address >= 16'h4000) begin

@@ -56,6 +56,8 @@ package tul_tb_pkg;
   localparam logic [15:0] RegDropNocell  = 16'h0028;
   localparam logic [15:0] RegDropAborted = 16'h002C;
   localparam logic [15:0] RegCqfOverrun  = 16'h0030;
+  localparam logic [15:0] RegDropNowindow  = 16'h0034;
+  localparam logic [15:0] RegDropRemainder = 16'h0038;
 
   localparam logic [15:0] AdminWindowBase = 16'h4000;
   localparam logic [15:0] OperWindowBase  = 16'h6000;

@@ -1,15 +1,16 @@
 int refused_cases;
 
 localparam int UnmappedCount = 11;
-localparam int ReadOnlyCount = 26;
+localparam int ReadOnlyCount = 28;
 logic [15:0] unmapped_addresses [UnmappedCount] = '{
-  16'h0034, 16'h0038, 16'h003C, 16'h0088, 16'h00FC, 16'h0134, 16'h02FC, 16'h0300, 16'h3FFC,
+  16'h0034, 16'h0038, 16'h003C, 16'h0088, 16'h00FC, 16'h013C, 16'h02FC, 16'h0300, 16'h3FFC,
   16'h8000, 16'hFFFC
 };
 logic [15:0] read_only_addresses [ReadOnlyCount] = '{
   16'h0000, 16'h0008, 16'h0014, 16'h0024, 16'h0028, 16'h002C, 16'h0030, 16'h0060, 16'h0064,
   16'h0068, 16'h006C, 16'h0070, 16'h0074, 16'h0078, 16'h007C, 16'h0080, 16'h0084, 16'h018C,
-  16'h0110, 16'h0114, 16'h0258, 16'h01DC, 16'h02AC, 16'h02F0, 16'h6000, 16'h7FFC
+  16'h0110, 16'h0114, 16'h0258, 16'h01DC, 16'h02AC, 16'h02F0, 16'h6000, 16'h7FFC, 16'h0134,
+  16'h02F8
 };
 
 // A refused access changes nothing, sets CONFIG_ERROR, records the address and raises irq_o

@@ -1,6 +1,6 @@
 // SHAPER HELPERS
 localparam real BandwidthLimitPercent = 0.1;
-localparam int  FeedDepth = 4;                 // frames stored in each fed class, the one on the wire included
+localparam int  FeedBytes = 6000;              // stored behind the frame on the wire
 
 int feed_classes [$];
 int feed_min_length;
@@ -41,20 +41,22 @@ task automatic expect_credit_zero(input int class_index, input string what);
   if (bits != 0.0) tb_error($sformatf("%s: class %0d credit reads %0.2f bits, expected 0", what, class_index, bits));
 endtask
 
-// Keeps every fed class FeedDepth frames deep. The next frame is queued while the last words of
-// the one before are still on the fabric, so that the fabric never idles between them.
+// Keeps every fed class at least FeedBytes deep behind the frame on the wire, the first class of
+// the list first. The next frame is queued while the last words of the one before are still on
+// the fabric, so that the fabric never idles between them.
+function automatic int stored_bytes(input int class_index);
+  int total;
+  total = 0;
+  for (int k = 1; k < queue_count[class_index]; k++) total += fr_len[queue_at(class_index, k)];
+  return total;
+endfunction
+
 function automatic void feed_step();
   int chosen;
-  int depth;
   if (fabric_pending() > 2) return;
   chosen = -1;
-  depth = FeedDepth;
-  foreach (feed_classes[i]) begin
-    if (queue_count[feed_classes[i]] < depth) begin
-      chosen = feed_classes[i];
-      depth = queue_count[chosen];
-    end
-  end
+  foreach (feed_classes[i])
+    if (chosen < 0 && stored_bytes(feed_classes[i]) < FeedBytes) chosen = feed_classes[i];
   if (chosen >= 0) void'(fabric_frame(chosen, $urandom_range(feed_min_length, feed_max_length), $urandom));
 endfunction
 

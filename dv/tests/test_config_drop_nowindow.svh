@@ -4,8 +4,6 @@
 // A longer head frame is dropped and counted in DROP_NOWINDOW, and the frames behind it leave.
 // The frames that fit keep a few cycles of margin, because the window opens between two clock
 // edges and the first word may follow it by up to 2 cycles.
-localparam logic [15:0] RegDropNowindow  = 16'h0034;
-localparam logic [15:0] RegDropRemainder = 16'h0038;
 
 // The model and the monitor learn of a head drop from the test.
 task automatic forget_head_drop(input int unsigned tag);

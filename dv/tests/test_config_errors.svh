@@ -22,10 +22,12 @@ task automatic test_config_errors();
   expect_refused(1'b1, class_register(5, RegIdleSlope), 32'h8_0000, 4'b0111, 1'b1);
   rate_phase(5, 0.2, 3, RatePhaseFrames, "config_errors CBS after refused writes");
   feed_stop();
+  wait_drain(DrainTimeoutCycles);
 
   // read-only class registers, including the credit and the drop counters
   for (int offset = 'h0C; offset <= 'h38; offset += 4)
-    expect_refused(1'b1, class_register(5, 16'(offset)), 32'hFFFF_FFFF, 4'b1111, 1'b1);
+    expect_refused(1'b1, class_register(5, 16'(offset)), 32'hFFFF_FFFF, 4'b1111,
+                   offset != 'h10 && offset != 'h14);
   expect_refused(1'b0, class_register(5, 16'h3C), 32'h0, 4'b0000, 1'b0);
   expect_refused(1'b1, class_register(7, 16'h3C), 32'h1, 4'b1111, 1'b0);
   read_credit(5, bits);

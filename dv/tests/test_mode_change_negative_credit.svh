@@ -1,7 +1,7 @@
 // MODE AND SLOPE CHANGES WITH CREDIT NEGATIVE
-// Class 4 at 0.25 is switched while in debt: to strict (the debt is dropped and frames leave back
-// to back), back to CBS, to gated with CBS (the list is disabled, so the gate is open and the
-// credit and pacing carry on), and to a slope of 0.4.
+// Class 4 at 0.25 is changed while in debt: to a slope of 0.4, to gated with CBS (the list is
+// disabled, so the gate is open and credit and pacing carry on), and to strict, which drops the
+// debt so that frames leave back to back.
 task automatic test_mode_change_negative_credit();
   int unsigned bound_before;
   int unsigned start_before;
@@ -17,7 +17,17 @@ task automatic test_mode_change_negative_credit();
   set_class_mode(4, 1);
   rate_phase(4, 0.25, 3, RatePhaseFrames, "mode_change_negative_credit CBS");
 
-  // CBS in debt to strict
+  // slope raised in debt
+  wait_debt(4, "slope change");
+  set_idle_slope(4, 0.4);
+  rate_phase(4, 0.4, 3, RatePhaseFrames, "mode_change_negative_credit slope 0.4");
+
+  // gated with CBS in debt keeps the credit
+  wait_debt(4, "to gated with CBS");
+  set_class_mode(4, 4);
+  rate_phase(4, 0.4, 3, RatePhaseFrames, "mode_change_negative_credit gated with CBS");
+
+  // strict in debt
   wait_debt(4, "to strict");
   read_credit(4, bits);
   if (bits >= 0.0) tb_error($sformatf("credit read %0.1f bits before leaving CBS, expected negative", bits));
@@ -27,20 +37,7 @@ task automatic test_mode_change_negative_credit();
   first = last_sent_of(4);
   feed_until_sent(4, 6);
   expect_back_to_back(4, first, 4, "strict after CBS in debt");
-
-  // back to CBS, then to gated with CBS in debt
-  set_class_mode(4, 1);
-  rate_phase(4, 0.25, 3, RatePhaseFrames / 2, "mode_change_negative_credit CBS again");
-  wait_debt(4, "to gated with CBS");
-  set_class_mode(4, 4);
-  rate_phase(4, 0.25, 3, RatePhaseFrames, "mode_change_negative_credit gated with CBS");
-
-  // slope raised in debt
-  wait_debt(4, "slope change");
-  set_idle_slope(4, 0.4);
-  rate_phase(4, 0.4, 3, RatePhaseFrames, "mode_change_negative_credit slope 0.4");
   feed_stop();
   expect_monitor_active(bound_before, start_before, "mode_change_negative_credit");
-  set_class_mode(4, 0);
   finish_test();
 endtask

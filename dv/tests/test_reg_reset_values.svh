@@ -43,7 +43,7 @@ task automatic check_reset_values(input string phase);
   end
   expect_reset_read(RegChangeErrors, 32'h0, 32'hFFFF_FFFF, phase);
   for (int c = 0; c < ClassCount; c++) begin
-    for (int offset = 0; offset <= 'h30; offset += 4) begin
+    for (int offset = 0; offset <= 'h38; offset += 4) begin
       expect_reset_read(class_register(c, 16'(offset)), offset == 'h08 ? 32'h0200_0000 : 32'h0,
                         32'hFFFF_FFFF, $sformatf("%s class %0d", phase, c));
     end
