@@ -94,6 +94,24 @@ id in their first word, which the fabric model makes unique in a run.
        clock edge after ``rst_ni`` rises. An APB access whose setup phase fell in reset may wait
        one cycle more.
      - Reset, Fabric input
+   * - credit
+     - A credit machine per class follows the shaper rules from the port events: the rise while
+       the gate is open and the class has a stored frame, is owed charge or is in debt, the charge
+       of 8 bits per wire byte from two cycles after each first word, the zeroing on an empty
+       queue and on entering or leaving a CBS mode, and the boundary at which a mode or slope
+       write applies. Every cycle the credit of each CBS class must lie within loCredit and
+       hiCredit, every frame of a CBS class must start with credit of at least 0, and every read
+       of CREDIT_HI, CREDIT_LO and CREDIT_HI with equal high halves must match the machine. The
+       allowance is 256 bits plus 20 cycles of the 10 Gb/s increment, because the block sees a
+       stored frame up to 16 cycles after its ``tlast``.
+     - Credit-based shaper and CQF
+   * - CQF
+     - Cycle k of the pair counts the changes between "odd open, even closed" and "even open, odd
+       closed" at the time of day of each cycle. A frame of either pair class goes to the member
+       closed at its start word, or to the one chosen in the last cycle with exactly one closed.
+       It must start in the next cycle in which its member is open, which is k + 1. A gate that
+       closes on a member with a stored frame predicts one CQF_OVERRUN.
+     - CQF
 
 Tests
 -----
@@ -184,6 +202,95 @@ inactive. Each ends by draining the block and reading FREE_CELLS = 512 and every
        accepted. Prints ``MEASURED release_timing`` for each case.
      - Store and forward, Release instant
 
+Shaper, CQF, modes and configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests set classes into CBS, CQF member and gated modes, and the credit and CQF monitors
+check them throughout. A window measures a class from its first to its last frame start while
+the class stays backlogged, and counts (D + 24) x 8 bits for every fragment. Its share of the
+port rate is compared with the idle slope, and the test prints ``MEASURED`` with the error and
+fails above 0.1%. With the class alone on the port every start follows its credit back to zero,
+so 40 frames are enough. With competing classes the error is bounded by hiCredit over the window,
+so the bandwidth test runs 10,000 frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 32 18
+
+   * - test
+     - stimulus
+     - checks
+     - rule
+   * - ``cbs_bandwidth``
+     - Classes 6, 5 and 4 in CBS at 0.25, 0.15 and 0.10, strict classes 1 and 0 below them, all
+       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (1,000 on Icarus).
+     - The share of each CBS class within 0.1% of its idle slope, no class starved in the window,
+       the credit monitor active throughout.
+     - Credit-based shaper and CQF
+   * - ``cbs_bandwidth_preempt``
+     - As ``cbs_bandwidth`` with preemption active, the CBS and strict classes preemptable and a
+       124-byte express frame of class 7 every 2,500 cycles.
+     - As ``cbs_bandwidth``, with more fragments than frames.
+     - Credit-based shaper and CQF, Preemption
+   * - ``cbs_rate_negative_credit``
+     - Class 5 at 0.3, backlogged alone. The rate goes 10, 1, 2.5, 5 and 10 Gb/s, each change made
+       while the class is in debt, followed by a credit read.
+     - 40 frames after each change within 0.1% of 0.3 of the new rate.
+     - Credit-based shaper and CQF
+   * - ``cbs_rate_large_slope``
+     - Class 6 at 0.95, backlogged alone, 10 to 1 to 10 Gb/s in debt, then credit reads at every
+       rate.
+     - The share within 0.1% of 0.95 of each rate, every credit read matching the machine.
+     - Credit-based shaper and CQF
+   * - ``cqf_boundary_arrival``
+     - Pair 3 (odd) and 2 (even) with 20 us cycles. Around six boundaries, a 1500-byte frame that
+       starts 600 ns before the boundary, a 1000-byte frame before it and two short frames after.
+     - Every frame leaves in the cycle after the one of its start word, TX_FRAMES per member,
+       CQF_OVERRUN 0.
+     - CQF
+   * - ``cqf_overrun``
+     - 2 us cycles, thirty 60-byte frames of the even class in one cycle, where 29 fit the next.
+     - CQF_OVERRUN of the even member is 1, 29 frames on time and one a cycle late, and the next
+       frame on time again.
+     - CQF
+   * - ``mode_change_queued``
+     - Class 4 strict and backlogged, switched to CBS at 0.25 with frames queued, then back to
+       strict.
+     - The credit reads 0 on entry, the share is 0.25 after the change, and the starts are back
+       to back after the return to strict.
+     - Mode changes
+   * - ``mode_change_negative_credit``
+     - Class 4 in CBS at 0.25, changed in debt to a slope of 0.4, to gated with CBS with the list
+       disabled, and to strict.
+     - The new share after each change, the debt kept into gated with CBS, the credit 0 and the
+       starts back to back after strict.
+     - Mode changes
+   * - ``config_errors``
+     - Refused writes to a running CBS class, to every read-only class register, of CELL_LIMITS,
+       MAX_FRAME, CQF_PAIR and the gate list registers and entries, and unmapped accesses.
+     - PSLVERR, CONFIG_ERROR, ERROR_ADDR and an unchanged read-back for each, and unchanged
+       behaviour: the CBS share, admission under the old reservations, frame checks under the old
+       MAX_FRAME and the pair classes still separate.
+     - Registers
+   * - ``config_reservation_full``
+     - Output stalled, the pool filled to 4 free cells, then a reservation of 8 for class 3. Frames
+       of classes 0, 3 and 6 follow, and after the release a class 0 burst against the
+       reservation.
+     - The fate of every frame and every count as worked out by hand from the admission rule.
+     - Admission
+   * - ``config_drop_nowindow``
+     - Class 3 gated with a 1 us window every 10 us. Frames that fit and frames that cannot fit
+       the window at 10 and at 1 Gb/s.
+     - DROP_NOWINDOW counts each frame that cannot fit, the frames behind it leave, and
+       DROP_REMAINDER stays 0.
+     - Gate control list, Registers
+   * - ``reset_cbs_traffic``
+     - Reset while a class 6 CBS frame is on the wire and class 5 is in debt, with an IDLE_SLOPE
+       write and a start word waiting through the reset.
+     - Both complete in the first ready cycle, every CLASS_MODE, IDLE_SLOPE and credit reads its
+       reset value, and the slope written in that cycle paces class 6 within 0.1%.
+     - Reset, Credit-based shaper and CQF
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -208,10 +315,7 @@ These tests wait for their features and are kept out of the regression until the
 - gate list: list change with a base time in the past and in the future, a change written while one
   is pending, a frame that does not fit before its gate closes, cycle time extension, time steps,
   and hold and release entries
-- CBS bandwidth: long-run rate of each CBS class against its idle slope, credit limits and credit
-  reads
-- CQF: alternation of the pair with the gate list and CQF_OVERRUN
-- CBS credit bounds as a monitor on CREDIT_LO and CREDIT_HI reads
+- a preempted remainder discarded for lack of a window, counted in DROP_REMAINDER
 - preemption: fragment sizes with every ADD_FRAG_SIZE, yield at the first legal boundary, frame and
   fragment counts, resumption before any other preemptable frame, and express frames blocking
   preemptable ones under hold
@@ -241,4 +345,20 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - A refused first word occupies no wire time.
 - A frame becomes eligible no earlier than the cycle after its ``tlast`` word, so it never leaves
   within 12 cycles of that word.
+- The credit monitor checks hiCredit only where the interference that the specification assumes
+  holds. A class in strict, gated or CQF mode above a CBS class that has sent a frame since the
+  last reset leaves hiCredit of that class unchecked, and so do refused first words at the
+  transmit port until the credit of the class falls back to 0.
+- A CLASS_MODE or IDLE_SLOPE write takes effect in the shaper in the first cycle with no fragment
+  of the class starting or owing charge. A frame that starts within 64 cycles of the change is not
+  judged by the start check, and the credit bounds are not judged in that time.
+- A frame of a CBS class is taken to have a head frame from the cycle after its ``tlast`` word.
+- A user expects a mode change at the next frame boundary of the class also when the class sends
+  back to back, so ``mode_change_queued`` expects a backlogged strict class to turn CBS at its next
+  frame.
+- CQF_OVERRUN counts once per closing gate, however many frames the member still holds. The tests
+  leave one frame behind, where both readings agree.
+- CQF cycles are counted at the time of day of each clock cycle, without the selection lead.
+- Test frames that must fit a window keep a few cycles of margin, because the window opens between
+  two clock edges and the first word may follow it by up to 2 cycles.
 - Unaligned APB addresses are not checked.

@@ -550,7 +550,7 @@ module tul_tb;
       compare_counter("DROP_KEEP", c, cnt_drop_keep[c], counters[CntDropKeep][c]);
       compare_counter("DROP_NOCELL", c, cnt_drop_nocell[c], counters[CntDropNocell][c]);
       compare_counter("DROP_ABORTED", c, cnt_drop_aborted[c], counters[CntDropAborted][c]);
-      compare_counter("CQF_OVERRUN", c, cnt_cqf_overrun[c], 32'd0);
+      compare_counter("CQF_OVERRUN", c, cnt_cqf_overrun[c], 32'(u_cbs.cqf_overrun_expected[c]));
       compare_counter("CELLS_HELD", c, cnt_cells_held[c], 32'(held[c]));
     end
     if (cnt_orphan_words !== orphan_words) begin

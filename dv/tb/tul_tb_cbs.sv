@@ -348,6 +348,8 @@ module tul_tb_cbs
       changed = 1'b1;
     end
     if (!changed) return;
+    tb_note($sformatf("class %0d takes mode %0d slope %05h, credit %0.1f bits", class_index,
+                      mode[class_index], slope[class_index], to_bits(credit[class_index])));
     if (was_cbs != is_cbs(class_index)) credit[class_index] = 0;
     last_change[class_index]    = cycle;
     bound_reported[class_index] = 1'b0;
@@ -645,7 +647,8 @@ module tul_tb_cbs
       end
       if (!is_cbs(c)) begin
         credit[c] = 0;
-        cbs_ready_history[c][cycle % CbsHistoryDepth] = 1'b1;
+        cbs_ready_history[c][cycle % CbsHistoryDepth] =
+            cycle > last_change[c] + SettleCycles && mode_written[c] < 0;
         if (!owed && !starting[c]) apply_mode(c);
         continue;
       end

@@ -199,8 +199,7 @@ package tul_tb_model_pkg;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
-    if ((class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd4) &&
-        !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
+    if (cbs_model_active && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
   endfunction
 

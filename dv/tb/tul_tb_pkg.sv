@@ -280,7 +280,8 @@ package tul_tb_pkg;
     return user_class;
   endfunction
 
-  // Shaper of a CBS class certainly allows a start in cycle `at`
+  // The shaper certainly allows a start of the class in cycle `at`, which is never taken for
+  // granted within a few dozen cycles of a mode or slope change
   function automatic bit cbs_allows(input int cls, input longint at);
     if (!cbs_model_active || at < 0) return 1'b0;
     return cbs_ready_history[cls][at % CbsHistoryDepth];

@@ -29,11 +29,22 @@ task automatic change_rate_in_debt(input int class_index, input int rate, input 
   read_credit(class_index, bits);
 endtask
 
+// The window opens once the class is stored FeedBytes deep and back in debt. A class that earned
+// credit at the new rate while a frame of the old rate was charged spends it first.
 task automatic rate_phase(input int class_index, input real fraction, input int rate, input int frames,
                           input string what);
+  int waited;
   feed_until_sent(class_index, 2);
+  waited = 0;
+  while ((stored_bytes(class_index) < FeedBytes || u_cbs.credit_bits(class_index) >= 0.0) &&
+         waited < 400000) begin
+    @(posedge clk_i);
+    feed_step();
+    waited++;
+  end
+  if (waited >= 400000) tb_error($sformatf("%s: class %0d never backlogged and in debt", what, class_index));
   u_cbs.measure_begin(class_index);
-  feed_until_sent(class_index, frames + 1);
+  feed_until_sent(class_index, frames + 2);
   u_cbs.measure_end(class_index);
   bandwidth_result(class_index, fraction, BandwidthLimitPercent, frames,
                    $sformatf("%s at rate %0d", what, rate));
