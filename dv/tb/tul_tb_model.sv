@@ -177,6 +177,7 @@ package tul_tb_model_pkg;
   function automatic string uncovered_feature(input int cls);
     if (preempt_en && mac_verified_now) return "preemption active";
     if (cqf_pair[0]) return "CQF pair enabled";
+    if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd4)) return "";
     if (class_mode[cls][2:0] != 3'd0 && class_mode[cls][2:0] != 3'd3)
       return $sformatf("class %0d in mode %0d", cls, class_mode[cls][2:0]);
     return "";
@@ -199,6 +200,7 @@ package tul_tb_model_pkg;
     if (uncovered_feature(cls) != "") return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
     if (!gate_certainly_open(cls, sample, fr_len[frame])) return 1'b0;
+    if (cbs_model_active && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
   endfunction
 
@@ -310,7 +312,7 @@ package tul_tb_model_pkg;
     if (user[3]) begin
       if (in_frame && !cur_dropped) abort_previous = 1'b1;
       if (cqf_pair[0]) check_feature(int'(user[2:0]));
-      start_frame(int'(user[2:0]), cycle);
+      start_frame(fabric_queue(int'(user[2:0])), cycle);
     end else if (!in_frame) begin
       orphan_words = orphan_words + 32'd1;
       return;
@@ -428,7 +430,7 @@ package tul_tb_model_pkg;
     cls = class_of(addr);
     if (cls >= 0) begin
       offset = class_offset(addr);
-      if (offset > RegCqfOverrun) return 1;
+      if (offset > RegDropRemainder) return 1;
       if (!write) return 0;
       if (strb != 4'hF) return 1;
       case (offset)

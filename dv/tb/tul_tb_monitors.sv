@@ -273,7 +273,7 @@ module tul_tb_monitors (
     if (address >= 16'h0100 && address < 16'h0300) begin
       offset = int'(address[5:0]);
       if (offset <= 'h08) return KindReadWrite;
-      if (offset <= 'h30) return KindReadOnly;
+      if (offset <= 'h38) return KindReadOnly;
       return KindUnmapped;
     end
     case (address)
@@ -466,7 +466,7 @@ module tul_tb_monitors (
       if (rx_active && !rx_dropped) drop_frame(ReasonAborted);
       rx_active = 1'b1;
       rx_dropped = 1'b0;
-      rx_class = int'(s_axis_tuser_i[2:0]);
+      rx_class = tul_tb_pkg::fabric_queue(int'(s_axis_tuser_i[2:0]));
       rx_words = 0;
       rx_cells = 0;
       rx_max_frame = max_frame;
@@ -621,6 +621,7 @@ module tul_tb_monitors (
     frag_words++;
     frag_bytes += last ? popcount(tx_keep_o) : 4;
     if (frame_bytes_seen[context_index] == 4 && frame_class[context_index] >= 0 &&
+        !tul_tb_pkg::cqf_member[frame_class[context_index]] &&
         tx_data_o != {16'(frame_length[context_index]), 8'hA5, 8'(frame_class[context_index])})
       report($sformatf("frame %08h word 1 is %08h, class %0d length %0d were stored",
                        frame_word0[context_index], tx_data_o, frame_class[context_index],
@@ -839,6 +840,8 @@ module tul_tb_monitors (
           check = quiet;
         end
         6'h30: check = !cqf_enable_seen;
+        6'h34: check = check && !gate_enable_seen;
+        6'h38: check = 1'b0;
         default: ;
       endcase
     end else if (address >= 16'h4000) begin
@@ -889,6 +892,33 @@ module tul_tb_monitors (
     if ((prdata_o & mask) != (expected & mask))
       report($sformatf("read of %04h returned %08h, expected %08h (mask %08h)", address, prdata_o,
                        expected, mask));
+  endtask
+
+  // HEAD DROP
+  // Takes a stored frame out of its ring when a test knows the block drops it at the head of its
+  // queue, and returns its cells.
+  task automatic forget_stored(input int class_index, input logic [31:0] word0);
+    int depth;
+    depth = -1;
+    for (int k = 0; k < stored_count[class_index] && depth < 0; k++)
+      if (stored_word0[class_index][(stored_head[class_index] + k) % RingDepth] == word0) depth = k;
+    if (depth < 0) begin
+      report($sformatf("frame %08h to be dropped is not stored in class %0d", word0, class_index));
+      return;
+    end
+    returned[class_index] += stored_cells[class_index][(stored_head[class_index] + depth) % RingDepth];
+    for (int k = depth; k > 0; k--) begin
+      int to = (stored_head[class_index] + k) % RingDepth;
+      int from = (stored_head[class_index] + k - 1) % RingDepth;
+      stored_word0[class_index][to] = stored_word0[class_index][from];
+      stored_sum[class_index][to] = stored_sum[class_index][from];
+      stored_length[class_index][to] = stored_length[class_index][from];
+      stored_cells[class_index][to] = stored_cells[class_index][from];
+      stored_tlast[class_index][to] = stored_tlast[class_index][from];
+    end
+    stored_head[class_index] = (stored_head[class_index] + 1) % RingDepth;
+    stored_count[class_index]--;
+    stored_waiting--;
   endtask
 
   // CONSERVATION
