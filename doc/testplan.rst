@@ -95,6 +95,55 @@ id in their first word, which the fabric model makes unique in a run.
        one cycle more.
      - Reset, Fabric input
 
+Preemption checks
+~~~~~~~~~~~~~~~~~
+
+The MAC merge encoder model reassembles every preemptable frame from its fragments and hands the
+whole frame to the scoreboard, so a preempted frame is matched and ordered like any other. The
+preemption monitor ``tul_tb_preempt_mon`` follows the same port and keeps its own copy of the hold
+state of the gate list. Both run in every test and only see traffic once preemption is active.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - check
+     - rule checked
+     - rule
+   * - sideband
+     - Express fragments are start, final and have both counts 0. A preemptable start fragment has
+       fragment count 0 and a frame count one above the previous preemptable frame. A continuation
+       keeps the frame count, and its fragment count is 0 for the first continuation and then
+       increments modulo 4.
+     - Preemption, Sideband
+   * - fragment sizes
+     - A non-final fragment carries at least 60 + 64 x ``ADD_FRAG_SIZE`` bytes and ends on a word,
+       the final fragment of a cut frame carries at least 60 bytes, and a frame shorter than
+       120 + 64 x ``ADD_FRAG_SIZE`` bytes is never cut.
+     - Preemption
+   * - activity
+     - A preemptable start fragment or a cut needs preemption active within the lead before it.
+       A remainder that is pending when preemption ends is finished with no further cut.
+     - Preemption
+   * - resume and order
+     - A continuation needs a pending frame, no other preemptable frame starts before the
+       remainder, and no express frame of the remainder's class overtakes it. A new start fragment
+       abandons the pending frame only while the gate list is enabled or after a rate change. The
+       encoder model then drops the frame and the model returns its cells.
+     - Preemption
+   * - first legal boundary
+     - A preemptable fragment does not pass a legal boundary while an express frame is waiting or a
+       hold is in force (see the readings below for the instants).
+     - Preemption
+   * - reason for a cut
+     - After a cut the next fragment is the express frame, starting exactly when the wire is free
+       unless its first word is refused, or else a hold is in force.
+     - Preemption
+   * - hold and precedence
+     - No preemptable fragment starts while a hold is in force at its selection instant, or while
+       an express frame was certainly eligible at its selection sample.
+     - Eligibility
+
 Tests
 -----
 
@@ -184,6 +233,93 @@ inactive. Each ends by draining the block and reading FREE_CELLS = 512 and every
        accepted. Prints ``MEASURED release_timing`` for each case.
      - Store and forward, Release instant
 
+Preemption tests
+~~~~~~~~~~~~~~~~
+
+These tests run with ``PREEMPT_EN`` set and ``mac_verified_i`` high unless a row says otherwise.
+Class 1 is the preemptable class and class 6 the express class. A test that uses the gate list
+installs it with a base time of 0 and reads the change time back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 32 18
+
+   * - test
+     - stimulus
+     - checks
+     - rule
+   * - ``preempt_cut_sizes``
+     - At every rate and ``ADD_FRAG_SIZE`` 0 to 3, frames of 119, 120, 123 and 124 bytes plus
+       64 x ``ADD_FRAG_SIZE``, each followed by a 60-byte express frame. 10 Gb/s with
+       ``ADD_FRAG_SIZE`` 0 is left out because the express frame is stored too late there.
+     - The exact fragment sizes. The shortest frame goes out whole, the others are cut at the first
+       legal boundary, and one of them leaves a remainder of exactly 60 bytes. The express frame
+       starts at the wire-free cycle of the first fragment.
+     - Preemption
+   * - ``preempt_verified_drop``
+     - At 1 Gb/s, ``mac_verified_i`` falls 50 cycles into a 1500-byte preemptable frame, and in a
+       second part while its remainder waits behind a 1500-byte express frame.
+     - The first frame leaves whole. The remainder goes out as one continuation, and a later frame
+       of its class follows it as an express frame.
+     - Preemption
+   * - ``preempt_status_change``
+     - Class 1 turns express while its remainder waits, and class 3 turns preemptable while one of
+       its express frames is on the wire.
+     - The remainder stays preemptable and the next class 1 frame is express and follows it. The
+       class 3 frame on the wire stays express and whole, and the next one is cut.
+     - Preemption, Requests that meet
+   * - ``preempt_ready_low``
+     - At every rate, the express frame's first attempt after a cut and the remainder's first
+       attempt are refused. Then 200 mixed frames with ``tx_ready_i`` low in 30 percent of the
+       cycles outside fragments.
+     - First fragment, express frame and remainder in that order, two refused starts, every frame
+       whole. Cuts and refusals both happen in the random part.
+     - Transmit output, Preemption
+   * - ``preempt_reset``
+     - Reset while a frame is preempted and a 1500-byte express frame is on the wire, with a CTRL
+       write and a start word queued in reset.
+     - Both complete in the first ready cycle, both frames on the port are flushed, the new frame
+       leaves express, no continuation follows the reset, and a frame is cut again afterwards.
+     - Reset, Preemption
+   * - ``preempt_hold_window``
+     - At 10 and 1 Gb/s a list of a hold entry of ``HOLD_ADVANCE``, a 3 us window for gated
+       class 6 and a release entry, with class 1 kept backlogged with 1500-byte frames.
+     - ``HOLD_ADVANCE`` is at least the blocking bound, no preemptable fragment starts in the hold
+       or is on the wire when the window opens, and the express frame starts 0 to 2 cycles after
+       the window opens. Prints ``MEASURED preempt_hold_window``.
+     - Gate control list, Preemption
+   * - ``preempt_hold_left``
+     - A list with a 40 us hold entry and a 10 us release entry is replaced, 1 us into the hold,
+       by a list of plain entries, with four class 1 frames waiting.
+     - The frames wait for the change time and the first one starts 0 to 2 cycles after it.
+       Prints ``MEASURED preempt_hold_left``.
+     - Gate control list
+   * - ``preempt_gate_never_reopens``
+     - At 1 Gb/s, gated class 1 is preempted just before a list change that closes it in every
+       entry, while express frames hold the wire across the change. Gated classes 0 and 2 then
+       send six frames.
+     - The remainder is abandoned once, its frame is discarded and its cells return, and every
+       class 0 and 2 frame leaves.
+     - Preemption
+   * - ``preempt_express_blocking``
+     - At every rate and ``ADD_FRAG_SIZE``, a backlog of uncuttable frames of 119 + 64 x
+       ``ADD_FRAG_SIZE`` bytes and then of 1000-byte frames, with 60-byte express frames placed at
+       chosen phases of a preemptable start.
+     - The worst wait behind uncuttable frames equals the bound and the worst wait behind
+       cuttable frames does not exceed it. Prints ``MEASURED express_blocking`` per rate and
+       ``ADD_FRAG_SIZE``.
+     - Preemption
+   * - ``preempt_random``
+     - At every rate, a random ``ADD_FRAG_SIZE``, four preemptable and four express classes, 300
+       frames (60 on Icarus), random fabric gaps and ``tx_ready_i`` low in 10 percent of the cycles
+       outside fragments.
+     - Every frame leaves whole and in order, counters match, and frames are cut at every rate.
+     - Preemption, Store and forward
+
+The express blocking wait of a frame is its port time less the port time it gets on an idle port,
+both counted from its ``tlast`` word. The idle figure is measured twice at the start of each case
+and must not change.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -212,9 +348,7 @@ These tests wait for their features and are kept out of the regression until the
   reads
 - CQF: alternation of the pair with the gate list and CQF_OVERRUN
 - CBS credit bounds as a monitor on CREDIT_LO and CREDIT_HI reads
-- preemption: fragment sizes with every ADD_FRAG_SIZE, yield at the first legal boundary, frame and
-  fragment counts, resumption before any other preemptable frame, and express frames blocking
-  preemptable ones under hold
+- preemption under CBS, where each cut's overhead is charged to the shaper
 - time steps inside the lead, which cancel a planned start
 
 Readings of the specification
@@ -242,3 +376,60 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - A frame becomes eligible no earlier than the cycle after its ``tlast`` word, so it never leaves
   within 12 cycles of that word.
 - Unaligned APB addresses are not checked.
+- The express blocking bound in cycles is B = W(119 + 64 x ``ADD_FRAG_SIZE``) - 1, where W(D) is
+  the wire time of a D-byte fragment in whole cycles from the Wire time section. The frame that
+  blocks longest is the largest one that cannot be cut, sent with its preamble, FCS and gap. It
+  was chosen at least one sample before the express frame became eligible, because an express
+  frame eligible in the same sample wins. A cuttable frame blocks for less as long as the block
+  decides a cut within the lead. The specification does not state the bound in cycles yet.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 25 15 15 15 15
+
+     * - rate
+       - ``ADD_FRAG_SIZE`` 0
+       - 1
+       - 2
+       - 3
+     * - 10 Gb/s
+       - 35
+       - 51
+       - 67
+       - 83
+     * - 5 Gb/s
+       - 71
+       - 103
+       - 135
+       - 167
+     * - 2.5 Gb/s
+       - 142
+       - 206
+       - 270
+       - 334
+     * - 1 Gb/s
+       - 357
+       - 517
+       - 677
+       - 837
+
+- A legal boundary is a word end where the fragment holds at least 60 + 64 x ``ADD_FRAG_SIZE``
+  bytes and at least 60 bytes of the frame remain. A fragment must end at the first legal boundary
+  whose last word is presented in or after the cycle in which a waiting express frame would have
+  started on an idle port (``tlast`` + ``StoreLatencyMax`` + 12), or in or after the instant a hold
+  comes into force. Until then the block may cut earlier or later.
+- A cut is made only for an express frame or a hold. The express frame starts at exactly the
+  wire-free cycle of the cut fragment, because its data is prefetched. If its first word is
+  refused, the next fragment to start is still an express frame.
+- The hold state is judged at the selection instant, like a gate, and an instant within 4 ns of an
+  entry edge is not judged. A hold release lets a waiting preemptable frame start 0 to 2 cycles
+  after the instant, as a gate opening does.
+- ``HOLD_ADVANCE`` must be at least the express blocking bound in nanoseconds, so that a hold entry
+  of that length ahead of an express window clears the wire in time.
+- Preemption counts as active for a start fragment or a cut if ``CTRL.PREEMPT_EN`` and
+  ``mac_verified_i`` were both high in a cycle from 14 cycles before it to the cycle itself.
+- A remainder that is pending when preemption ends goes out as one final continuation. Frames of
+  other classes may leave before it.
+- The first preemptable frame after a reset may carry any frame count.
+- The register that counts discarded remainders is not specified yet, so the tests only check that
+  the frame is gone and its cells are back.

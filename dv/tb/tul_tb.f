@@ -7,4 +7,5 @@ dv/tb/tul_tb_apb.sv
 dv/tb/tul_tb_ptp.sv
 dv/tb/tul_tb_mac.sv
 dv/tb/tul_tb_monitors.sv
+dv/tb/tul_tb_preempt_mon.sv
 dv/tb/tul_tb.sv

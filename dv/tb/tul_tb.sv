@@ -197,6 +197,32 @@ module tul_tb;
     .errors_o       (monitor_errors)
   );
 
+  tul_tb_preempt_mon u_preempt_mon (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pwdata_i       (pwdata_i),
+    .pready_o       (pready_o),
+    .prdata_o       (prdata_o),
+    .pslverr_o      (pslverr_o),
+    .ptp_sec_i      (ptp_sec_i),
+    .ptp_nsec_i     (ptp_nsec_i),
+    .ptp_frac_i     (ptp_frac_i),
+    .mac_link_rate_i(mac_link_rate_i),
+    .mac_verified_i (mac_verified_i),
+    .tx_valid_o     (tx_valid_o),
+    .tx_ready_i     (tx_ready_i),
+    .tx_data_o      (tx_data_o),
+    .tx_last_o      (tx_last_o),
+    .tx_keep_o      (tx_keep_o),
+    .tx_express_o   (tx_express_o),
+    .tx_start_o     (tx_start_o),
+    .tx_final_o     (tx_final_o)
+  );
+
   // RESET AND READY CHECKS
   always @(posedge clk_i) begin
     longint now;

@@ -29,6 +29,9 @@ module tul_tb_mac
   int         drop_start_countdown = 0;
   int         refused_count = 0;
   int         fragment_count = 0;
+  int         refuse_after_cut = 0;     // start attempts to refuse right after a cut
+  int         refuse_continuation = 0;  // continuation first words to refuse
+  bit         refuse_armed = 1'b0;
 
   // FRAGMENT IN PROGRESS
   bit              in_fragment = 1'b0;
@@ -60,6 +63,23 @@ module tul_tb_mac
   bit              preempt_seen = 1'b0;
   logic [1:0]      preempt_last_frame_cnt;
   logic [1:0]      preempt_rate;
+  int              preempt_class;
+
+  // PREEMPTION ACTIVITY
+  // A start may follow its selection sample by the lead, so activity is judged over that window.
+  localparam longint ActiveSlackCycles = TxLeadCycles + 2;
+  bit              active_now = 1'b0;
+  longint          active_last = -1000;  // last cycle preemption was active
+
+  // FRAGMENT LOG
+  localparam int   LogDepth = 8192;
+  int              log_count = 0;
+  longint          log_port [LogDepth];
+  int              log_bytes [LogDepth];
+  logic [6:0]      log_sideband [LogDepth];
+  logic [31:0]     log_tag [LogDepth];
+  int              cut_count = 0;
+  int              abandoned_count = 0;
 
   initial begin
     tx_ready_o  = 1'b1;
@@ -83,6 +103,14 @@ module tul_tb_mac
         drop_start_countdown--;
         if (drop_start_countdown == 0) ready = 1'b0;
       end
+      if (!in_fragment && tx_valid_i && refuse_armed) begin
+        ready        = 1'b0;
+        refuse_armed = 1'b0;
+      end else if (!in_fragment && tx_valid_i && refuse_continuation > 0 && !tx_express_i &&
+                   !tx_start_i) begin
+        ready = 1'b0;
+        refuse_continuation--;
+      end
     end
     tx_ready_o  = ready;
     if (link_rate_o != rate_setting) mac_last_rate_change = upcoming;
@@ -99,8 +127,9 @@ module tul_tb_mac
   // FRAGMENT END
   function automatic void deliver(input logic [63:0] hash, input int len, input logic [31:0] tag,
                                   input longint port_time, input int fragments,
-                                  input bit after_refusal);
+                                  input bit after_refusal, input bit express);
     ev_tx_done       = 1'b1;
+    ev_tx_express    = express;
     ev_tx_hash       = hash;
     ev_tx_len        = len;
     ev_tx_tag        = tag;
@@ -110,6 +139,50 @@ module tul_tb_mac
     ev_tx_wire       = wire_cycles(len, fragment_rate);
   endfunction
 
+  // Class of a stored frame by its tag, -1 when the model does not know it
+  function automatic int class_of_tag(input logic [31:0] tag);
+    int frame;
+    if (tag == 0 || tag_frame[tag % MaxFrames] == 0) return -1;
+    frame = tag_frame[tag % MaxFrames] - 1;
+    if (fr_tag[frame] != tag) return -1;
+    return fr_class[frame];
+  endfunction
+
+  // The encoder drops an incomplete preemptable frame when the next start fragment arrives. The
+  // block discards such a remainder and returns its cells, so the model does the same.
+  function automatic void abandon_frame(input logic [31:0] tag);
+    int frame;
+    int cls;
+    int position;
+    frame = -1;
+    if (tag != 0 && tag_frame[tag % MaxFrames] != 0) frame = tag_frame[tag % MaxFrames] - 1;
+    if (frame < 0 || fr_tag[frame] != tag || fr_fate[frame] != FateQueued) begin
+      tb_error($sformatf("abandoned frame 0x%08h is not a queued frame", tag));
+      return;
+    end
+    cls      = fr_class[frame];
+    position = -1;
+    for (int k = queue_count[cls] - 1; k >= 0; k--) if (queue_at(cls, k) == frame) position = k;
+    if (position != 0) begin
+      tb_error($sformatf("abandoned frame 0x%08h was not at the head of class %0d", tag, cls));
+      if (position < 0) return;
+    end
+    queue_remove(cls, position);
+    fr_fate[frame] = FateDiscarded;
+    return_cells(frame);
+    last_activity = tb_now();
+    abandoned_count++;
+    tb_info($sformatf("preempted frame 0x%08h of class %0d abandoned", tag, cls));
+  endfunction
+
+  function automatic void log_fragment(input logic [31:0] tag);
+    log_port[log_count % LogDepth]     = fragment_start;
+    log_bytes[log_count % LogDepth]    = fragment_bytes;
+    log_sideband[log_count % LogDepth] = fragment_sideband;
+    log_tag[log_count % LogDepth]      = tag;
+    log_count++;
+  endfunction
+
   function automatic void end_fragment(input longint cycle);
     bit         express;
     bit         start;
@@ -117,6 +190,7 @@ module tul_tb_mac
     logic [1:0] frag_cnt;
     bit         final_fragment;
     int         min_bytes;
+    int         cls;
 
     {express, start, frame_cnt, frag_cnt, final_fragment} = fragment_sideband;
     in_fragment   = 1'b0;
@@ -126,36 +200,48 @@ module tul_tb_mac
     wire_used     = 1'b1;
     fragment_count++;
 
+    // Express frames
     if (express) begin
+      log_fragment(fragment_first_data);
       if (!start || !final_fragment || frame_cnt != 0 || frag_cnt != 0) begin
         tb_error($sformatf("express fragment at %0d: start %0d final %0d counts %0d %0d",
                            fragment_start, start, final_fragment, frame_cnt, frag_cnt));
       end
+      cls = class_of_tag(fragment_first_data);
+      if (preempted_open && cls >= 0 && cls == preempt_class) begin
+        tb_error($sformatf("express frame of class %0d at %0d overtook its own preempted frame",
+                           cls, fragment_start));
+      end
       deliver(express_hash, fragment_bytes, fragment_first_data, fragment_start, 1,
-              fragment_after_refusal);
+              fragment_after_refusal, 1'b1);
       return;
     end
 
-    // Preemptable fragments
-    if (!(preempt_en && verified_setting)) begin
-      tb_error($sformatf("preemptable fragment at %0d while preemption is not active",
-                         fragment_start));
-    end
+    // Start of a preemptable frame
     if (start) begin
+      if (active_last < fragment_start - ActiveSlackCycles) begin
+        tb_error($sformatf("preemptable frame at %0d while preemption is not active",
+                           fragment_start));
+      end
       // A remainder left without a usable window may be discarded, which takes the gate list
       // or a rate change.
       if (preempted_open) begin
         if (!gate_enabled && preempt_rate == fragment_rate) begin
           tb_error($sformatf("new preemptable frame at %0d before the preempted one finished",
                              fragment_start));
-        end else begin
-          tb_note("preempted remainder abandoned");
         end
+        abandon_frame(preempt_tag);
+        preempted_open = 1'b0;
+        mac_open_class = -1;
       end
       preempt_rate           = fragment_rate;
       if (preempt_seen && frame_cnt != preempt_last_frame_cnt + 2'd1) begin
         tb_error($sformatf("frame count %0d at %0d, previous preemptable frame had %0d", frame_cnt,
                            fragment_start, preempt_last_frame_cnt));
+      end
+      if (frag_cnt != 2'd0) begin
+        tb_error($sformatf("start fragment at %0d has fragment count %0d", fragment_start,
+                           frag_cnt));
       end
       preempt_seen           = 1'b1;
       preempt_last_frame_cnt = frame_cnt;
@@ -163,8 +249,11 @@ module tul_tb_mac
       preempt_next_frag      = 2'd0;
       preempt_fragments      = 0;
       preempt_tag            = fragment_first_data;
+      preempt_class          = class_of_tag(fragment_first_data);
       preempt_port_time      = fragment_start;
       preempt_after_refusal  = fragment_after_refusal;
+
+    // Continuation
     end else begin
       if (!preempted_open) tb_error($sformatf("continuation at %0d without a preempted frame",
                                                fragment_start));
@@ -176,6 +265,7 @@ module tul_tb_mac
       preempt_next_frag = preempt_next_frag + 2'd1;
     end
     preempt_fragments++;
+    log_fragment(preempt_tag);
 
     // Fragment sizes
     min_bytes = final_fragment ? MinFabricBytes : MinFabricBytes + 64 * int'(add_frag_size);
@@ -187,15 +277,31 @@ module tul_tb_mac
       tb_error($sformatf("non-final fragment at %0d ends off a word boundary", fragment_start));
     end
 
+    // A cut needs active preemption, and a remainder that starts after preemption ended goes
+    // out whole.
+    if (!final_fragment) begin
+      cut_count++;
+      if (active_last < cycle - ActiveSlackCycles) begin
+        tb_error($sformatf("fragment at %0d was cut while preemption is not active",
+                           fragment_start));
+      end
+      if (refuse_after_cut > 0) begin
+        refuse_armed = 1'b1;
+        refuse_after_cut--;
+      end
+    end
+
     if (final_fragment) begin
-      if (preempt_fragments > 1 && preempt_len < 2 * MinFabricBytes) begin
+      if (preempt_fragments > 1 && preempt_len < 2 * MinFabricBytes + 64 * int'(add_frag_size)) begin
         tb_error($sformatf("frame of %0d bytes was cut", preempt_len));
       end
       preempted_open = 1'b0;
+      mac_open_class = -1;
       deliver(preempt_hash, preempt_len, preempt_tag, preempt_port_time, preempt_fragments,
-              preempt_after_refusal);
+              preempt_after_refusal, 1'b0);
     end else begin
       preempted_open = 1'b1;
+      mac_open_class = preempt_class;
     end
   endfunction
 
@@ -236,8 +342,13 @@ module tul_tb_mac
     longint slot;
     cycle = longint'(tb_now());
 
+    active_now = preempt_en && verified_setting && rst_ni;
+    if (active_now) active_last = cycle;
+
     if (!rst_ni) begin
       in_fragment      = 1'b0;
+      mac_open_class   = -1;
+      refuse_armed     = 1'b0;
       preempted_open   = 1'b0;
       preempt_seen     = 1'b0;
       expect_valid_low = 1'b0;

@@ -171,11 +171,11 @@ package tul_tb_model_pkg;
   endfunction
 
   // FEATURE COVERAGE
-  // The model covers the disabled gate list, strict mode and inactive preemption. Anything else
+  // The model covers the disabled gate list and strict mode, and the encoder model and the
+  // preemption monitor cover preemption. Anything else
   // that reaches traffic is reported so that a test cannot pass on an unmodelled feature.
   function automatic string uncovered_feature(input int cls);
     if (gate_enabled) return "gate list enabled";
-    if (preempt_en && mac_verified_now) return "preemption active";
     if (cqf_pair[0]) return "CQF pair enabled";
     if (class_mode[cls][2:0] != 3'd0) return $sformatf("class %0d in mode %0d",
                                                        cls, class_mode[cls][2:0]);

@@ -659,7 +659,7 @@ module tul_tb_monitors (
     frag_words = 0;
     frag_bytes = 0;
     frag_period = 0;
-    frag_preempt_off = !preempt_enable;
+    frag_preempt_off = !preempt_enable && !frame_open[1];
     frag_sideband = {tx_express_o, tx_start_o, tx_final_o, tx_frame_cnt_o, tx_frag_cnt_o};
     frag_instant_ps = ptp_ps_history[history_index(cycle - TxLeadCycles)] + TxLeadCycles * CyclePs;
 
@@ -673,6 +673,12 @@ module tul_tb_monitors (
       report($sformatf("fragment at cycle %0d starts before the wire is free at cycle %0d",
                        cycle, wire_free));
     frag_context = tx_express_o ? 0 : 1;
+
+    // A preemptable start abandons an unfinished preemptable frame, whose cells the block returns
+    if (tx_start_o && !tx_express_o && frame_open[1]) begin
+      if (frame_class[1] >= 0) returned[frame_class[1]] += frame_cells[1];
+      frame_open[1] = 1'b0;
+    end
     if (tx_start_o) begin
       if (frame_open[frag_context])
         report($sformatf("new frame at cycle %0d while a %s frame is unfinished", cycle,

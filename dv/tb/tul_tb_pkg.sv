@@ -85,6 +85,7 @@ package tul_tb_pkg;
   localparam int FateDropNocell  = 7;
   localparam int FateDropAborted = 8;
   localparam int FateFlushed     = 9;  // lost to a reset
+  localparam int FateDiscarded   = 10; // preempted remainder discarded
 
   // READY MODES
   localparam int ReadyAlways = 0;
@@ -251,6 +252,7 @@ package tul_tb_pkg;
   longint          ev_tx_wire;
   bit              ev_tx_start;  // a fragment started in this cycle
   bit              ev_tx_refused;
+  bit              ev_tx_express;
 
   // TRANSMIT PORT STATE
   bit              mac_in_fragment;
@@ -260,6 +262,7 @@ package tul_tb_pkg;
   longint          mac_last_rate_change = -1000;
   logic [1:0]      mac_rate_now = 2'd3;
   bit              mac_verified_now;
+  int              mac_open_class = -1;  // class of the preempted frame awaiting its remainder
   bit              dut_in_reset = 1'b1;
   longint          last_reset_release = 0;
 

@@ -41,6 +41,12 @@ package tul_tb_scoreboard_pkg;
                      fr_tag[frame], fr_class[frame], fr_len[frame]);
   endfunction
 
+  // An express frame may pass a preemptable class, and any class with a preempted frame pending
+  function automatic bit express_passes(input int waiting);
+    return ev_tx_express && preempt_en && mac_verified_now &&
+           (class_mode[waiting][4] || waiting == mac_open_class);
+  endfunction
+
   // A whole frame whose final word was transferred in this cycle
   function automatic void sb_tx_frame(input longint unsigned cycle, input logic [63:0] hash,
                                       input int len, input logic [31:0] tag,
@@ -114,7 +120,8 @@ package tul_tb_scoreboard_pkg;
     // Strict priority over frames eligible in the same sample
     if (!after_refusal && fragments == 1) begin
       for (int c = ClassCount - 1; c > cls; c--) begin
-        if (head_certainly_eligible(c, longint'(port_time) - TxLeadCycles)) begin
+        if (head_certainly_eligible(c, longint'(port_time) - TxLeadCycles) &&
+            !express_passes(c)) begin
           head = queue_at(c, 0);
           tb_error($sformatf("frame %s sent at %0d ahead of %s, eligible since %0d",
                              frame_name(frame), port_time, frame_name(head),

@@ -106,6 +106,17 @@ endfunction
 `include "test_apb_errors.svh"
 `include "test_reg_reset_values.svh"
 `include "test_release_timing.svh"
+`include "test_preempt_common.svh"
+`include "test_preempt_cut_sizes.svh"
+`include "test_preempt_verified_drop.svh"
+`include "test_preempt_status_change.svh"
+`include "test_preempt_ready_low.svh"
+`include "test_preempt_reset.svh"
+`include "test_preempt_hold_window.svh"
+`include "test_preempt_hold_left.svh"
+`include "test_preempt_gate_never_reopens.svh"
+`include "test_preempt_express_blocking.svh"
+`include "test_preempt_random.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -138,6 +149,16 @@ bit   test_done;
 `TUL_TEST_PROCESS(apb_list_errors)
 `TUL_TEST_PROCESS(reg_reset_values)
 `TUL_TEST_PROCESS(release_timing)
+`TUL_TEST_PROCESS(preempt_cut_sizes)
+`TUL_TEST_PROCESS(preempt_verified_drop)
+`TUL_TEST_PROCESS(preempt_status_change)
+`TUL_TEST_PROCESS(preempt_ready_low)
+`TUL_TEST_PROCESS(preempt_reset)
+`TUL_TEST_PROCESS(preempt_hold_window)
+`TUL_TEST_PROCESS(preempt_hold_left)
+`TUL_TEST_PROCESS(preempt_gate_never_reopens)
+`TUL_TEST_PROCESS(preempt_express_blocking)
+`TUL_TEST_PROCESS(preempt_random)
 
 task automatic run_test(input string name);
   -> test_start;
