@@ -183,10 +183,10 @@ module tul_tb_preempt_mon
   // EXPRESS ELIGIBILITY
   // Class `cls` is express with a head frame that was certainly eligible in the sample of cycle
   // `sample`: the status and the configuration settled, the gate always open, and the head
-  // stored for StoreLatencyMax.
+  // stored for StoreLatencyMax. The head of a class with a pending remainder is that remainder.
   function automatic bit express_waiting(input int cls, input longint sample);
     int frame;
-    if (mode_of[cls] != 0) return 1'b0;
+    if (mode_of[cls] != 0 || cls == mac_open_class) return 1'b0;
     if (mode_written[cls] > sample - StableCycles) return 1'b0;
     if (queue_count[cls] == 0) return 1'b0;
     frame = queue_at(cls, 0);
@@ -200,6 +200,15 @@ module tul_tb_preempt_mon
     if (config_written > sample - StableCycles) return -1;
     for (int c = ClassCount - 1; c >= 0; c--) if (express_waiting(c, sample)) return c;
     return -1;
+  endfunction
+
+  // Latest cycle at which a stored frame starts on an idle port, by its tag
+  function automatic longint latest_idle_start(input logic [31:0] tag);
+    int frame;
+    if (tag == 0 || tag_frame[tag % MaxFrames] == 0) return 0;
+    frame = tag_frame[tag % MaxFrames] - 1;
+    if (fr_tag[frame] != tag) return 0;
+    return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax + TxLeadCycles;
   endfunction
 
   // APB
@@ -303,7 +312,8 @@ module tul_tb_preempt_mon
       cut_waiting = 1'b0;
       if (tx_express_o) begin
         express_cuts++;
-        if (cycle != cut_wire_free && last_refusal < cut_wire_free)
+        if (cycle != cut_wire_free && last_refusal < cut_wire_free &&
+            cycle > latest_idle_start(tx_data_o))
           report($sformatf("express frame after a cut starts at %0d, the wire was free at %0d",
                            cycle, cut_wire_free));
       end else if (!cut_by_hold) begin
