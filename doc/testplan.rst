@@ -78,7 +78,7 @@ id in their first word, which the fabric model makes unique in a run.
      - Release instant and selection lead
    * - words
      - ``tx_keep_o`` is 4'b1111 except on the last word, which has one of the four legal values.
-       The sideband is held through a fragment and, while preemption is inactive, every fragment
+       The sideband other than ``tx_final_o`` is held through a fragment and, while preemption is inactive, every fragment
        is express, starting, final and has both counts 0.
      - Transmit output, Sideband
    * - registers
@@ -112,9 +112,9 @@ state of the gate list. Both run in every test and only see traffic once preempt
      - rule
    * - sideband
      - Express fragments are start, final and have both counts 0. A preemptable start fragment has
-       fragment count 0 and a frame count one above the previous preemptable frame. A continuation
-       keeps the frame count, and its fragment count is 0 for the first continuation and then
-       increments modulo 4.
+       fragment count 0 and a frame count one above the previous preemptable frame, or 0 after
+       reset. A continuation keeps the frame count, and its fragment count is 0 for the first
+       continuation and then increments modulo 4.
      - Preemption, Sideband
    * - fragment sizes
      - A non-final fragment carries at least 60 + 64 x ``ADD_FRAG_SIZE`` bytes and ends on a word,
@@ -284,7 +284,8 @@ installs it with a base time of 0 and reads the change time back.
    * - ``preempt_hold_window``
      - At 10 and 1 Gb/s a list of a hold entry of ``HOLD_ADVANCE``, a 3 us window for gated
        class 6 and a release entry, with class 1 kept backlogged with 1500-byte frames.
-     - ``HOLD_ADVANCE`` is at least the blocking bound, no preemptable fragment starts in the hold
+     - ``HOLD_ADVANCE`` is the blocking bound in ns rounded up and ``RELEASE_ADVANCE`` is 0,
+       no preemptable fragment starts in the hold
        or is on the wire when the window opens, and the express frame starts 0 to 2 cycles after
        the window opens. Prints ``MEASURED preempt_hold_window``.
      - Gate control list, Preemption
@@ -414,22 +415,28 @@ Where the specification leaves a detail open, the monitors and tests take this r
        - 837
 
 - A legal boundary is a word end where the fragment holds at least 60 + 64 x ``ADD_FRAG_SIZE``
-  bytes and at least 60 bytes of the frame remain. A fragment must end at the first legal boundary
-  whose last word is presented in or after the cycle in which a waiting express frame would have
-  started on an idle port (``tlast`` + ``StoreLatencyMax`` + 12), or in or after the instant a hold
-  comes into force. Until then the block may cut earlier or later.
+  bytes and at least 60 bytes of the frame remain. An express frame is certainly eligible in the
+  sample of cycle ``tlast`` + ``StoreLatencyMax``. A fragment must end at the first legal boundary
+  whose last word is presented 4 cycles or more after that sample (2 cycles to the decision and 2
+  to the last word). For a hold, the word presented 2 cycles after the first cycle whose instant
+  plus the lead lies in the hold counts the same way. The block may cut earlier.
 - A cut is made only for an express frame or a hold. The express frame starts at exactly the
-  wire-free cycle of the cut fragment, because its data is prefetched. If its first word is
-  refused, the next fragment to start is still an express frame.
+  wire-free cycle of the cut fragment, because its data is prefetched, or at its idle-port start
+  if the cut came earlier than that. After a refused first word the order is free. A hold also justifies a cut that ends before the hold comes into force,
+  as long as the hold begins within the lead plus the wire time of a minimum fragment.
+- When a remainder resumes is not specified, so the idle-port check of the reference model is
+  suspended while a remainder is pending.
 - The hold state is judged at the selection instant, like a gate, and an instant within 4 ns of an
   entry edge is not judged. A hold release lets a waiting preemptable frame start 0 to 2 cycles
   after the instant, as a gate opening does.
-- ``HOLD_ADVANCE`` must be at least the express blocking bound in nanoseconds, so that a hold entry
-  of that length ahead of an express window clears the wire in time.
 - Preemption counts as active for a start fragment or a cut if ``CTRL.PREEMPT_EN`` and
   ``mac_verified_i`` were both high in a cycle from 14 cycles before it to the cycle itself.
 - A remainder that is pending when preemption ends goes out as one final continuation. Frames of
   other classes may leave before it.
-- The first preemptable frame after a reset may carry any frame count.
+- ``tx_final_o`` is read with ``tx_last_o``. It is high on every word of an express fragment and
+  on a preemptable fragment only on the last word of its frame. The other sideband fields are
+  held through the fragment.
+- The first preemptable frame after a reset has frame count 0, and a discarded remainder advances
+  the frame count like a finished frame.
 - The register that counts discarded remainders is not specified yet, so the tests only check that
   the frame is gone and its cells are back.

@@ -235,6 +235,10 @@ module tul_tb_mac
         mac_open_class = -1;
       end
       preempt_rate           = fragment_rate;
+      if (!preempt_seen && frame_cnt != 2'd0) begin
+        tb_error($sformatf("first preemptable frame after reset at %0d has frame count %0d",
+                           fragment_start, frame_cnt));
+      end
       if (preempt_seen && frame_cnt != preempt_last_frame_cnt + 2'd1) begin
         tb_error($sformatf("frame count %0d at %0d, previous preemptable frame had %0d", frame_cnt,
                            fragment_start, preempt_last_frame_cnt));
@@ -295,6 +299,7 @@ module tul_tb_mac
       if (preempt_fragments > 1 && preempt_len < 2 * MinFabricBytes + 64 * int'(add_frag_size)) begin
         tb_error($sformatf("frame of %0d bytes was cut", preempt_len));
       end
+      if (preempt_fragments > 1) mac_remainder_end = cycle;
       preempted_open = 1'b0;
       mac_open_class = -1;
       deliver(preempt_hash, preempt_len, preempt_tag, preempt_port_time, preempt_fragments,
@@ -308,9 +313,16 @@ module tul_tb_mac
   // WORD
   function automatic void take_word(input longint cycle);
     int bytes;
-    if (sideband() != fragment_sideband) begin
+    // The final flag is read with the last word, because a fragment may be cut after it started
+    if (sideband() >> 1 != fragment_sideband >> 1) begin
       tb_error($sformatf("sideband changed within the fragment started at %0d", fragment_start));
     end
+    if (tx_express_i && !tx_final_i) begin
+      tb_error($sformatf("express word at %0d without tx_final_o", cycle));
+    end else if (!tx_express_i && !tx_last_i && tx_final_i) begin
+      tb_error($sformatf("preemptable word at %0d has tx_final_o before the last word", cycle));
+    end
+    if (tx_last_i) fragment_sideband[0] = tx_final_i;
     if (!tx_ready_o) tb_error("testbench dropped tx_ready_i in a slot after the first word");
     if (tx_last_i) begin
       if (!keep_is_final(tx_keep_i)) tb_error($sformatf("last word tx_keep_o %b", tx_keep_i));

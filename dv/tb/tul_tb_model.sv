@@ -584,6 +584,9 @@ package tul_tb_model_pkg;
     // rate change can move up to the lead away from the change itself.
     if (longint'(cycle) < mac_last_refusal + CancelRestartCycles) return;
     if (longint'(cycle) <= mac_last_rate_change + TxLeadCycles + CancelRestartCycles) return;
+    // A cut may free the wire shortly before the express frame that caused it, and no other
+    // preemptable frame is sampled until the last word of a preempted frame has left
+    if (mac_open_class >= 0 || longint'(cycle) <= mac_remainder_end + TxLeadCycles) return;
     waiting = -1;
     for (int c = ClassCount - 1; c >= 0; c--) begin
       if (waiting < 0 && head_certainly_eligible(c, longint'(cycle) - TxLeadCycles)) waiting = c;

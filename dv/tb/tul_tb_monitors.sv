@@ -699,7 +699,9 @@ module tul_tb_monitors (
   task automatic transmit_word();
     int context_index = frag_context;
     bit last = tx_last_o;
-    if ({tx_express_o, tx_start_o, tx_final_o, tx_frame_cnt_o, tx_frag_cnt_o} != frag_sideband)
+    // tx_final_o is read with tx_last_o, so only the other fields are held
+    if ({tx_express_o, tx_start_o, tx_frame_cnt_o, tx_frag_cnt_o} !=
+        {frag_sideband[6:5], frag_sideband[3:0]})
       report($sformatf("sideband changed inside a fragment at cycle %0d", cycle));
     if (!last && tx_keep_o != 4'b1111)
       report($sformatf("tx_keep_o %b on a middle word at cycle %0d", tx_keep_o, cycle));

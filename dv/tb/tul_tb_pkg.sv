@@ -263,6 +263,7 @@ package tul_tb_pkg;
   logic [1:0]      mac_rate_now = 2'd3;
   bit              mac_verified_now;
   int              mac_open_class = -1;  // class of the preempted frame awaiting its remainder
+  longint          mac_remainder_end = -1000;  // cycle of the last word of the last remainder
   bit              dut_in_reset = 1'b1;
   longint          last_reset_release = 0;
 

@@ -40,6 +40,7 @@ module tul_tb_preempt_mon
   localparam longint BoundaryPs    = 4000;  // instants this close to an entry edge are not judged
   localparam longint StableCycles  = 2 * TxLeadCycles + 4;
   localparam longint RefusalShadow = TxLeadCycles + CancelRestartCycles;
+  localparam longint YieldCycles   = 2;     // yield decision to the earliest last word
 
   // CHECK COUNTS
   int unsigned errors;
@@ -265,11 +266,12 @@ module tul_tb_preempt_mon
   endfunction
 
   // TRANSMIT
-  // A reason to yield at a boundary whose last word leaves in cycle `at`
+  // A reason to yield at a boundary whose last word leaves in cycle `at`. The yield is decided in
+  // cycle at - 2 on the sample two cycles before that, and the hold is seen a lead ahead.
   function automatic string yield_reason(input longint at);
     int cls;
-    if (hold_at(instant_ps(at)) == 1) return "a hold";
-    cls = express_waiting_class(at - TxLeadCycles);
+    if (hold_at(instant_ps(at - YieldCycles) + TxLeadCycles * ClockPs) == 1) return "a hold";
+    cls = express_waiting_class(at - 2 * YieldCycles);
     if (cls >= 0) return $sformatf("class %0d express frame 0x%08h", cls,
                                    fr_tag[queue_at(cls, 0)]);
     return "";
@@ -307,20 +309,21 @@ module tul_tb_preempt_mon
     fragment_first   = tx_start_o;
     yield_reported   = 1'b0;
 
-    // The fragment that follows a cut
+    // The fragment that follows a cut, unless a refused first word left the order free
     if (cut_waiting) begin
       cut_waiting = 1'b0;
-      if (tx_express_o) begin
-        express_cuts++;
-        if (cycle != cut_wire_free && last_refusal < cut_wire_free &&
-            cycle > latest_idle_start(tx_data_o))
-          report($sformatf("express frame after a cut starts at %0d, the wire was free at %0d",
-                           cycle, cut_wire_free));
-      end else if (!cut_by_hold) begin
-        report($sformatf("fragment at %0d after a cut is not express and no hold was in force",
-                         cycle));
-      end else begin
-        hold_cuts++;
+      if (last_refusal < cut_wire_free - 1) begin
+        if (tx_express_o) begin
+          express_cuts++;
+          if (!cut_by_hold && cycle != cut_wire_free && cycle > latest_idle_start(tx_data_o))
+            report($sformatf("express frame after a cut starts at %0d, the wire was free at %0d",
+                             cycle, cut_wire_free));
+        end else if (cut_by_hold) begin
+          hold_cuts++;
+        end else begin
+          report($sformatf("fragment at %0d after a cut is not express and no hold was in force",
+                           cycle));
+        end
       end
     end
 
@@ -367,10 +370,18 @@ module tul_tb_preempt_mon
       if (!tx_final_o) begin
         cut_waiting   = 1'b1;
         cut_wire_free = wire_free;
-        cut_by_hold   = hold_at(instant_ps(cycle)) == 1 ||
-                        hold_at(instant_ps(cycle) + TxLeadCycles * ClockPs) == 1;
+        cut_by_hold   = hold_ahead(cycle);
       end
     end
+  endfunction
+
+  // A hold justifies a cut that ends before it, if it comes into force before the frame could
+  // have reached another boundary and cleared the wire.
+  function automatic bit hold_ahead(input longint at);
+    longint reach;
+    reach = TxLeadCycles + wire_cycles(first_fragment_min(), 2'(fragment_rate));
+    for (longint k = 0; k <= reach; k++) if (hold_at(instant_ps(at) + k * ClockPs) == 1) return 1'b1;
+    return 1'b0;
   endfunction
 
   // RESET

@@ -56,6 +56,6 @@ task automatic test_preempt_cut_sizes();
       tb_info($sformatf("rate %0d ADD_FRAG_SIZE %0d: four lengths checked", rate, add_frag));
     end
   end
-  if (u_preempt_mon.boundaries == 0) tb_error("no legal boundary was judged by the monitor");
+  if (u_preempt_mon.express_cuts == 0) tb_error("the monitor saw no cut followed by its express frame");
   finish_test();
 endtask

@@ -98,7 +98,7 @@ task automatic blocking_at(input int rate, input int add_frag);
   // CUTTABLE FRAMES
   worst_cut = 0;
   mac_ready_random(100);
-  for (int i = 0; i < 10; i++) void'(fabric_frame(PreemptClass, 1000, $urandom));
+  for (int i = 0; i < 20; i++) void'(fabric_frame(PreemptClass, 1000, $urandom));
   fabric_wait_idle();
   wait_cycles(40);
   mac_ready_always();

@@ -17,19 +17,16 @@ task automatic test_preempt_gate_never_reopens();
   list_install(CycleNs);
   wait_until_ns(list_change_ns + 1000, 100000);
 
-  // Class 1 closed in every entry of the new list
-  list_entry(0, OpSetGates, 8'hFD, CycleNs);
-  list_install(CycleNs);
-
-  // The remainder must still be waiting at the change time, so express frames hold the wire
-  // from the cut until well after it.
-  wait_until_ns(list_change_ns - 4000, 100000);
+  // Class 1 is cut by a short express frame, and four long ones keep its remainder waiting
+  // while the new list, which closes class 1 in every entry, is requested and takes over.
   from      = frag_total();
   abandoned = u_mac.abandoned_count;
   long_tag  = fabric_frame(PreemptClass, 1500, $urandom);
   void'(fabric_frame(ExpressClass, 60, $urandom));
-  for (int i = 0; i < 3; i++) void'(fabric_frame(ExpressClass, 1500, $urandom));
+  for (int i = 0; i < 4; i++) void'(fabric_frame(ExpressClass, 1500, $urandom));
   wait_preempted(long_tag, 20000);
+  list_entry(0, OpSetGates, 8'hFD, CycleNs);
+  list_install(CycleNs);
   wait_until_ns(list_change_ns + 1000, 100000);
   if (!u_mac.preempted_open || u_mac.preempt_tag != long_tag)
     tb_error("test setup: the remainder was no longer pending at the change time");
@@ -42,7 +39,7 @@ task automatic test_preempt_gate_never_reopens();
     wait_fate(tag, FateLeft, 100000);
   end
   expect_equal("remainders abandoned at the encoder", u_mac.abandoned_count - abandoned, 1);
-  if (fragment_index(long_tag, 1, from) < 0) tb_error("the class 1 frame was never cut");
+  if (fragment_index(long_tag, 0, from) < 0) tb_error("the class 1 frame never started");
   apb_write(RegGateCtrl, 32'd0);
   finish_test();
 endtask

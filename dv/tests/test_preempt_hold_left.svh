@@ -2,8 +2,8 @@
 // new list has no hold or release entry, so its entries carry no hold and class 1 sends again
 // from the change time on.
 task automatic test_preempt_hold_left();
-  localparam int unsigned OldCycleNs = 50000;
-  localparam int unsigned NewCycleNs = 10000;
+  localparam longint OldCycleNs = 50000;
+  localparam longint NewCycleNs = 10000;
   longint      old_change_ns;
   longint      request_ns;
   longint      phase;
@@ -19,8 +19,9 @@ task automatic test_preempt_hold_left();
   // OLD LIST
   list_entry(0, OpHold, 8'hFF, 40000);
   list_entry(1, OpRelease, 8'hFF, 10000);
-  list_install(OldCycleNs);
+  list_install(32'(OldCycleNs));
   old_change_ns = list_change_ns;
+  wait_until_ns(old_change_ns + 1000, 100000);
 
   // NEW LIST, REQUESTED 1 US INTO A HOLD ENTRY
   phase      = (longint'(ptp_ns_now()) - old_change_ns) % OldCycleNs;
@@ -29,8 +30,8 @@ task automatic test_preempt_hold_left();
   from = frag_total();
   for (int i = 0; i < 4; i++) tags[i] = fabric_frame(PreemptClass, 300, $urandom);
   void'(fabric_frame(ExpressClass, 100, $urandom));
-  list_entry(0, OpSetGates, 8'hFF, NewCycleNs);
-  list_install(NewCycleNs);
+  list_entry(0, OpSetGates, 8'hFF, 32'(NewCycleNs));
+  list_install(32'(NewCycleNs));
   phase = (list_change_ns - old_change_ns) % OldCycleNs;
   if (phase >= 40000) tb_error($sformatf("test setup: change time %0d ns is %0d ns into the old cycle",
                                          list_change_ns, phase));

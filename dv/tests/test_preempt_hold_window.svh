@@ -18,10 +18,9 @@ task automatic hold_window_at(input int rate);
   wait_cycles(2 * TxLeadCycles + 8);
   read_register(RegHoldAdvance, advance);
   bound_ns = (longint'(blocking_bound(rate, 0)) * ClockPs + 999) / 1000;
-  if (longint'(advance[15:0]) < bound_ns)
-    tb_error($sformatf("rate %0d: HOLD_ADVANCE is %0d ns, below the blocking bound of %0d ns",
-                       rate, advance[15:0], bound_ns));
-  hold_ns = (advance[15:0] < 32) ? 32 : (int'(advance[15:0]) + 7) / 8 * 8;
+  expect_equal($sformatf("rate %0d HOLD_ADVANCE in ns", rate), longint'(advance), bound_ns);
+  expect_read(RegReleaseAdvance, 32'd0, "RELEASE_ADVANCE");
+  hold_ns = (advance[15:0] < 32) ? 32 : int'(advance[15:0]);
 
   // Class 6 is gated and opens in entry 1, class 1 is strict and held by entries 0 and 1
   list_entry(0, OpHold, 8'hBF, hold_ns);
