@@ -172,10 +172,10 @@ package tul_tb_model_pkg;
   endfunction
 
   // FEATURE COVERAGE
-  // The model covers the gate list, strict and gated mode and inactive preemption. Anything else
-  // that reaches traffic is reported so that a test cannot pass on an unmodelled feature.
+  // The model covers the gate list, strict, gated and CBS modes, and the encoder model and the
+  // preemption monitor cover preemption. Anything else that reaches traffic is reported so that a
+  // test cannot pass on an unmodelled feature.
   function automatic string uncovered_feature(input int cls);
-    if (preempt_en && mac_verified_now) return "preemption active";
     if (cqf_pair[0]) return "CQF pair enabled";
     if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd4)) return "";
     if (class_mode[cls][2:0] != 3'd0 && class_mode[cls][2:0] != 3'd3)
@@ -608,6 +608,9 @@ package tul_tb_model_pkg;
     // rate change can move up to the lead away from the change itself.
     if (longint'(cycle) < mac_last_refusal + CancelRestartCycles) return;
     if (longint'(cycle) <= mac_last_rate_change + TxLeadCycles + CancelRestartCycles) return;
+    // A cut may free the wire shortly before the express frame that caused it, and no other
+    // preemptable frame is sampled until the last word of a preempted frame has left
+    if (mac_open_class >= 0 || longint'(cycle) <= mac_remainder_end + TxLeadCycles) return;
     waiting = -1;
     for (int c = ClassCount - 1; c >= 0; c--) begin
       if (waiting < 0 && head_certainly_eligible(c, longint'(cycle) - TxLeadCycles)) waiting = c;

@@ -576,7 +576,7 @@ module tul_tb_monitors (
     frag_words = 0;
     frag_bytes = 0;
     frag_period = 0;
-    frag_preempt_off = !preempt_enable;
+    frag_preempt_off = !preempt_enable && !frame_open[1];
     frag_sideband = {tx_express_o, tx_start_o, tx_final_o, tx_frame_cnt_o, tx_frag_cnt_o};
 
     // link rates in force between the selection sample and the port time
@@ -589,6 +589,12 @@ module tul_tb_monitors (
       report($sformatf("fragment at cycle %0d starts before the wire is free at cycle %0d",
                        cycle, wire_free));
     frag_context = tx_express_o ? 0 : 1;
+
+    // A preemptable start abandons an unfinished preemptable frame, whose cells the block returns
+    if (tx_start_o && !tx_express_o && frame_open[1]) begin
+      if (frame_class[1] >= 0) returned[frame_class[1]] += frame_cells[1];
+      frame_open[1] = 1'b0;
+    end
     if (tx_start_o) begin
       if (frame_open[frag_context])
         report($sformatf("new frame at cycle %0d while a %s frame is unfinished", cycle,
@@ -609,7 +615,9 @@ module tul_tb_monitors (
   task automatic transmit_word();
     int context_index = frag_context;
     bit last = tx_last_o;
-    if ({tx_express_o, tx_start_o, tx_final_o, tx_frame_cnt_o, tx_frag_cnt_o} != frag_sideband)
+    // tx_final_o is read with tx_last_o, so only the other fields are held
+    if ({tx_express_o, tx_start_o, tx_frame_cnt_o, tx_frag_cnt_o} !=
+        {frag_sideband[6:5], frag_sideband[3:0]})
       report($sformatf("sideband changed inside a fragment at cycle %0d", cycle));
     if (!last && tx_keep_o != 4'b1111)
       report($sformatf("tx_keep_o %b on a middle word at cycle %0d", tx_keep_o, cycle));

@@ -123,6 +123,17 @@ endfunction
 `include "test_config_errors.svh"
 `include "test_reset_cbs_traffic.svh"
 `include "test_config_drop_nowindow.svh"
+`include "test_preempt_common.svh"
+`include "test_preempt_cut_sizes.svh"
+`include "test_preempt_verified_drop.svh"
+`include "test_preempt_status_change.svh"
+`include "test_preempt_ready_low.svh"
+`include "test_preempt_reset.svh"
+`include "test_preempt_hold_window.svh"
+`include "test_preempt_hold_left.svh"
+`include "test_preempt_gate_never_reopens.svh"
+`include "test_preempt_express_blocking.svh"
+`include "test_preempt_random.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -172,6 +183,16 @@ bit   test_done;
 `TUL_TEST_PROCESS(config_errors)
 `TUL_TEST_PROCESS(reset_cbs_traffic)
 `TUL_TEST_PROCESS(config_drop_nowindow)
+`TUL_TEST_PROCESS(preempt_cut_sizes)
+`TUL_TEST_PROCESS(preempt_verified_drop)
+`TUL_TEST_PROCESS(preempt_status_change)
+`TUL_TEST_PROCESS(preempt_ready_low)
+`TUL_TEST_PROCESS(preempt_reset)
+`TUL_TEST_PROCESS(preempt_hold_window)
+`TUL_TEST_PROCESS(preempt_hold_left)
+`TUL_TEST_PROCESS(preempt_gate_never_reopens)
+`TUL_TEST_PROCESS(preempt_express_blocking)
+`TUL_TEST_PROCESS(preempt_random)
 
 task automatic run_test(input string name);
   -> test_start;
