@@ -7,7 +7,7 @@ localparam int OpSetGates = 0;
 localparam int OpHold = 1;
 localparam int OpRelease = 2;
 
-task automatic set_class_mode(input int class_index, input int mode, input bit preemptable);
+task automatic set_mode_preemptable(input int class_index, input int mode, input bit preemptable);
   apb_write(class_register(class_index, RegClassMode), {27'h0, preemptable, 1'b0, 3'(mode)});
 endtask
 
@@ -133,7 +133,7 @@ endtask
 int unsigned list_ctrl [16];
 int unsigned list_interval [16];
 int          list_length;
-longint      list_change_ns;
+longint      preempt_change_ns;
 
 function automatic void list_entry(input int index, input int operation, input int gates,
                                    input int unsigned interval_ns);
@@ -161,14 +161,14 @@ task automatic list_install(input int unsigned cycle_ns);
   wait_cycles(2000);
   read_register(16'h007C, low);
   read_register(16'h0080, high);
-  list_change_ns = longint'({high, low});
+  preempt_change_ns = longint'({high, low});
   tb_info($sformatf("list of %0d entries, cycle %0d ns, change time %0d ns", list_length,
-                    cycle_ns, list_change_ns));
-  if (list_change_ns == 0) tb_error("CHANGE_TIME reads 0 after CONFIG_CHANGE");
+                    cycle_ns, preempt_change_ns));
+  if (preempt_change_ns == 0) tb_error("CHANGE_TIME reads 0 after CONFIG_CHANGE");
   list_length = 0;
 endtask
 
-task automatic wait_until_ns(input longint at_ns, input int timeout_cycles);
+task automatic wait_until_ns_bounded(input longint at_ns, input int timeout_cycles);
   int waited;
   waited = 0;
   while (longint'(ptp_ns_now()) < at_ns && waited < timeout_cycles) begin

@@ -19,7 +19,7 @@ task automatic test_preempt_cut_sizes();
   string       expected;
   tb_set_budget(3000000);
 
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
   for (int rate = 0; rate < 4; rate++) begin
     for (int add_frag = 0; add_frag < 4; add_frag++) begin
 

@@ -122,7 +122,7 @@ endtask
 
 task automatic test_preempt_express_blocking();
   tb_set_budget(4000000);
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
   for (int rate = 3; rate >= 0; rate--)
     for (int add_frag = 0; add_frag < 4; add_frag++) blocking_at(rate, add_frag);
   finish_test();

@@ -9,13 +9,13 @@ task automatic test_preempt_gate_never_reopens();
   int          from;
   tb_set_budget(2000000);
   mac_set_rate(0);
-  for (int c = 0; c < 3; c++) set_class_mode(c, ModeGated, 1'b1);
+  for (int c = 0; c < 3; c++) set_mode_preemptable(c, ModeGated, 1'b1);
   preemption_on(0);
 
   // Every gate open
   list_entry(0, OpSetGates, 8'hFF, CycleNs);
   list_install(CycleNs);
-  wait_until_ns(list_change_ns + 1000, 100000);
+  wait_until_ns_bounded(preempt_change_ns + 1000, 100000);
 
   // Class 1 is cut by a short express frame, and four long ones keep its remainder waiting
   // while the new list, which closes class 1 in every entry, is requested and takes over.
@@ -27,7 +27,7 @@ task automatic test_preempt_gate_never_reopens();
   wait_preempted(long_tag, 20000);
   list_entry(0, OpSetGates, 8'hFD, CycleNs);
   list_install(CycleNs);
-  wait_until_ns(list_change_ns + 1000, 100000);
+  wait_until_ns_bounded(preempt_change_ns + 1000, 100000);
   if (!u_mac.preempted_open || u_mac.preempt_tag != long_tag)
     tb_error("test setup: the remainder was no longer pending at the change time");
 

@@ -13,36 +13,36 @@ task automatic test_preempt_hold_left();
   int          index;
   int          late;
   tb_set_budget(2000000);
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
   preemption_on(0);
 
   // OLD LIST
   list_entry(0, OpHold, 8'hFF, 40000);
   list_entry(1, OpRelease, 8'hFF, 10000);
   list_install(32'(OldCycleNs));
-  old_change_ns = list_change_ns;
-  wait_until_ns(old_change_ns + 1000, 100000);
+  old_change_ns = preempt_change_ns;
+  wait_until_ns_bounded(old_change_ns + 1000, 100000);
 
   // NEW LIST, REQUESTED 1 US INTO A HOLD ENTRY
   phase      = (longint'(ptp_ns_now()) - old_change_ns) % OldCycleNs;
   request_ns = longint'(ptp_ns_now()) - phase + OldCycleNs + 1000;
-  wait_until_ns(request_ns, 100000);
+  wait_until_ns_bounded(request_ns, 100000);
   from = frag_total();
   for (int i = 0; i < 4; i++) tags[i] = fabric_frame(PreemptClass, 300, $urandom);
   void'(fabric_frame(ExpressClass, 100, $urandom));
   list_entry(0, OpSetGates, 8'hFF, 32'(NewCycleNs));
   list_install(32'(NewCycleNs));
-  phase = (list_change_ns - old_change_ns) % OldCycleNs;
+  phase = (preempt_change_ns - old_change_ns) % OldCycleNs;
   if (phase >= 40000) tb_error($sformatf("test setup: change time %0d ns is %0d ns into the old cycle",
-                                         list_change_ns, phase));
+                                         preempt_change_ns, phase));
 
   // Class 1 waits for the change and then leaves like a frame behind an opening gate
-  wait_until_ns(list_change_ns + 20000, 200000);
+  wait_until_ns_bounded(preempt_change_ns + 20000, 200000);
   for (int i = 0; i < 4; i++) expect_equal($sformatf("held frame %0d fate", i), model_fate(tags[i]),
                                            FateLeft);
   index = fragment_index(tags[0], 0, from);
   if (index >= 0) begin
-    release_cycle = first_cycle_at(list_change_ns);
+    release_cycle = first_cycle_at(preempt_change_ns);
     late = int'(frag_port(index) - release_cycle);
     tb_info($sformatf("MEASURED preempt_hold_left: first held frame %0d cycles after the change time, requirement 0 to 2",
                       late));

@@ -30,7 +30,7 @@ task automatic hold_window_at(input int rate);
 
   // The express frame is stored after the previous window has closed, so it waits for the next
   for (int n = 1; n <= 2; n++) begin
-    cycle_start = list_change_ns + longint'(n) * CycleNs;
+    cycle_start = preempt_change_ns + longint'(n) * CycleNs;
     window_ns   = cycle_start + hold_ns;
     backlog_until(PreemptClass, cycle_start - CycleNs + hold_ns + WindowNs + 500, 3);
     from        = frag_total();
@@ -68,8 +68,8 @@ endtask
 
 task automatic test_preempt_hold_window();
   tb_set_budget(2000000);
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
-  set_class_mode(ExpressClass, ModeGated, 1'b0);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(ExpressClass, ModeGated, 1'b0);
   preemption_on(0);
   hold_window_at(3);
   hold_window_at(0);

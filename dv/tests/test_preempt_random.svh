@@ -13,7 +13,7 @@ task automatic test_preempt_random();
     mac_set_rate(rate);
     for (int c = 0; c < ClassCount; c++) begin
       preemptable[c] = (c < 4) != (c == rate || c == 7 - rate);
-      set_class_mode(c, ModeStrict, preemptable[c]);
+      set_mode_preemptable(c, ModeStrict, preemptable[c]);
     end
     preemption_on(int'($urandom % 4));
     cuts          = u_mac.cut_count;

@@ -5,8 +5,8 @@ task automatic test_preempt_ready_low();
   int refused;
   int cuts;
   tb_set_budget(1500000);
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
-  set_class_mode(2, ModeStrict, 1'b1);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(2, ModeStrict, 1'b1);
 
   // REFUSED STARTS AFTER A CUT
   // The express frame's first attempt after the cut and the remainder's first attempt are both

@@ -5,7 +5,7 @@ task automatic test_preempt_reset();
   int from;
   tb_set_budget(600000);
   mac_set_rate(0);
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
   preemption_on(0);
 
   // RESET WITH A FRAME PREEMPTED
@@ -42,7 +42,7 @@ task automatic test_preempt_reset();
   expect_read(class_register(PreemptClass, RegClassMode), 32'd0, "CLASS_MODE after reset");
 
   // Preemption works again, with no trace of the old remainder
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
   wait_cycles(2 * TxLeadCycles + 8);
   from     = frag_total();
   long_tag = fabric_frame(PreemptClass, 600, $urandom);

@@ -6,7 +6,7 @@ task automatic test_preempt_status_change();
   int from;
   tb_set_budget(600000);
   mac_set_rate(0);
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
   preemption_on(0);
 
   // PREEMPTABLE TO EXPRESS WITH A REMAINDER PENDING
@@ -18,7 +18,7 @@ task automatic test_preempt_status_change();
   express_tag = fabric_frame(ExpressClass, 1500, $urandom);
   wait_on_wire(express_tag, 40000);
   if (!u_mac.preempted_open) tb_error("no remainder pending while the long express frame is sent");
-  set_class_mode(PreemptClass, ModeStrict, 1'b0);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b0);
   later_tag = fabric_frame(PreemptClass, 300, $urandom);
   wait_drain(200000);
   expect_sizes("remainder across the status change", long_tag, from, "60 1440");
@@ -32,7 +32,7 @@ task automatic test_preempt_status_change();
   from     = frag_total();
   long_tag = fabric_frame(3, 1500, $urandom);
   wait_on_wire(long_tag, 20000);
-  set_class_mode(3, ModeStrict, 1'b1);
+  set_mode_preemptable(3, ModeStrict, 1'b1);
   later_tag  = fabric_frame(3, 400, $urandom);
   wait_fate(long_tag, FateLeft, 40000);
   wait_on_wire(later_tag, 20000);

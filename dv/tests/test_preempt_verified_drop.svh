@@ -6,7 +6,7 @@ task automatic test_preempt_verified_drop();
   int from;
   tb_set_budget(600000);
   mac_set_rate(0);
-  set_class_mode(PreemptClass, ModeStrict, 1'b1);
+  set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
   preemption_on(0);
 
   // DROP MID-FRAGMENT
