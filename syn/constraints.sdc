@@ -28,8 +28,8 @@ set input_min 35
 set_input_delay -clock clk_i -max $input_max [concat $fabric_in $time_in $mac_in $reset_in]
 set_input_delay -clock clk_i -min $input_min [concat $fabric_in $time_in $mac_in $reset_in]
 
-# The APB bridge decodes psel from the address in the same cycle, and the merge encoder derives
-# tx_ready_i from its own FIFO level, so both arrive later than a plain flop output.
+# The APB bridge decodes psel and steers the transfer fields in the same cycle, and the merge
+# encoder derives tx_ready_i from its own FIFO level, so both arrive later than a flop output.
 set_input_delay -clock clk_i -max [expr {0.50 * $clk_period}] [concat $apb_in $ready_in]
 set_input_delay -clock clk_i -min $input_min [concat $apb_in $ready_in]
 
