@@ -120,8 +120,11 @@ slack, which hold more than about two adder delays of logic:
 - One port path, `penable_i` to `pslverr_o`, +384 ps.
 
 At about 147,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
-will therefore go unit by unit, each unit as the top of its own run from the same config and SDC. The gate engine is over
-the limit on its own and will be split along its submodules.
+will therefore go unit by unit, each unit as the top of its own run from the same config and SDC.
+The gate engine is over the limit on its own, so its executor (with the resync and time-left
+blocks, about 33,000 cells) will be laid out apart from the rest of the engine (about 30,000
+cells with the list RAM). These two figures come from the same flow run with every module above
+1,000 gates kept (`SYNTH_MINIMUM_KEEP_SIZE=1000` in place of the unit list).
 
 ## Known issues
 
