@@ -18,7 +18,7 @@ OUT      ?= build/test
 
 TEST_ARGS = --out $(OUT) --jobs $(JOBS) --timeout $(TIMEOUT) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
 
-.PHONY: help lint filelist-check waiver-check elab test unit mutants model formal clean
+.PHONY: help lint filelist-check waiver-check elab test unit coverage mutants model formal clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(FILELIST) (top $(TOP)), with the waivers in lint/"
@@ -27,6 +27,7 @@ help:
 	@echo "make test            build both testbenches and run dv/tests/regress.list in parallel"
 	@echo "make test TEST=name  one test (SEED=n, SIM=verilator or icarus also work, and on the whole list)"
 	@echo "make unit UNIT=name  the unit testbench dv/unit/name/tb.f (top tb) with rtl/tul_units.f"
+	@echo "make coverage        the regression on Verilator with line and branch coverage of rtl/ (target 90%)"
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
@@ -87,6 +88,14 @@ unit:
 	@test -n "$(UNIT)" || { echo "usage: make unit UNIT=name"; exit 2; }
 	scripts/run_tests.py $(TEST_ARGS) --test unit:$(UNIT)
 
+# COVERAGE
+COVERAGE_DIR := build/coverage
+
+coverage:
+	scripts/run_tests.py --coverage --out $(COVERAGE_DIR) --jobs $(JOBS) --timeout $(TIMEOUT)
+	scripts/coverage_report.py $(COVERAGE_DIR)/verilator/*.dat --info $(COVERAGE_DIR)/merged.info \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt
+
 # MUTANTS
 mutants:
 	scripts/mutant_run.py --jobs $(JOBS) --timeout $(TIMEOUT)
@@ -115,9 +124,10 @@ FORMAL_DIR := build/formal
 
 formal:
 	mkdir -p $(FORMAL_DIR)
+	@# sby resolves the [files] paths from the folder it runs in
 	@for f in formal/*/*.sby; do \
 	  name=$$(basename $$f .sby); \
-	  sby -f --prefix $(FORMAL_DIR)/$$name $$f || exit 1; \
+	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name $$name.sby) || exit 1; \
 	done
 
 # SYNTHESIS

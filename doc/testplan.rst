@@ -78,7 +78,8 @@ id in their first word, which the fabric model makes unique in a run.
      - Release instant and selection lead
    * - words
      - ``tx_keep_o`` is 4'b1111 except on the last word, which has one of the four legal values.
-       The sideband is held through a fragment and, while preemption is inactive, every fragment
+       The sideband other than ``tx_final_o`` is held through a fragment and, while preemption is
+       inactive, every fragment
        is express, starting, final and has both counts 0.
      - Transmit output, Sideband
    * - registers
@@ -94,6 +95,73 @@ id in their first word, which the fabric model makes unique in a run.
        clock edge after ``rst_ni`` rises. An APB access whose setup phase fell in reset may wait
        one cycle more.
      - Reset, Fabric input
+   * - credit
+     - A credit machine per class follows the shaper rules from the port events: the rise while
+       the gate is open and the class has a stored frame, is owed charge or is in debt, the charge
+       of 8 bits per wire byte from two cycles after each first word, the zeroing on an empty
+       queue and on entering or leaving a CBS mode, and the boundary at which a mode or slope
+       write applies. Every cycle the credit of each CBS class must lie within loCredit and
+       hiCredit, every frame of a CBS class must start with credit of at least 0, and every read
+       of CREDIT_HI, CREDIT_LO and CREDIT_HI with equal high halves must match the machine. The
+       allowance is 256 bits plus 20 cycles of the 10 Gb/s increment, because the block sees a
+       stored frame up to 16 cycles after its ``tlast``.
+     - Credit-based shaper and CQF
+   * - CQF
+     - Cycle k of the pair counts the changes between "odd open, even closed" and "even open, odd
+       closed" at the time of day of each cycle. A frame of either pair class goes to the member
+       closed at its start word, or to the one chosen in the last cycle with exactly one closed.
+       It must start in the next cycle in which its member is open, which is k + 1. A gate that
+       closes on a member with a stored frame predicts one CQF_OVERRUN.
+     - CQF
+
+Preemption checks
+~~~~~~~~~~~~~~~~~
+
+The MAC merge encoder model reassembles every preemptable frame from its fragments and hands the
+whole frame to the scoreboard, so a preempted frame is matched and ordered like any other. The
+preemption monitor ``tul_tb_preempt_mon`` follows the same port and keeps its own copy of the hold
+state of the gate list. Both run in every test and only see traffic once preemption is active.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - check
+     - rule checked
+     - rule
+   * - sideband
+     - Express fragments are start, final and have both counts 0. A preemptable start fragment has
+       fragment count 0 and a frame count one above the previous preemptable frame, or 0 after
+       reset. A continuation keeps the frame count, and its fragment count is 0 for the first
+       continuation and then increments modulo 4.
+     - Preemption, Sideband
+   * - fragment sizes
+     - A non-final fragment carries at least 60 + 64 x ``ADD_FRAG_SIZE`` bytes and ends on a word,
+       the final fragment of a cut frame carries at least 60 bytes, and a frame shorter than
+       120 + 64 x ``ADD_FRAG_SIZE`` bytes is never cut.
+     - Preemption
+   * - activity
+     - A preemptable start fragment or a cut needs preemption active within the lead before it.
+       A remainder that is pending when preemption ends is finished with no further cut.
+     - Preemption
+   * - resume and order
+     - A continuation needs a pending frame, no other preemptable frame starts before the
+       remainder, and no express frame of the remainder's class overtakes it. A new start fragment
+       abandons the pending frame only while the gate list is enabled or after a rate change. The
+       encoder model then drops the frame and the model returns its cells.
+     - Preemption
+   * - first legal boundary
+     - A preemptable fragment does not pass a legal boundary while an express frame is waiting or a
+       hold is in force (see the readings below for the instants).
+     - Preemption
+   * - reason for a cut
+     - After a cut the next fragment is the express frame, starting exactly when the wire is free
+       unless its first word is refused, or else a hold is in force.
+     - Preemption
+   * - hold and precedence
+     - No preemptable fragment starts while a hold is in force at its selection instant, or while
+       an express frame was certainly eligible at its selection sample.
+     - Eligibility
 
 Tests
 -----
@@ -184,6 +252,183 @@ inactive. Each ends by draining the block and reading FREE_CELLS = 512 and every
        accepted. Prints ``MEASURED release_timing`` for each case.
      - Store and forward, Release instant
 
+Shaper, CQF, modes and configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests set classes into CBS, CQF member and gated modes, and the credit and CQF monitors
+check them throughout. A window measures a class from its first to its last frame start while
+the class stays backlogged, and counts (D + 24) x 8 bits for every fragment. Its share of the
+port rate is compared with the idle slope, and the test prints ``MEASURED`` with the error and
+fails above 0.1%. With the class alone on the port every start follows its credit back to zero,
+so 40 frames are enough. With competing classes the error is bounded by hiCredit over the window,
+so the bandwidth test runs 10,000 frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 32 18
+
+   * - test
+     - stimulus
+     - checks
+     - rule
+   * - ``cbs_bandwidth``
+     - Classes 6, 5 and 4 in CBS at 0.25, 0.15 and 0.10, strict classes 1 and 0 below them, all
+       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (1,000 on Icarus).
+     - The share of each CBS class within 0.1% of its idle slope, no class starved in the window,
+       the credit monitor active throughout.
+     - Credit-based shaper and CQF
+   * - ``cbs_bandwidth_preempt``
+     - As ``cbs_bandwidth`` with preemption active, the CBS and strict classes preemptable and a
+       124-byte express frame of class 7 every 2,500 cycles.
+     - As ``cbs_bandwidth``, with more fragments than frames.
+     - Credit-based shaper and CQF, Preemption
+   * - ``cbs_rate_negative_credit``
+     - Class 5 at 0.3, backlogged alone. The rate goes 10, 1, 2.5, 5 and 10 Gb/s, each change made
+       while the class is in debt, followed by a credit read.
+     - 40 frames after each change within 0.1% of 0.3 of the new rate.
+     - Credit-based shaper and CQF
+   * - ``cbs_rate_large_slope``
+     - Class 6 at 0.95, backlogged alone, 10 to 1 to 10 Gb/s in debt, then credit reads at every
+       rate.
+     - The share within 0.1% of 0.95 of each rate, every credit read matching the machine.
+     - Credit-based shaper and CQF
+   * - ``cqf_boundary_arrival``
+     - Pair 3 (odd) and 2 (even) with 20 us cycles. Around six boundaries, a 1500-byte frame that
+       starts 600 ns before the boundary, a 1000-byte frame before it and two short frames after.
+     - Every frame leaves in the cycle after the one of its start word, TX_FRAMES per member,
+       CQF_OVERRUN 0.
+     - CQF
+   * - ``cqf_overrun``
+     - 2 us cycles, thirty 60-byte frames of the even class in one cycle, where 29 fit the next.
+     - CQF_OVERRUN of the even member is 1, 29 frames on time and one a cycle late, and the next
+       frame on time again.
+     - CQF
+   * - ``mode_change_queued``
+     - Class 4 strict and backlogged, switched to CBS at 0.25 with frames queued, then back to
+       strict.
+     - The credit reads 0 on entry, the share is 0.25 after the change, and the starts are back
+       to back after the return to strict.
+     - Mode changes
+   * - ``mode_change_negative_credit``
+     - Class 4 in CBS at 0.25, changed in debt to a slope of 0.4, to gated with CBS with the list
+       disabled, and to strict.
+     - The new share after each change, the debt kept into gated with CBS, the credit 0 and the
+       starts back to back after strict.
+     - Mode changes
+   * - ``config_errors``
+     - Refused writes to a running CBS class, to every read-only class register, of CELL_LIMITS,
+       MAX_FRAME, CQF_PAIR and the gate list registers and entries, and unmapped accesses.
+     - PSLVERR, CONFIG_ERROR, ERROR_ADDR and an unchanged read-back for each, and unchanged
+       behaviour: the CBS share, admission under the old reservations, frame checks under the old
+       MAX_FRAME and the pair classes still separate.
+     - Registers
+   * - ``config_reservation_full``
+     - Output stalled, the pool filled to 4 free cells, then a reservation of 8 for class 3. Frames
+       of classes 0, 3 and 6 follow, and after the release a class 0 burst against the
+       reservation.
+     - The fate of every frame and every count as worked out by hand from the admission rule.
+     - Admission
+   * - ``config_drop_nowindow``
+     - Class 3 gated with a 1 us window every 10 us. Frames that fit and frames that cannot fit
+       the window at 10 and at 1 Gb/s.
+     - DROP_NOWINDOW counts each frame that cannot fit, the frames behind it leave, and
+       DROP_REMAINDER stays 0.
+     - Gate control list, Registers
+   * - ``reset_cbs_traffic``
+     - Reset while a class 6 CBS frame is on the wire and class 5 is in debt, with an IDLE_SLOPE
+       write and a start word waiting through the reset.
+     - Both complete in the first ready cycle, every CLASS_MODE, IDLE_SLOPE and credit reads its
+       reset value, and the slope written in that cycle paces class 6 within 0.1%.
+     - Reset, Credit-based shaper and CQF
+
+Preemption tests
+~~~~~~~~~~~~~~~~
+
+These tests run with ``PREEMPT_EN`` set and ``mac_verified_i`` high unless a row says otherwise.
+Class 1 is the preemptable class and class 6 the express class. A test that uses the gate list
+installs it with a base time of 0 and reads the change time back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 32 18
+
+   * - test
+     - stimulus
+     - checks
+     - rule
+   * - ``preempt_cut_sizes``
+     - At every rate and ``ADD_FRAG_SIZE`` 0 to 3, frames of 119, 120, 123 and 124 bytes plus
+       64 x ``ADD_FRAG_SIZE``, each followed by a 60-byte express frame. 10 Gb/s with
+       ``ADD_FRAG_SIZE`` 0 is left out because the express frame is stored too late there.
+     - The exact fragment sizes. The shortest frame goes out whole, the others are cut at the first
+       legal boundary, and one of them leaves a remainder of exactly 60 bytes. The express frame
+       starts at the wire-free cycle of the first fragment.
+     - Preemption
+   * - ``preempt_verified_drop``
+     - At 1 Gb/s, ``mac_verified_i`` falls 50 cycles into a 1500-byte preemptable frame, and in a
+       second part while its remainder waits behind a 1500-byte express frame.
+     - The first frame leaves whole. The remainder goes out as one continuation, and a later frame
+       of its class follows it as an express frame.
+     - Preemption
+   * - ``preempt_status_change``
+     - Class 1 turns express while its remainder waits, and class 3 turns preemptable while one of
+       its express frames is on the wire.
+     - The remainder stays preemptable and the next class 1 frame is express and follows it. The
+       class 3 frame on the wire stays express and whole, and the next one is cut.
+     - Preemption, Requests that meet
+   * - ``preempt_ready_low``
+     - At every rate, the express frame's first attempt after a cut and the remainder's first
+       attempt are refused. Then 200 mixed frames with ``tx_ready_i`` low in 30 percent of the
+       cycles outside fragments.
+     - First fragment, express frame and remainder in that order, two refused starts, every frame
+       whole. Cuts and refusals both happen in the random part.
+     - Transmit output, Preemption
+   * - ``preempt_reset``
+     - Reset while a frame is preempted and a 1500-byte express frame is on the wire, with a CTRL
+       write and a start word queued in reset.
+     - Both complete in the first ready cycle, both frames on the port are flushed, the new frame
+       leaves express, no continuation follows the reset, and a frame is cut again afterwards.
+     - Reset, Preemption
+   * - ``preempt_hold_window``
+     - At 10 and 1 Gb/s a list of a hold entry of ``HOLD_ADVANCE``, a 3 us window for gated
+       class 6 and a release entry, with class 1 kept backlogged with 1500-byte frames.
+     - ``HOLD_ADVANCE`` is the blocking bound in ns rounded up and ``RELEASE_ADVANCE`` is 0,
+       no preemptable fragment starts in the hold
+       or is on the wire when the window opens, and the express frame starts 0 to 2 cycles after
+       the window opens. Prints ``MEASURED preempt_hold_window``.
+     - Gate control list, Preemption
+   * - ``preempt_hold_left``
+     - A list with a 40 us hold entry and a 10 us release entry is replaced, 1 us into the hold,
+       by a list of plain entries, with four class 1 frames waiting.
+     - The frames wait for the change time and the first one starts 0 to 2 cycles after it.
+       Prints ``MEASURED preempt_hold_left``.
+     - Gate control list
+   * - ``preempt_gate_never_reopens``
+     - At 1 Gb/s, gated class 1 is preempted just before a list change that closes it in every
+       entry, while express frames hold the wire across the change. Gated classes 0 and 2 then
+       send six frames.
+     - The remainder is abandoned once, its frame is discarded and its cells return, and every
+       class 0 and 2 frame leaves.
+     - Preemption
+   * - ``preempt_express_blocking``
+     - At every rate and ``ADD_FRAG_SIZE``, a backlog of uncuttable frames of 119 + 64 x
+       ``ADD_FRAG_SIZE`` bytes and then of 1000-byte frames, with 60-byte express frames placed at
+       chosen phases of a preemptable start.
+     - The worst wait behind uncuttable frames equals the bound and the worst wait behind
+       cuttable frames does not exceed it. Prints ``MEASURED express_blocking`` per rate and
+       ``ADD_FRAG_SIZE``.
+     - Preemption
+   * - ``preempt_random``
+     - At every rate, a random ``ADD_FRAG_SIZE``, four preemptable and four express classes, 300
+       frames (60 on Icarus), random fabric gaps and ``tx_ready_i`` low in 10 percent of the cycles
+       outside fragments.
+     - Every frame leaves whole and in order, counters match, and frames are cut at every rate.
+     - Preemption, Store and forward
+
+The express blocking wait of a frame is its port time less the port time it gets on an idle port,
+both counted from its ``tlast`` word. The idle figure is measured twice at the start of each case
+and must not change.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -200,6 +445,44 @@ We count a feature as covered when a test reaches it and checks the result:
 - back-to-back 64-byte frames at full line rate
 - a rate change while frames wait (with a cancelled start) and while the port is idle
 
+Preemption unit testbench
+-------------------------
+
+Until preemption is tested at the top level, ``make unit UNIT=preempt`` runs the real selection and
+preemption controller against stand-ins for the read channels, with the gate state, hold and
+``mac_verified_i`` driven directly. Its monitor reassembles every fragment and checks the word
+order, ``tx_keep_o``, the sideband rules, the minimum fragment and remainder sizes and the shaper
+charge of each fragment. The expected cycles come from the rules of the specification, coded again
+in the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - case
+     - checks
+   * - cut sizes
+     - Frames of 119, 120, 123, 124 and 600 bytes at four rates with an express frame arriving
+       early, mid-frame and too late to cut, a remainder of exactly 60 bytes, and
+       ``ADD_FRAG_SIZE`` 1 to 3. Cut point, express start and resume cycle.
+   * - express blocking
+     - The largest uncut frame started one cycle before the express release instant, at four
+       rates and ``ADD_FRAG_SIZE`` 0 to 3. The wait equals the bound and ``HOLD_ADVANCE`` its value
+       in ns. Prints ``express wait``.
+   * - many cuts
+     - A 1500-byte frame cut six times, so the fragment count wraps.
+   * - hold
+     - Hold ahead of an express window at four rates, hold yield and resume one lead after the
+       release.
+   * - refused resume
+     - ``tx_ready_i`` low at a remainder's planned start. Resume 13 cycles later with every word.
+   * - preemption ending
+     - ``mac_verified_i`` falling mid-fragment and with a remainder pending, and a status change
+       with a remainder pending.
+   * - discard, cut before the close, reset
+     - Longest window exactly enough and 1 ns short, a remainder cut at the last boundary before
+       its close, and a reset with a remainder pending.
+
 Not yet written
 ---------------
 
@@ -208,10 +491,7 @@ These tests wait for their features and are kept out of the regression until the
 - gate list: list change with a base time in the past and in the future, a change written while one
   is pending, a frame that does not fit before its gate closes, cycle time extension, time steps,
   and hold and release entries
-- CBS bandwidth: long-run rate of each CBS class against its idle slope, credit limits and credit
-  reads
-- CQF: alternation of the pair with the gate list and CQF_OVERRUN
-- CBS credit bounds as a monitor on CREDIT_LO and CREDIT_HI reads
+- a preempted remainder discarded for lack of a window, counted in DROP_REMAINDER
 - preemption: fragment sizes with every ADD_FRAG_SIZE, yield at the first legal boundary, frame and
   fragment counts, resumption before any other preemptable frame, and express frames blocking
   preemptable ones under hold
@@ -241,4 +521,20 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - A refused first word occupies no wire time.
 - A frame becomes eligible no earlier than the cycle after its ``tlast`` word, so it never leaves
   within 12 cycles of that word.
+- The credit monitor checks hiCredit only where the interference that the specification assumes
+  holds. A class in strict, gated or CQF mode above a CBS class that has sent a frame since the
+  last reset leaves hiCredit of that class unchecked, and so do refused first words at the
+  transmit port until the credit of the class falls back to 0.
+- A CLASS_MODE or IDLE_SLOPE write takes effect in the shaper in the first cycle with no fragment
+  of the class starting or owing charge. A frame that starts within 64 cycles of the change is not
+  judged by the start check, and the credit bounds are not judged in that time.
+- A frame of a CBS class is taken to have a head frame from the cycle after its ``tlast`` word.
+- A user expects a mode change at the next frame boundary of the class also when the class sends
+  back to back, so ``mode_change_queued`` expects a backlogged strict class to turn CBS at its next
+  frame.
+- CQF_OVERRUN counts once per closing gate, however many frames the member still holds. The tests
+  leave one frame behind, where both readings agree.
+- CQF cycles are counted at the time of day of each clock cycle, without the selection lead.
+- Test frames that must fit a window keep a few cycles of margin, because the window opens between
+  two clock edges and the first word may follow it by up to 2 cycles.
 - Unaligned APB addresses are not checked.

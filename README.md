@@ -49,8 +49,12 @@ Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet a
   validation, compiler, change time by modular reduction, bank swap and copy-back with the list
   lock, cycle-time extension, executor with time left per class, hold and release, step resync.
 - Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
-  closed and saturation.
-- CQF queue choice in enqueue.
+  closed, saturation, mode and slope changes at the class's frame boundary, and CQF overrun
+  events. The lower credit bound is proved (`make formal`).
+- CQF queue choice in enqueue, with the CQF phase kept in every cycle.
+- Preemption controller: cuts at the first legal boundary for an express frame, a hold or a step,
+  resume before any other preemptable frame with a cut before the close, sideband counts, remainder
+  discard, status changes only on an idle class, and `HOLD_ADVANCE` (`make unit UNIT=preempt`).
 
 ## Running
 
@@ -74,7 +78,7 @@ The design builds and tests from this repository alone.
 | 64-byte line rate at 10 Gb/s | one frame every 21 cycles | 1,200 frames, every gap 21 cycles | `make test TEST=line_rate_64` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | gate accuracy | first word within 2 cycles | not measured | none yet |
-| express blocking | bound plus one gap | not measured | none yet |
+| express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
 | list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
@@ -130,17 +134,28 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Features not built yet:
 
+- Preemption is tested only in its unit testbench, with stand-ins for selection inputs, the gate
+  engine and the read channels. No top-level preemption test exists yet, and the encoder model
+  still expects `tx_final_o` to be held through a fragment, while the specification now gives it
+  on the last word only. The Murphi model of the fragment stream exists, and the model of the
+  controller pipeline does not.
+- The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
+  bytes it was planned with.
 - Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
   counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
   frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
   fragment stream exists, and the model of the controller pipeline does not.
+- The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
+  in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
+  `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
+  The express blocking bound they measure against is the test plan's reading, because the
+  specification does not give it in cycles yet.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
 - A head frame that cannot fit the longest window of its class is not dropped, because the
   compiler does not record the longest window yet, so one such frame still blocks its class.
-- A preempted remainder with no usable window is not discarded (preemption is not built).
-- `CQF_OVERRUN` is not driven and reads 0.
+- The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
   through `tul_enqueue` and back has 177 ps of slack there and is likely to fail once wires are
@@ -153,6 +168,9 @@ Deviations and weaknesses:
 
 - The gate engine sees an admin register write only as a change of value, so rewriting the same
   value does not cancel a pending change as the specification says. Window writes always cancel.
+- A frame offered by one selector while its class's express or preemptable status is still
+  changing is refused until the class is idle, and that selector offers no other class meanwhile,
+  for at most one frame time of the class.
 - The change-time margin for a frame on the wire uses the largest allowed frame (2,048 bytes at
   1 Gb/s) rather than the `MAX_FRAME` register, which is stronger than required.
 - The gate exclusion proof is bounded at depth 22, which covers about 5 steps after a list change
@@ -169,6 +187,12 @@ Deviations and weaknesses:
   about 14 minutes and 7.6 GB). m025 and m029 are equivalent by analysis without a proof, and m028
   survives because it only moves the end of the copy-back by a cycle, which the specification does
   not fix.
+- The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
+  frame boundary. A change into a gated mode can therefore close the gate under a frame of that
+  class that is reserved or on the wire. The specification tells software to make that change
+  with the class empty or the gate list disabled.
+- Only the lower credit bound is proved. The upper bound rests on the interference that the
+  specification assumes and is not proved or checked by a unit test.
 - If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that
   the change would have cut, the executor can load the stale cut plan and report a time left that
   is too small for about 4 cycles. This is on the safe side and has not been simulated.
