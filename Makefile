@@ -31,7 +31,7 @@ help:
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
-	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 8 minutes)"
+	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 9 minutes)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"

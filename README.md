@@ -82,7 +82,7 @@ The design builds and tests from this repository alone.
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
 | list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +177 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +75 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 ### Synthesis
 
@@ -95,30 +95,32 @@ a report that is missing or cannot be parsed.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 7,077 | |
-| buffer manager | 29,648 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 56,973 | 8 `fakeram7_256x256` |
-| shaper | 23,114 | |
+| enqueue | 6,798 | |
+| buffer manager | 29,684 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 57,715 | 8 `fakeram7_256x256` |
+| shaper | 23,257 | |
 | selection | 6,005 | |
-| preemption controller | 5,153 | |
+| preemption controller | 4,947 | |
 | register file | 18,935 | |
 | top level | 5 | |
-| total | 146,910 | 20 |
+| total | 147,346 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +177 ps | 0 of 24,045 |
-| hold | BC | +14 ps | 0 of 24,045 |
+| setup | WC | +75 ps | 0 of 24,048 |
+| hold | BC | +14 ps | 0 of 24,048 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 1,220 endpoints, worst +177 ps. The admission decision in `tul_enqueue` runs
+- Buffer manager, 1,220 endpoints, worst +75 ps. The admission decision in `tul_enqueue` runs
   from the held-cell counts to `alloc_req_o` in about 1.75 ns, and the buffer manager uses the
-  request in the same cycle for its counters, class queues, free list and descriptor RAM address.
-- Preemption controller, 153 endpoints, worst +728 ps, all from `tx_ready_i`, which the
+  request in the same cycle for its counters, class queues, free list and descriptor RAM address
+  (63 cells in all). An earlier run on the same logic of these two units gave +177 ps, so the
+  mapping alone moves this path by about 100 ps.
+- Preemption controller, 174 endpoints, worst +720 ps, all from `tx_ready_i`, which the
   constraints let arrive at half the period.
 - Register file, 55 endpoints, worst +677 ps, from `paddr_i` into the reservation total check.
 - One port path, `penable_i` to `pslverr_o`, +384 ps.
@@ -158,7 +160,7 @@ Features not built yet:
 - The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
-  through `tul_enqueue` and back has 177 ps of slack there and is likely to fail once wires are
+  through `tul_enqueue` and back has 75 ps of slack there and is likely to fail once wires are
   added.
 - `make pnr` does not exist yet. `syn/constraints.sdc` names only the top-level ports, so it
   cannot yet constrain a unit laid out on its own.
