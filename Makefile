@@ -123,7 +123,8 @@ FORMAL_DIR := build/formal
 
 formal:
 	mkdir -p $(FORMAL_DIR)
+	@# sby reads the [files] paths from the current folder, so each proof runs in its own
 	@for f in formal/*/*.sby; do \
 	  name=$$(basename $$f .sby); \
-	  sby -f --prefix $(FORMAL_DIR)/$$name $$f || exit 1; \
+	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name $$name.sby) || exit 1; \
 	done

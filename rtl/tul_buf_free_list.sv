@@ -305,10 +305,12 @@ module tul_buf_free_list
   cell_count_t pool_cells;
 
   always_comb begin
+    chain_t entry;
     pool_cells = cell_count_t'(NumCells) - fill_q + cell_count_t'(prefetch_count_q) + list_count_q;
     for (int unsigned i = 0; i < ReturnDepth; i++) begin
+      entry = return_q[return_rd_q+ReturnPtrWidth'(i)];
       if ((ReturnPtrWidth + 1)'(i) < return_count_q) begin
-        pool_cells = pool_cells + cell_count_t'(return_q[return_rd_q+ReturnPtrWidth'(i)].count);
+        pool_cells = pool_cells + cell_count_t'(entry.count);
       end
     end
   end

@@ -65,6 +65,32 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
+  // CLASS ORDER WATCH
+  // The proof's watch of two consecutive frames of a class, armed at random commits
+  logic order_arm;
+  logic [Classes-1:0] order_pop;
+  cell_t order_head_cell[Classes];
+
+  for (genvar c = 0; c < Classes; c++) begin : g_order
+    assign order_pop[c] = dut.queue_pop[c];
+    assign order_head_cell[c] = dut.head_cell[c];
+  end
+
+  always @(negedge clk) order_arm <= ($urandom_range(0, 3) == 0);
+
+  fv_order_watch #(
+      .Classes(Classes)
+  ) u_order_watch (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .arm_i       (order_arm),
+      .push_i      (dut.queue_push.valid),
+      .push_class_i(dut.queue_push.tclass),
+      .push_cell_i (dut.queue_push.cell_id),
+      .pop_i       (order_pop),
+      .head_cell_i (order_head_cell)
+  );
+
   // PHASES
   localparam int PhaseFill = 0;
   localparam int PhaseOverflow = 1;

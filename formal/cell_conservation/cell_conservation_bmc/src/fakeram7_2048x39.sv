@@ -1,0 +1,29 @@
+// Simulation model of the 2048-word by 39-bit fakeram7 single-port macro.
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  `include "tul_assert.svh"
+
+  // No initial value, as in the macro
+  logic [38:0] mem[2048];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `TUL_ASSERT(AccessKnown, ce_in |-> !$isunknown({we_in, addr_in}), clk, 1'b1)
+
+endmodule

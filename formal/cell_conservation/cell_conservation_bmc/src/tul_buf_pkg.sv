@@ -1,0 +1,40 @@
+// Types shared by the buffer manager and its submodules.
+package tul_buf_pkg;
+
+  import tul_pkg::*;
+
+  // FRAME GEOMETRY
+  localparam int unsigned FrameCellsWidth = 5;  // 1 to 16 cells
+  localparam int unsigned FrameRowsWidth = 7;  // 1 to 64 rows
+
+  typedef logic [FrameCellsWidth-1:0] frame_cells_t;
+  typedef logic [FrameRowsWidth-1:0] frame_rows_t;
+
+  // A chain of cells handed back to the free pool
+  typedef struct packed {
+    logic         valid;
+    cell_t        first;
+    cell_t        last;
+    frame_cells_t count;
+  } chain_t;
+
+  typedef struct packed {
+    logic  valid;
+    cell_t cell_id;
+  } link_req_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [RowAddrWidth-1:0] addr;
+  } row_req_t;
+
+  // Frame handed from the enqueue side to its class queue
+  typedef struct packed {
+    logic   valid;
+    class_t tclass;
+    cell_t  cell_id;
+    cell_t  last_cell;
+    len_t   length;
+  } queue_push_t;
+
+endpackage
