@@ -305,7 +305,10 @@ module tul_buf_free_list
   cell_count_t pool_cells;
 
   always_comb begin
+    // Only the count of each entry is summed
+    /* verilator lint_off UNUSEDSIGNAL */
     chain_t entry;
+    /* verilator lint_on UNUSEDSIGNAL */
     pool_cells = cell_count_t'(NumCells) - fill_q + cell_count_t'(prefetch_count_q) + list_count_q;
     for (int unsigned i = 0; i < ReturnDepth; i++) begin
       entry = return_q[return_rd_q+ReturnPtrWidth'(i)];
