@@ -117,8 +117,56 @@ returns to the free list when its final word is transferred. A cancelled reserva
 frame at the head. A channel may hold a started frame and one reserved frame behind it, because at
 10 Gb/s the next frame is reserved while the current one is still on the wire.
 
+The queue keeps the first cell, the last cell and the length of every frame (the descriptor of a
+frame holds these for the frame behind it), so a whole chain can go back to the free list in one
+step without walking its links. Besides the return after the final word, two paths use this:
+
+- Head drop. Selection's drop pulse marks the class, and ``head_o`` shows the class empty from the
+  next cycle. The frame leaves its queue as soon as the frame behind it is known, one class per
+  cycle, and only while the return queue of the free list has room for a return on every port. A
+  drop of all eight heads at once needs a cycle per class plus the second-frame refills in flight,
+  which the specification bounds at 32 cycles.
+- Channel discard. The started frame at the front of a read channel is closed. Its rows in the
+  FIFO are skipped at the read side, a row or link read still in flight for it is ignored when it
+  returns, and a frame reserved behind it becomes the front frame.
+
+The free list therefore takes up to four returns in a cycle: an abort, one from each read channel
+and a head drop. Its return queue holds 8 chains, and a head drop waits while more than 4 are
+queued.
+
 Cells are conserved: free cells plus the cells held by frames in reception, in the queues and on the
-wire always make 512. The buffer manager asserts this every cycle.
+wire always make 512. The buffer manager asserts this every cycle. It also asserts that the free
+pool (the cells the fill counter has not handed out, the prefetch, the linked list and the return
+queue) holds exactly the free count plus one cell for each allocation request still waiting.
+
+We prove two properties of the buffer manager at 4 classes with ``make formal``. The harness drives
+legal enqueue and transmit traffic from free inputs: one frame in reception at a time with 1 to 3
+cells, and any mix of commits, aborts, reservations, starts, cancels, word reads, discards and head
+drops. The data macros return free values, because no property depends on the data. Both proofs
+are bounded, and a 1-cell frame takes about 12 cycles from its first cell request to the return of
+its chain, so each depth covers several overlapping frame lifetimes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - proof
+     - property
+     - depth
+     - run time
+   * - cell conservation
+     - the counters sum to 512, the free pool holds the free count plus the waiting requests, and
+       each class's held count equals a count kept from the port traffic alone
+     - 14 cycles
+     - 10 minutes
+   * - class order
+     - of two consecutive frames of one class, picked at their commit, the second never leaves
+       its queue (start or head drop) before the first
+     - 20 cycles
+     - see README
+
+The same checks run as concurrent assertions in the unit testbench: ``Conservation`` and
+``FreePool`` in the buffer manager, and the order watch of the proof armed at random commits.
 
 Selection and the lead
 ----------------------
@@ -156,6 +204,24 @@ A frame that arrives early waits in the channel FIFO, so arbitration jitter neve
 The reservation is cancelled, and the frame stays at its head, if ``tx_ready_i`` is low at the
 planned start, the link rate changes inside the lead, or a time step is seen inside the lead.
 
+Stage 1 also makes the head drop decision, with a second fit compare against the longest window of
+the class. A frame that may still become a reservation is left alone: a class eligible in the
+previous sample, or picked from the sample before that, is not dropped. A dropped class is masked
+for one sample, because ``head_o`` still shows the frame until the buffer manager has registered
+the drop. One drop is issued per cycle, the highest class first.
+
+The cycle model of the controller pipeline settled two rules that the plan left implicit:
+
+- A class stays masked from selection after its start or cancel until its new head is shown at the
+  selection input. The controller holds the class busy for 3 cycles against 2 cycles from the start
+  to ``head_o``. The model reserves a frame that has already left when the mask is shorter than
+  that latency minus one.
+- After a cut, only the remainder may be reserved on the preemptable side, and this is checked at
+  the reservation as well as at the sample. A candidate of another preemptable class sampled before
+  the cut reaches the controller up to two cycles after it and would otherwise start ahead of the
+  remainder. The controller refuses a new preemptable frame while a remainder is pending or a cut
+  is decided in the same cycle.
+
 Wire tracking
 -------------
 
@@ -189,3 +255,40 @@ Invariants
 
 The preemptable invariants (yield at the first legal boundary, minimum fragment size) and the
 credit bounds belong to the preemption controller and the shaper and are listed in the test plan.
+
+Protocol models
+---------------
+
+``make model`` runs two Murphi models with Rumur's own deadlock check. In each, a finished round
+starts a fresh one, so the only legitimate end state has a successor and any other state without
+one is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - model
+     - scope
+     - states
+     - run time
+   * - ``preempt_stream``
+     - fragments between the controller and the encoder: five preemptable frames, two express
+       frames, two hold windows and a loss of verification
+     - 107,222
+     - under 1 s
+   * - ``preempt_pipeline``
+     - the controller cycle by cycle: both selection stages, the reservation, the lead countdown,
+       the start, the cut decision at every word, resume, hold, and cancels for ``tx_ready_i`` low,
+       a rate change and a step, with one express and two preemptable classes
+     - 457,137
+     - 14 s
+
+The pipeline model checks that only one channel is booked for the wire, that a start always finds
+the wire free and takes the frame at the head of its class, that no preemptable frame starts while
+a remainder is pending, the frame and fragment counts, the minimum fragment, per-class order and
+reassembled length at the encoder, and the express wait against its bound while no cancel, step,
+rate change or hold occurs. It found the stale preemptable candidate above, which the controller
+already refuses. It is scaled down: a lead of 4 cycles, fragments of at least 2 words, a gap of 1
+cycle and one word per cycle. It leaves out gates and time left, the fit rule, the shapers, the
+lower rates' slot spacing, a loss of verification, status changes and the remainder discard. Hold
+is taken as the value for the transmit instant, so the model checks no timing of hold itself.

@@ -129,8 +129,11 @@ Second reading
        blocks its class forever.
      - high
      - The compiler records each class's longest window, and a head frame that cannot fit it at the
-       current rate is dropped and counted. Not built yet.
-     - Not written yet: a 1,500-byte frame in a 1 us window.
+       current rate is dropped and counted. Selection issues the drop and the buffer manager returns
+       the frame's chain without reading it.
+     - ``tx_select`` unit testbench (the window boundary at every rate, and drops against
+       candidates in flight) and ``buffer_mgr`` unit testbench (random head drops). Not written
+       yet: a 1,500-byte frame in a 1 us window at the top level.
    * - S3
      - A hold left by the old list, or kept across a time step, blocks preemptable traffic forever or
        leaves a protected window without its hold.
@@ -151,8 +154,10 @@ Second reading
      - A preempted remainder whose gate never reopens stops every preemptable class.
      - high
      - A remainder with no usable window is discarded and counted, and the encoder treats the next
-       start fragment as abandoning it. Not built yet.
-     - Not written yet: list change that never reopens a preempted class.
+       start fragment as abandoning it. The buffer manager closes the started frame in its read
+       channel and returns its chain in one step.
+     - ``buffer_mgr`` unit testbench (random discards, some with a frame reserved behind). Not
+       written yet: list change that never reopens a preempted class.
    * - S6
      - A pending change cannot be cancelled, so a time step far back locks scheduling out for a day.
      - high

@@ -251,6 +251,13 @@ A frame becomes eligible for transmission no later than 16 cycles after its ``tl
 accepted (``StoreLatencyMax``). Frames of one class leave in the order their ``tlast`` words were
 accepted. A dropped frame never leaves.
 
+A queued frame can also be removed without being sent, by a head drop (see Eligibility) or by the
+transmit path discarding a preempted remainder. Its cells return to the free pool in one step and
+its data is not read again. A frame dropped at the head of its class is hidden from selection from
+the second cycle after the sample that dropped it, and its cells are free no more than 32 cycles
+after that sample. The cells of a discarded remainder are free in the cycle after the transmit path
+ends it.
+
 Transmit output
 ---------------
 
@@ -333,6 +340,31 @@ A class's head frame is eligible when, at the transmit instant:
 
 Among eligible classes the highest class number wins (class 7 has the highest priority). Express
 and preemptable classes are chosen separately when preemption is active.
+
+A head frame that no window of its class can hold is dropped, so that it does not block the frames
+behind it. At the selection sample of cycle t, the head frame of class c with D fabric bytes is
+dropped when all of these hold:
+
+- (8 + D + 4) byte times at the link rate of cycle t are longer than the longest open window of
+  class c in the operational list, as the gate engine reports it for that sample (in ns, saturated
+  at 2^18 - 1),
+- the frame is not eligible at t, was not eligible at the sample of cycle t - 1, and was not the
+  candidate chosen from the sample of cycle t - 2,
+- its class has no reserved frame and had no start or cancelled start in the three cycles before t.
+
+Classes without gating, and every class while the gate list is disabled, see a saturated window and
+never drop. At most one frame is dropped per cycle, the highest class first, and the others follow
+in later samples. The drop is reported in cycle t + 1 with reason ``DropNoWindow`` and counted
+against class c. The requests that can meet a head drop are settled as follows:
+
+- A reservation never takes a frame that is being dropped. A frame in the two selection stages or
+  reserved is not dropped, and a class is not eligible in the cycle after its drop.
+- A commit of the class's next frame in the same cycle queues behind the dropped frame. It becomes
+  the head once the drop has removed it and is judged on its own length from then on.
+- An abort or a fabric drop only returns cells of a frame in reception. The free pool takes an
+  abort, a return from each read channel and a head drop in the same cycle.
+- A rate change counts from the sample in which the new rate is seen. A frame dropped at a low rate
+  stays dropped if the rate rises again.
 
 Sideband
 ~~~~~~~~

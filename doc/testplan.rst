@@ -216,6 +216,12 @@ These tests wait for their features and are kept out of the regression until the
   fragment counts, resumption before any other preemptable frame, and express frames blocking
   preemptable ones under hold
 - time steps inside the lead, which cancel a planned start
+- a preemptable frame of class 1 sampled one or two cycles before class 2's frame is cut for an
+  express frame: class 2's remainder leaves before any class 1 frame
+- a frame of one class starting or cancelled (``tx_ready_i`` low) while the next frame of that class
+  waits: each reservation takes the frame then at the head, and no frame leaves twice
+- head drop: a frame longer than every window of its class at the current rate is counted as
+  ``DropNoWindow`` and never leaves, and the frames behind it leave; the same after a rate drop
 
 Readings of the specification
 -----------------------------

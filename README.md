@@ -59,7 +59,7 @@ make lint     # Verilator -Wall and slang on the shipped build
 make elab     # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make test     # unit and top-level tests on Verilator and Icarus
 make mutants  # one-line faults against their tests
-make model    # Murphi model of the preemptable fragment stream (outside CI)
+make model    # Murphi models of the fragment stream and the controller pipeline (outside CI)
 make formal   # SymbiYosys proofs (outside CI)
 ```
 
@@ -85,19 +85,21 @@ Features not built yet:
 
 - Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
   counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
-  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
-  fragment stream exists, and the model of the controller pipeline does not.
+  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
-- A head frame that cannot fit the longest window of its class is not dropped, because the
-  compiler does not record the longest window yet, so one such frame still blocks its class.
-- A preempted remainder with no usable window is not discarded (preemption is not built).
+- Head drop is built in selection and the buffer manager and tested in their unit testbenches,
+  but no top-level test makes a frame longer than every window of its class. The bound of 32
+  cycles from a head drop to the return of its cells is argued from the design. The unit
+  testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
 - `CQF_OVERRUN` is not driven and reads 0.
 - Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
   delays (planner, fetch calculation and resync load) and the enqueue admission decision is an
   estimated 1.5 adder delays, none of them checked by a timing tool.
-- Coverage, and proofs other than gate exclusion, are not set up.
+- The cell conservation and class order proofs are bounded, at 14 and 20 cycles (see the design
+  notes). Neither is a k-induction proof: an induction run of the counter sum alone did not finish
+  in 10 minutes, because the step case needs invariants over the whole queue state.
 
 Deviations and weaknesses:
 
