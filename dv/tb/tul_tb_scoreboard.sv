@@ -3,6 +3,7 @@
 package tul_tb_scoreboard_pkg;
   import tul_tb_pkg::*;
   import tul_tb_model_pkg::*;
+  import tul_tb_gate_model_pkg::*;
 
   localparam int StatDepth = 1 << 14;
   localparam int GapDepth  = 1 << 16;
@@ -39,6 +40,12 @@ package tul_tb_scoreboard_pkg;
   function automatic string frame_name(input int frame);
     return $sformatf("tag 0x%08h class %0d length %0d",
                      fr_tag[frame], fr_class[frame], fr_len[frame]);
+  endfunction
+
+  // An express frame may pass a preemptable class, and any class with a preempted frame pending
+  function automatic bit express_passes(input int waiting);
+    return ev_tx_express && preempt_en && mac_verified_now &&
+           (class_mode[waiting][4] || waiting == mac_open_class);
   endfunction
 
   // A whole frame whose final word was transferred in this cycle
@@ -114,7 +121,8 @@ package tul_tb_scoreboard_pkg;
     // Strict priority over frames eligible in the same sample
     if (!after_refusal && fragments == 1) begin
       for (int c = ClassCount - 1; c > cls; c--) begin
-        if (head_certainly_eligible(c, longint'(port_time) - TxLeadCycles)) begin
+        if (head_certainly_eligible(c, longint'(port_time) - TxLeadCycles) &&
+            !express_passes(c)) begin
           head = queue_at(c, 0);
           tb_error($sformatf("frame %s sent at %0d ahead of %s, eligible since %0d",
                              frame_name(frame), port_time, frame_name(head),
@@ -149,6 +157,7 @@ package tul_tb_scoreboard_pkg;
       end
     end
     if (missing > 20) tb_error($sformatf("%0d frames never left in total", missing));
+    gm_final_check();
   endfunction
 
 endpackage
