@@ -63,7 +63,7 @@ make lint     # Verilator -Wall and slang on the shipped build
 make elab     # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make test     # unit and top-level tests on Verilator and Icarus
 make mutants  # one-line faults against their tests
-make model    # Murphi model of the preemptable fragment stream (outside CI)
+make model    # Murphi models of the fragment stream and the controller pipeline (outside CI)
 make formal   # SymbiYosys proofs (outside CI)
 make synth    # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 ```
@@ -139,14 +139,12 @@ Features not built yet:
 - Preemption is tested only in its unit testbench, with stand-ins for selection inputs, the gate
   engine and the read channels. No top-level preemption test exists yet, and the encoder model
   still expects `tx_final_o` to be held through a fragment, while the specification now gives it
-  on the last word only. The Murphi model of the fragment stream exists, and the model of the
-  controller pipeline does not.
+  on the last word only.
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
   bytes it was planned with.
 - Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
   counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
-  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
-  fragment stream exists, and the model of the controller pipeline does not.
+  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0.
 - The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
   in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
   `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
@@ -155,8 +153,10 @@ Features not built yet:
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
-- A head frame that cannot fit the longest window of its class is not dropped, because the
-  compiler does not record the longest window yet, so one such frame still blocks its class.
+- Head drop is built in selection and the buffer manager and tested in their unit testbenches,
+  but no top-level test makes a frame longer than every window of its class. The bound of 32
+  cycles from a head drop to the return of its cells is argued from the design. The unit
+  testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
 - The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
@@ -164,7 +164,9 @@ Features not built yet:
   added.
 - `make pnr` does not exist yet. `syn/constraints.sdc` names only the top-level ports, so it
   cannot yet constrain a unit laid out on its own.
-- Coverage, and proofs other than gate exclusion, are not set up.
+- The cell conservation and class order proofs are bounded, at 14 and 20 cycles (see the design
+  notes). Neither is a k-induction proof: an induction run of the counter sum alone did not finish
+  in 10 minutes, because the step case needs invariants over the whole queue state.
 
 Deviations and weaknesses:
 
