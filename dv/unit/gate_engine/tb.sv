@@ -332,6 +332,9 @@ module tb;
     return value > LeftMax ? LeftMax : value;
   endfunction
 
+  // Icarus runs a shorter sequence, see the test list at the end
+  bit short_run = 1'b0;
+
   // CHECKS ON EVERY CYCLE
   // A cancel in cycle x reaches the outputs in cycle x + CancelLatency, like a swap.
   localparam longint unsigned CancelLatency = 5;
@@ -1197,7 +1200,6 @@ module tb;
   endtask
 
   string only;
-  bit short_run = 1'b0;
 
   initial begin
     gate_cfg = '0;
