@@ -1173,6 +1173,73 @@ module tb;
     for (int k = 1; k <= 8; k++) change_near_boundary(1'b1, k);
   endtask
 
+  // SECOND READING CASES
+  // A change requested 2 us before a boundary of a 10 us list with a past base time lands on the
+  // first boundary that leaves a frame of the largest size room to finish.
+  task automatic test_change_after_long_frame();
+    longint signed base;
+    $display("test: change requested just after a long frame could have started");
+    set_entry(0, 8'h0E, 2'd0, 2500);
+    set_entry(1, 8'hF1, 2'd0, 2500);
+    set_entry(2, 8'h0F, 2'd0, 2500);
+    set_entry(3, 8'hF0, 2'd0, 2500);
+    write_list(4);
+    base = now_instant() + 2_000 - 10_000 * 50;
+    set_admin(4, 10_000, 0, base);
+    request_change(1'b1);
+    if (m_change < now_instant() + 16_544 - 30 * 4) fail("change time inside the frame margin");
+    wait_change_done(4);
+    run_ns(12_000);
+  endtask
+
+  // The hold of entry 0 must not outlive its list, and a step onto a plain entry after a hold
+  // entry must find the hold in force.
+  task automatic test_hold_across_change_and_step();
+    longint signed start;
+    $display("test: hold across a list change and a time step");
+    set_entry(0, 8'hFF, 2'd1, 4000);
+    set_entry(1, 8'h0F, 2'd0, 4000);
+    set_entry(2, 8'hF0, 2'd2, 4000);
+    set_entry(3, 8'h3C, 2'd0, 4000);
+    write_list(4);
+    set_admin(4, 16_000, 0, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(4);
+    run_ns(20_000);
+    jump(3_000);
+    run_ns(10_000);
+    loose_until = 0;
+    start = boundary_after(30_000);
+    set_entry(0, 8'h55, 2'd0, 3000);
+    set_entry(1, 8'hAA, 2'd0, 5000);
+    write_list(2);
+    set_admin(2, 8000, 0, start + 1_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(20_000);
+  endtask
+
+  // A change set a day ahead by a time step can be replaced before its swap.
+  task automatic test_replace_after_step_back();
+    $display("test: pending change a day away after a step back, replaced");
+    set_entry(0, 8'h96, 2'd0, 3000);
+    set_entry(1, 8'h69, 2'd0, 3000);
+    write_list(2);
+    set_admin(2, 6000, 0, now_instant() + 1_000_000_000);
+    request_change(1'b0);
+    m_pend = 3;
+    jump(-64'sd86_400_000_000_000);
+    repeat (20) @(negedge clk);
+    loose_until = now_instant() + 1_500;
+    run_ns(5_000);
+    loose_until = 0;
+    if (!gate_status.config_pending || gate_status.list_locked) fail("change not pending and open");
+    set_admin(2, 6000, 0, now_instant() + 30_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(15_000);
+  endtask
+
   task automatic test_reset_mid_schedule();
     $display("test: reset in the middle of a schedule");
     check_gates = 1'b0;
@@ -1246,6 +1313,9 @@ module tb;
     test_same_value_cancel();
     test_release_cycle();
     test_boundary_changes();
+    test_change_after_long_frame();
+    test_hold_across_change_and_step();
+    test_replace_after_step_back();
     if (!short_run) test_long_entries();
     test_steps_long_entries();
     if (!short_run) test_full_list();
