@@ -58,9 +58,9 @@ waiver-check:
 
 # ELABORATION
 # The fakeram7 models are left out here and each macro is read as a blackbox from its ASAP7
-# Liberty file, as synthesis sees it, so the models' port names are checked against the macros.
+# Liberty file, as synthesis sees it, so the wrappers' port names are checked against the macros.
 ELAB_DIR   := build/elab
-MACRO_LIBS  = $(patsubst rtl/macros/%.sv,$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib,$(shell grep '^rtl/macros/' $(FILELIST)))
+MACRO_LIBS  = $(patsubst rtl/macros/%.sv,$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib,$(shell grep '^rtl/macros/fakeram7_[0-9]' $(FILELIST)))
 ELAB_SCRIPT = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
   read_slang -f $(ELAB_DIR)/elab.f --top $(TOP); \
   hierarchy -check -top $(TOP); proc; opt_clean; flatten; opt_clean; \

@@ -3,6 +3,7 @@ rtl/tul_pkg.sv
 rtl/tul_buf_pkg.sv
 rtl/tul_gate_pkg.sv
 rtl/tul_reset_sync.sv
+rtl/macros/fakeram7_model.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv

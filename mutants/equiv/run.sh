@@ -65,7 +65,7 @@ for id in "${ids[@]}"; do
 
   # MACROS AS BLACKBOXES
   : > "$work/macros.ys"
-  for model in rtl/macros/*.sv; do
+  for model in rtl/macros/fakeram7_[0-9]*.sv; do
     lib="$FLOW_HOME/platforms/asap7/lib/NLDM/$(basename "$model" .sv).lib"
     if [ ! -f "$lib" ]; then
       echo "equiv $id: $lib is missing"

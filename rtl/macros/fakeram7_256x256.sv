@@ -1,4 +1,4 @@
-// Simulation model of the 256-word by 256-bit fakeram7 single-port macro.
+// Simulation wrapper named like the ASAP7 fakeram7_256x256 macro.
 module fakeram7_256x256 (
     input  logic         clk,
     input  logic         ce_in,
@@ -8,22 +8,16 @@ module fakeram7_256x256 (
     output logic [255:0] rd_out
 );
 
-  `include "tul_assert.svh"
-
-  // No initial value, as in the macro
-  logic [255:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
-
-  // ASSERTIONS
-  `TUL_ASSERT(AccessKnown, ce_in |-> !$isunknown({we_in, addr_in}), clk, 1'b1)
+  fakeram7_model #(
+      .Depth(256),
+      .Width(256)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

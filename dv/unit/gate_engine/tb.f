@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/tul_pkg.sv
 rtl/tul_gate_pkg.sv
+rtl/macros/fakeram7_model.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_256x32.sv
