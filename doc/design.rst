@@ -165,6 +165,105 @@ presents one word per slot, every 1, 2, 4 or 10 cycles. A 64-byte frame at 10 Gb
 which is 21 cycles, so back-to-back minimum frames keep the line full when commit, pop and the head
 update each repeat within 21 cycles.
 
+Gate control engine
+-------------------
+
+The engine is split into a time base, the list RAM port, the change flow, the compiler and the
+executor, with a two-stage time-left calculation and an output stage behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - module
+     - job
+   * - ``tul_gate_timebase``
+     - 1588 time to a 64-bit ns count plus the lead, per-cycle delta, step detection
+   * - ``tul_gate_ram_arb``
+     - list windows and the one port of the list RAM (executor, then window, then compiler, except
+       that the copy-back goes ahead of the window while the list is locked)
+   * - ``tul_gate_change``
+     - admin snapshot, change time by modular reduction, pending state, swap, lock release count
+   * - ``tul_gate_compiler``
+     - forward pass (start offsets, cut at the cycle time, hold carried), two backward passes (close
+       times, open runs, longest window), copy-back
+   * - ``tul_gate_executor``
+     - entry in force, next entry prefetch, cycle planner, arming of a change, swap, resync after a
+       step
+   * - ``tul_gate_timeleft``, ``tul_gate_output``
+     - time left with the change applied, class modes, registered outputs
+
+The compiler makes three passes over the admin bank. The forward pass writes each entry's start and
+end offset and its effective hold. The backward passes walk the list from its last entry and derive,
+per class, the close time of each entry (counted from the entry's end, saturated at 65,535 ns) from
+its successor. The second pass starts with the successor of the last entry already known, so a
+window that is open across the end of the cycle is joined. Next to the close time it keeps an open
+run saturated only at ``TimeLeftMax``, and the longest window of a class is the largest entry
+duration plus open run over the entries where the class is open. It is held with the pending change
+and switches with the gates at the change time.
+
+The executor keeps every time relative to the current instant and moves it by the delta each cycle,
+so a boundary is crossed when a remaining time drops to the delta or below. A planner computes the
+length of the current cycle (cut or extended by an armed change) and the plan of the next cycle.
+When a cycle starts from a plan that saw the current arming state, we only plan the cycle after it,
+which takes three cycles. After an arm or a disarm the whole plan is made again in six cycles. A
+disarm by a cancel drops an extension of the running cycle and the cut of the next cycle at once,
+because the boundary can fall inside the replanning. The prefetched next entry is kept when a plan
+does not move the end of the cycle.
+
+The lock after a swap is released by a count rather than by the end of the copy-back. The count is
+4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
+three port cycles per entry, and the executor reads at most once per entry of at least 10 cycles,
+so the copy-back always ends first unless a time step makes the executor read the list.
+
+Tests and proofs
+~~~~~~~~~~~~~~~~
+
+The unit testbench (``make unit UNIT=gate_engine``) compiles every list it writes in its own model
+and checks the gate state, time left, longest window and hold of every class in every cycle, and the
+delayed gate state one lead later. Icarus runs a shorter sequence (``+short``) that leaves out the
+long entries, the list of 1,024 entries, the compile boundary, two of the three cut entries, the
+cancel and replace sequence and six of the eight cancel distances, because it simulates about 1,500
+cycles a second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - test
+     - covers
+   * - list of one entry, four entries with hold and release
+     - change from no list, hold carried, gate and time left every cycle
+   * - base time 100 cycles in the past, change in the extension
+     - modular reduction, ``CHANGE_ERRORS``, an extended cycle
+   * - base time just inside and outside the compile time
+     - the change time margin
+   * - last entry cut to 4, 7 and 10 ns
+     - a cut entry followed by the cached entry 0
+   * - cancel and replace, same-value rewrite
+     - cancel by a window write and by the register strobe, replacement
+   * - lock release cycle
+     - entry 0 of 32 ns right after the swap, a write refused in R - 1 and accepted in R
+   * - changes and cancels near a boundary
+     - a change that extends a cycle and one that truncates a cycle at an entry boundary, and a
+       cancel 1 to 8 cycles before the boundary of a truncated cycle
+   * - change just after a long frame could start, hold across a change and a step, replacement
+       after a step back
+     - the second-reading cases on change margin, hold and cancellation
+   * - entries of 100 us to 1 ms, steps into long entries, steps while a list runs
+     - saturation of close times, resync
+   * - list of 1,024 entries (Verilator only)
+     - compile and copy-back time, writes and ``CONFIG_CHANGE`` during the copy-back
+   * - ``cancel_in_extension`` (known to fail)
+     - a cancel 1 to 8 cycles before the end of a cycle that the change extends
+
+The mutant rows of the engine run in ``make mutants``. m027, m028 and m029 are killed by the unit
+testbench. m025, m026 and m030 are proved equivalent by the scripts in ``mutants/equiv``. m025 and
+m026 use a miter over the change flow, the compiler and one shared time base, with the RAM grant
+and read data left free. For m026 a PDR proof first shows that the change time calculation never
+starts before the time base and the base time are ready, and the miter then holds by one-step
+induction. Each takes well under a minute.
+
 Invariants
 ----------
 

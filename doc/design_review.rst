@@ -25,7 +25,8 @@ Plan review
      - high
      - Close times are stored from the entry's end (0 when the gate closes there), and the time
        left is the time to the next entry start plus the stored value, saturated.
-     - Not written yet: top-level test with entries of 100 us to 1 ms at 1 and 10 Gb/s.
+     - Gate engine unit testbench (entries of 100 us to 1 ms, time left checked every cycle). Not
+       written yet: top-level test with entries of 100 us to 1 ms at 1 and 10 Gb/s.
    * - R2
      - Popping and charging at commit lose or misplace a frame when the rate drops inside the
        lead, ``tx_ready_i`` is low at the start, or the time steps.
@@ -34,7 +35,8 @@ Plan review
        start, a rate change or a step cancels the reservation with the frame left at its head.
      - ``rate_change`` and ``random_traffic`` (``tx_ready_i`` low between fragments) at the top
        level. The transmit path unit testbench cancels on ``tx_ready_i`` low, a rate change and a
-       step inside the lead, at 1 and 10 Gb/s. A top-level step inside the lead is not written
+       step inside the lead, at 1 and 10 Gb/s. The gate engine unit testbench steps backward and
+       forward in mid-cycle and into long entries. A top-level step inside the lead is not written
        yet.
    * - R3
      - The background copy-back overwrites admin entries that software writes after the completion
@@ -42,8 +44,9 @@ Plan review
      - high
      - Admin writes and ``CONFIG_CHANGE`` are refused until the copy-back ends, and the completion
        interrupt is raised only then.
-     - Gate engine unit testbench (admin write and ``CONFIG_CHANGE`` during the copy-back, read-back
-       of both banks after every change). Top-level test not written yet.
+     - Gate engine unit testbench (admin write and ``CONFIG_CHANGE`` during the copy-back, a write
+       refused in the cycle before the release and accepted in the release cycle, read-back of both
+       banks after every change). Top-level test not written yet.
    * - R4
      - A class overtakes its own preempted frame when ``mac_verified_i`` falls or the class becomes
        express while a remainder is pending.
@@ -102,7 +105,7 @@ Plan review
      - The entry cut by the cycle time can be shorter than the executor's pace.
      - medium
      - Entry 0 of the operational list is held in registers, and only the cut entry can be short.
-     - Gate engine unit testbench (last entry cut to 4, 7 and 10 ns).
+     - Gate engine unit testbench (last entry cut to 4, 7 and 10 ns, that is 1 to 3 cycles).
 
 Second reading
 --------------
@@ -122,14 +125,16 @@ Second reading
      - high
      - The change time is at least the lead plus the wire time of a ``MaxFrame`` frame at
        1 Gb/s after the request, otherwise it moves forward by whole cycles.
-     - Built in the gate engine with the largest allowed frame. Not written yet: change requested
-       just after a long frame starts at 1 Gb/s.
+     - Built in the gate engine with the largest allowed frame. Gate engine unit testbench (change
+       requested 2 us before a boundary of a 10 us list with a past base time, and the margin
+       checked on every request). Not written yet: the top-level test with a frame on the wire.
    * - S2
      - A frame longer than every window of its class, or one that no longer fits after a rate drop,
        blocks its class forever.
      - high
      - The compiler records each class's longest window, and a head frame that cannot fit it at the
-       current rate is dropped and counted. Not built yet.
+       current rate is dropped and counted. The longest window is built in the gate engine and
+       checked every cycle by its unit testbench. The drop in selection is not built yet.
      - Not written yet: a 1,500-byte frame in a 1 us window.
    * - S3
      - A hold left by the old list, or kept across a time step, blocks preemptable traffic forever or
@@ -137,9 +142,9 @@ Second reading
      - high
      - The hold state is stored in every entry, carried cyclically, and loaded at each entry, swap
        and resync. It is cleared when the list is disabled.
-     - Built in the compiler and checked against the unit testbench's model of a list with hold
-       and release entries. Not written yet: change during a hold entry, and a step onto a plain
-       entry after a hold.
+     - Gate engine unit testbench (hold across a list change and a time step): a change lands in a
+       hold entry of a list whose new list has no hold, and a step lands on a plain entry after a
+       hold entry. Top-level test not written yet.
    * - S4
      - After a reset in mid-frame the tail of the frame is accepted as a new frame and sent with a
        good FCS.
@@ -159,6 +164,60 @@ Second reading
      - The admin list is locked only from the swap to the end of the copy-back. Before the swap, a
        new ``CONFIG_CHANGE`` replaces the pending change, as in IEEE 802.1Q, and an admin write
        cancels it.
-     - Gate engine unit testbench (cancel by an admin write, replacement by a new request). The
-       same-value rewrite does not cancel yet, which is a known issue. Top-level test not written
+     - Gate engine unit testbench (cancel by an admin write and by a same-value register write,
+       replacement by a new request, replacement after a step back of a day). Top-level test not
+       written yet.
+
+Review of the landed design
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L1
+     - The gate engine's mutant rows were outside ``make mutants``. m028 survived because the end
+       of the copy-back was not fixed, and m025 and m029 were only argued equivalent.
+     - medium
+     - The lock is released in an exact cycle after the swap. A new cycle that starts from a
+       current plan is no longer planned twice, so a wrong next-cycle plan shows at the gates. m025
+       and m026 have miter proofs that take under a minute.
+     - ``make mutants`` (m027 to m029 killed by the unit testbench, m025, m026 and m030 proved)
+   * - L2
+     - A change cancelled a few cycles before a boundary that it would have cut left its plan in
+       force, and time left was too small for about 4 cycles.
+     - high
+     - A cancel drops the cut of the next cycle and an extension of the running cycle at once.
+     - Gate engine unit testbench (cancel 1 to 8 cycles before the boundary of a truncated cycle,
+       gates and time left checked every cycle). The top-level gate accuracy check is not written
        yet.
+   * - L3
+     - Rewriting an admin register with its own value did not cancel a pending change.
+     - medium
+     - The engine cancels on the register file's write strobe.
+     - Gate engine unit testbench (same-value rewrite)
+   * - L4
+     - The gate exclusion proof stopped at depth 22, before the first entry boundary of the new
+       list.
+     - medium
+     - Not fixed. The proof is still bounded at depth 22.
+     - ``make formal`` (outside CI)
+   * - L5
+     - The four fakeram7 models were copies, and the Icarus run of the gate engine testbench took
+       about 10 minutes.
+     - low
+     - One parameterized model behind four wrappers, and a shorter Icarus sequence.
+     - ``make unit UNIT=gate_engine`` on both simulators
+   * - L6
+     - A cancel a few cycles before the end of a cycle that the pending change extends ends the
+       cycle at its own end, although a time left that counted on the extension was already
+       reported. A frame started on it would run through the closed gate.
+     - high
+     - Still open. The change would have to become final once an extension is reported, or the
+       time left would have to allow for both outcomes until then.
+     - ``unit:gate_engine/cancel_in_extension`` (known to fail)

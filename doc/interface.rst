@@ -349,37 +349,106 @@ may step. A change from one cycle to the next that is negative, or larger than 3
 ``StepThresholdNs`` = 8 ns, is a step. While the gate list is disabled a step has no effect on
 transmission.
 
+While the list is enabled, a step makes the block find the entry in force at the new time (the
+cycle start follows from the base time by whole cycle times). Gated classes read closed from the
+first sample instant after the step until at most 1.5 us after it, and then follow the list from
+the new time. The hold state is taken from the entry found. A frame reserved but not yet started
+is released back to its queue. A frame already on the wire finishes if it is express. This is the
+only case in which a byte can leave while its gate is closed.
+
 Gate control list
 -----------------
 
 The list, its change flow and its timing follow IEEE 802.1Q, clause 8.6.9. While ``GATE_ENABLED``
 is 0 (the reset state) every gate is open and a gate never closes. Classes in strict or CBS mode
 see their gate open at all times. Classes in CQF, gated, and gated with CBS mode follow the
-operational list when it is enabled.
+operational list when it is enabled. When the list is enabled before any list has been installed,
+those classes keep the ``ADMIN_GATE_STATES`` value of that moment until the first change.
 
 An admin entry holds the gate states of the eight classes, an operation and an interval in
 nanoseconds. The operations are SetGateStates (0), Set-And-Hold-MAC (1) and Set-And-Release-MAC
-(2). An interval below ``MinIntervalNs`` = 32 ns and operation 3 are refused when written.
+(2). An interval below ``MinIntervalNs`` = 32 ns and operation 3 are refused when written. Entry i
+starts at the sum of the intervals before it, counted from the cycle start. The entry that reaches
+the cycle time is cut there and is the last entry of the cycle, and the last entry of the list is
+stretched to the cycle time.
 
-After ``CONFIG_CHANGE`` the block compiles the admin list and computes the change time. For a
-list of 1,024 entries this takes at most 66 us (about 20,600 cycles) while the executor and the
-list windows compete for the list RAM. The copy-back after the swap takes at most about 3,200
-cycles, and ``LIST_LOCKED`` is set for that time.
+Gate state and time left
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules settle cases that the standard leaves open:
+Selection sees, for every class and the instant of its sample, the gate state, the time left and the
+longest window:
 
-- The hold state is a property of each entry, carried cyclically from the last hold or release
-  entry of the list (released if the list has neither). It is loaded at every entry start, at a
-  list change and after a time step, and cleared when the list is disabled.
-- A change time is never earlier than the end of compilation, and never earlier than the selection
-  lead plus the wire time of a ``MaxFrame`` frame at 1 Gb/s after ``CONFIG_CHANGE`` is written.
-  An earlier change time moves forward by whole cycle times. A frame admitted under the old list
-  can therefore never run through a gate that the new list closes.
-- A ``CONFIG_CHANGE`` written while a change is pending and before its swap has begun replaces the
-  pending change, and an admin write in that time cancels it.
-- A head frame that cannot fit the longest open window of its class at the current link rate is
-  dropped from the head of its queue and counted, so that one frame never blocks its class. The
-  compiler records each class's longest window for this check.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - value
+     - definition
+   * - open
+     - the gate state of the class in the entry in force at the instant
+   * - time left
+     - ns from the instant until the gate of an open class next closes under the operational list,
+       taking a pending change into account (see below), saturated at ``TimeLeftMax`` = 262,143
+       ns. It is 0 for a closed gate and ``TimeLeftMax`` for a class that is not gated or while
+       the list is disabled.
+   * - longest window
+     - the longest time the class is open without a break in one cycle of the operational list,
+       where a window that is open across the end of the cycle counts together with its
+       continuation at the start of the next. It is saturated at ``TimeLeftMax`` and is
+       ``TimeLeftMax`` for a class that is never closed, for a class that is not gated, while the
+       list is disabled and before the first list is installed. It changes with the list at the
+       change time.
+
+The fit rule of selection uses the time left. A head frame that cannot fit the longest window of
+its class at the current link rate is dropped from the head of its queue and counted, so that one
+frame never blocks its class.
+
+The hold state is a property of each entry, carried cyclically from the last hold or release entry
+of the list (released if the list has neither). It is loaded at every entry start, at a list change
+and after a time step, and cleared when the list is disabled.
+
+List change
+~~~~~~~~~~~
+
+Software writes the admin list and ``ADMIN_GATE_STATES``, ``ADMIN_LIST_LEN``,
+``ADMIN_CYCLE_TIME``, ``ADMIN_CYCLE_EXT`` and the base time, then writes ``CONFIG_CHANGE``. The
+block then compiles the admin list and computes the change time:
+
+- For a list of 1,024 entries the compile and the change time take at most 66 us (about 20,600
+  cycles) while the executor and the list windows compete for the list RAM.
+- The change time is the base time if that is no earlier than 18,592 ns after the sample instant
+  at the end of this calculation. The margin is the wire time of a frame of 2,048 bytes at 1 Gb/s
+  (16,544 ns) plus 2,048 ns to load the new list. An earlier base time moves forward by whole cycle
+  times to the first instant that is not earlier. ``CHANGE_ERRORS`` counts the change when the base
+  time was in the past while a list was running. A frame admitted under the old list can therefore
+  never run through a gate that the new list closes.
+- ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the swap.
+
+The old list runs its cycles as usual until the first cycle, starting at s, for which the change
+time c satisfies c - s <= ``OPER_CYCLE_TIME`` + ``OPER_CYCLE_EXT``. That cycle ends at c, so the
+cycle that contains c is truncated there, or the cycle before it is extended to c when c falls
+within ``OPER_CYCLE_EXT`` of that cycle's end. The new list starts its first cycle at c. From 30
+cycles after ``CHANGE_TIME`` is published, the time left of a class whose close falls at or after c
+is the time to c plus the time the class stays open in entry 0 of the new list.
+
+The swap begins about 256 ns before the change time, and ``LIST_LOCKED`` is set from then until
+the release cycle. The new operational list is copied back into the admin bank in that time, so
+that the admin list reads back what software wrote. Let S be the first cycle whose sample instant
+is at or after the change time, and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is
+exactly R = S + 4 x L + 64:
+
+- ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R.
+- Writes to 0x0044 to 0x005C, to the admin list window and of ``CONFIG_CHANGE`` are refused
+  (``PSLVERR``) while ``LIST_LOCKED`` is set. A write whose access phase is in cycle R - 1 is
+  refused, and one in cycle R is accepted.
+- A time step during the copy-back can delay the copy-back, because the list is then read to find
+  the entry in force, and R then follows the end of the copy-back.
+
+While a change is pending and its swap has not begun, every accepted write to 0x0044 to 0x005C or
+to the admin list window cancels the change (``CONFIG_PENDING`` clears), also when it writes the
+value the register already holds. A new ``CONFIG_CHANGE`` in that time replaces the pending change
+with the admin values then in force. A cancel restores the old list's own cycle boundaries at once.
+A write in the cycle the swap begins is refused.
 
 The gate list engine is described with its own tests in the design notes, and the known-issues
 list in the README says which of its features are built.
@@ -602,12 +671,7 @@ Gate list registers
      - [15:0] ``ConfigChangeError`` counter
      - 0
 
-Writes to 0x0044 to 0x005C, writes to the admin list window and a write of ``CONFIG_CHANGE`` are
-refused while ``STATUS.LIST_LOCKED`` is set, which is from the cycle the bank swap begins until the
-new list has been copied back into the admin bank. ``IRQ_STATUS.LIST_DONE`` is set at that moment.
-While a change is pending and its swap has not begun, an admin write is accepted and cancels the
-pending change (``CONFIG_PENDING`` clears), and a new ``CONFIG_CHANGE`` restarts the change with the
-admin values then in force. A write in the cycle the swap begins is refused.
+The lock, the release cycle and the cancel rules are given under List change.
 
 Per-class registers
 ~~~~~~~~~~~~~~~~~~~

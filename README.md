@@ -47,7 +47,8 @@ Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet a
 
 - Gate control engine: time base and step detection, admin and operational lists with
   validation, compiler, change time by modular reduction, bank swap and copy-back with the list
-  lock, cycle-time extension, executor with time left per class, hold and release, step resync.
+  lock released in an exact cycle, cycle-time extension, cancel on any admin write, executor with
+  time left and longest window per class, hold and release, step resync.
 - Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
   closed and saturation.
 - CQF queue choice in enqueue.
@@ -75,7 +76,8 @@ The design builds and tests from this repository alone.
 | gate accuracy | first word within 2 cycles | not measured | none yet |
 | express blocking | bound plus one gap | not measured | none yet |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
-| list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
+| list compile, 1,024 entries | 66 us at most (specification) | 10,244 cycles to publish | `make unit UNIT=gate_engine` |
+| list lock release after a change | exactly 4 x length + 64 cycles after the first sample at the change time | exact for 4 entries, 4,138 cycles from lock to release for 1,024 | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | not run | none yet |
 
@@ -90,8 +92,8 @@ Features not built yet:
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
-- A head frame that cannot fit the longest window of its class is not dropped, because the
-  compiler does not record the longest window yet, so one such frame still blocks its class.
+- A head frame that cannot fit the longest window of its class is not dropped yet. The gate
+  engine reports the longest window in `gate_info_o`, and selection does not use it yet.
 - A preempted remainder with no usable window is not discarded (preemption is not built).
 - `CQF_OVERRUN` is not driven and reads 0.
 - Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
@@ -101,30 +103,32 @@ Features not built yet:
 
 Deviations and weaknesses:
 
-- The gate engine sees an admin register write only as a change of value, so rewriting the same
-  value does not cancel a pending change as the specification says. Window writes always cancel.
 - The change-time margin for a frame on the wire uses the largest allowed frame (2,048 bytes at
   1 Gb/s) rather than the `MAX_FRAME` register, which is stronger than required.
 - The gate exclusion proof is bounded at depth 22, which covers about 5 steps after a list change
-  and not the first entry boundary of the new list. It ran once in about 36 minutes and is not
-  part of CI.
+  and not the first entry boundary of the new list, against the requirement of at least one whole
+  scaled cycle of the new list. It ran once in about 36 minutes and is not part of CI. No
+  k-induction version exists yet.
 - Mutants: the 24 rows of enqueue, buffer manager, selection, transmit path, register file and
   shaper run in `make mutants`. m021 is proved equivalent by the Yosys equivalence script in
   `mutants/equiv/`, which calls the Yosys equivalence passes that eqy drives directly so that
   internal nets that differ by design can be left unpaired. m013 and m016 change reset values that are never read before they are loaded, and
   are waived as equivalent (`mutants/waivers.tsv`), because a miter proof from reset did not finish
   reliably within the CI limit.
-- The six gate engine rows are not yet in `make mutants`. Against the unit testbench m027 is
-  killed and m026 and m030 are proved equivalent by the scripts in `mutants/equiv/` (m026 needs
-  about 14 minutes and 7.6 GB). m025 and m029 are equivalent by analysis without a proof, and m028
-  survives because it only moves the end of the copy-back by a cycle, which the specification does
-  not fix.
-- If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that
-  the change would have cut, the executor can load the stale cut plan and report a time left that
-  is too small for about 4 cycles. This is on the safe side and has not been simulated.
-- `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim. Most of it is
-  the Icarus run of the gate engine unit testbench (about 10.5 minutes), so CI allows each test
-  30 minutes.
+- The six gate engine rows run in `make mutants`: m027, m028 and m029 are killed by the unit
+  testbench, and m025, m026 and m030 are proved equivalent by the scripts in `mutants/equiv/`
+  (m025 and m026 by SymbiYosys miter proofs over the change flow).
+- A cancel within a few cycles of the end of a cycle that the pending change extends ends that
+  cycle at its own end, although the time left already reported counted on the extension, so a
+  frame started on it could run through the closed gate. The unit test
+  `unit:gate_engine/cancel_in_extension` shows it (gate exclusion assertion) and is listed as known
+  to fail. A cancel before a truncated cycle is correct.
+- The top-level testbench does not build on Icarus, because `rtl/tul_regfile.sv` uses an `inside`
+  expression that Icarus 13 does not support.
+- `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it
+  the Icarus run of the gate engine unit testbench. That run now uses a shorter sequence
+  (`+short`, described in the design notes) and took 2 minutes with its build. `.ci/run` has not
+  been timed again.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
