@@ -14,6 +14,7 @@ module tb;
       longint'(TxLeadCycles + GateLatency) * 3200 * 65536 / 1000;
   localparam longint unsigned StepUnits = longint'(3200 + 8000) * 65536 / 1000;
   localparam longint unsigned Watchdog = 4_000_000;
+  localparam int unsigned ReleaseSlack = 64;  // lock release after the first new-list cycle
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -641,6 +642,7 @@ module tb;
   int            expected_errors = 0;
   longint signed compile_cycles = 0;
   longint signed copy_cycles = 0;
+  longint unsigned release_seen = 0;
 
   function automatic longint signed now_instant();
     return longint'(instant_of(cycle, GateLatency));
@@ -735,6 +737,8 @@ module tb;
   task automatic wait_change_done(input int readback);
     int waited;
     longint unsigned swap_cycle;
+    longint unsigned first_new;
+    bit timed;
     waited = 0;
     while (!gate_status.list_locked) begin
       @(negedge clk);
@@ -745,16 +749,25 @@ module tb;
     end
     if (waited > 0 && now_instant() > m_change) fail("swap began after the change time");
     swap_cycle = cycle;
+    // The release cycle is checked when the first cycle of the new list is seen here
+    timed = now_instant() < m_change;
+    first_new = 0;
     waited = 0;
     while (!list_change_done) begin
       @(posedge clk);
       #1;
+      if (first_new == 0 && now_instant() >= m_change) first_new = cycle;
       if (++waited > 2_000_000) begin
         fail("copy-back never finished");
         $fatal(1);
       end
     end
     copy_cycles = longint'(cycle - swap_cycle);
+    release_seen = cycle;
+    if (timed && cycle != first_new + 4 * m_len[1] + ReleaseSlack) begin
+      fail($sformatf("lock released in cycle %0d, expected %0d", cycle,
+                     first_new + 4 * m_len[1] + ReleaseSlack));
+    end
     @(negedge clk);
     check_after_change(readback);
   endtask
@@ -945,6 +958,7 @@ module tb;
 
   task automatic test_full_list();
     longint signed total;
+    longint unsigned first_new;
     bit error;
     logic [31:0] rdata;
     $display("test: list of 1024 entries, writes during the copy-back");
@@ -958,6 +972,8 @@ module tb;
     request_change(1'b0);
     while (!gate_status.list_locked) @(negedge clk);
     if (now_instant() > m_change) fail("swap began after the change time");
+    while (now_instant() < m_change) @(negedge clk);
+    first_new = cycle;
     repeat (100) @(negedge clk);
     list_access(1'b1, 1'b0, 5, 1'b1, 32'd100, error, rdata);
     if (!error) fail("admin write during the copy-back accepted");
@@ -966,6 +982,10 @@ module tb;
     @(negedge clk);
     config_change = 1'b0;
     wait_change_done(40);
+    if (release_seen != first_new + 4 * Entries + ReleaseSlack) begin
+      fail($sformatf("lock of the full list released in cycle %0d, expected %0d", release_seen,
+                     first_new + 4 * Entries + ReleaseSlack));
+    end
     repeat (20) @(negedge clk);
     if (gate_status.config_pending) fail("CONFIG_CHANGE during the copy-back was taken");
     $display("  compile and publish %0d cycles, swap to copy-back end %0d cycles", compile_cycles,
@@ -1005,8 +1025,6 @@ module tb;
   // LOCK RELEASE
   // The lock clears, and the completion pulse comes, in cycle S + 4 x L + 64, where S is the first
   // cycle whose gate outputs describe an instant at or after the change time.
-  localparam int unsigned ReleaseSlack = 64;
-
   task automatic window_write_in(input longint unsigned at, input int unsigned index,
                                  input logic [31:0] interval, output bit error);
     while (cycle < at) @(negedge clk);
