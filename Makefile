@@ -18,7 +18,7 @@ OUT      ?= build/test
 
 TEST_ARGS = --out $(OUT) --jobs $(JOBS) --timeout $(TIMEOUT) $(if $(SIM),--sim $(SIM)) $(if $(SEED),--seed $(SEED))
 
-.PHONY: help lint filelist-check waiver-check elab test unit mutants model formal clean
+.PHONY: help lint filelist-check waiver-check elab test unit coverage mutants model formal clean
 
 help:
 	@echo "make lint            Verilator -Wall and slang on $(FILELIST) (top $(TOP)), with the waivers in lint/"
@@ -27,9 +27,11 @@ help:
 	@echo "make test            build both testbenches and run dv/tests/regress.list in parallel"
 	@echo "make test TEST=name  one test (SEED=n, SIM=verilator or icarus also work, and on the whole list)"
 	@echo "make unit UNIT=name  the unit testbench dv/unit/name/tb.f (top tb) with rtl/tul_units.f"
+	@echo "make coverage        the regression on Verilator with line and branch coverage of rtl/ (target 90%)"
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
+	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 9 minutes)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
@@ -86,6 +88,14 @@ unit:
 	@test -n "$(UNIT)" || { echo "usage: make unit UNIT=name"; exit 2; }
 	scripts/run_tests.py $(TEST_ARGS) --test unit:$(UNIT)
 
+# COVERAGE
+COVERAGE_DIR := build/coverage
+
+coverage:
+	scripts/run_tests.py --coverage --out $(COVERAGE_DIR) --jobs $(JOBS) --timeout $(TIMEOUT)
+	scripts/coverage_report.py $(COVERAGE_DIR)/verilator/*.dat --info $(COVERAGE_DIR)/merged.info \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt
+
 # MUTANTS
 mutants:
 	scripts/mutant_run.py --jobs $(JOBS) --timeout $(TIMEOUT)
@@ -102,7 +112,7 @@ model:
 	mkdir -p $(MODEL_DIR)
 	@for m in $(MODELS); do \
 	  name=$$(basename $$m .m); \
-	  rumur --deadlock-detection=off $$m -o $(MODEL_DIR)/$$name.c; \
+	  rumur --deadlock-detection=stuttering $$m -o $(MODEL_DIR)/$$name.c; \
 	  gcc -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; \
 	  timeout 300 $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1 || { tail -20 $(MODEL_DIR)/$$name.log; exit 1; }; \
 	  grep -q "No error found" $(MODEL_DIR)/$$name.log || { tail -20 $(MODEL_DIR)/$$name.log; exit 1; }; \
@@ -114,7 +124,26 @@ FORMAL_DIR := build/formal
 
 formal:
 	mkdir -p $(FORMAL_DIR)
+	@# sby resolves the [files] paths from the folder it runs in
 	@for f in formal/*/*.sby; do \
 	  name=$$(basename $$f .sby); \
-	  sby -f --prefix $(FORMAL_DIR)/$$name $$f || exit 1; \
+	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name $$name.sby) || exit 1; \
 	done
+
+# SYNTHESIS
+# The flow runs on a copy of syn/ in build/syn, never inside $(FLOW_HOME).
+SYN_DIR     := build/syn
+SYN_RESULTS := $(SYN_DIR)/results/asap7/tul_sched_top/base
+SYN_REPORTS := $(SYN_DIR)/reports/asap7/tul_sched_top/base
+SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(JOBS)
+
+.PHONY: synth
+synth:
+	rm -rf $(SYN_DIR)
+	mkdir -p $(SYN_DIR)
+	cp syn/config.mk syn/constraints.sdc $(SYN_DIR)/
+	$(SYN_FLOW) synth > $(SYN_DIR)/synth.log 2>&1 || { tail -30 $(SYN_DIR)/synth.log; exit 1; }
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing \
+	  > $(SYN_DIR)/timing.log 2>&1 || { tail -30 $(SYN_DIR)/timing.log; exit 1; }
+	scripts/synth_report.py --reports $(SYN_REPORTS) --results $(SYN_RESULTS) | tee $(SYN_DIR)/summary.txt

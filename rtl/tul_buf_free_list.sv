@@ -20,7 +20,8 @@ module tul_buf_free_list
     input cell_t chain_to_i,
 
     // RETURNED CHAINS
-    input chain_t return_i[Returns],
+    input  chain_t return_i     [Returns],
+    output logic   return_room_o,           // every port can return a chain this cycle
 
     // LINK READS OF THE CHANNELS
     input  link_req_t link_req_i  [Readers],
@@ -92,6 +93,7 @@ module tul_buf_free_list
   end
 
   assign prefetch_room = (prefetch_count_q < (PrefetchPtrWidth + 1)'(PrefetchDepth));
+  assign return_room_o = (return_count_q <= (ReturnPtrWidth + 1)'(ReturnDepth - Returns));
   assign return_head = return_q[return_rd_q];
   assign unused_return_valid = return_head.valid;
 
@@ -297,6 +299,19 @@ module tul_buf_free_list
 
   assign cell_valid_o = (prefetch_count_q != '0);
   assign cell_o       = prefetch_q[prefetch_rd_q];
+
+  // POOL SIZE
+  // Cells the pool holds in every form, for the conservation checks
+  cell_count_t pool_cells;
+
+  always_comb begin
+    pool_cells = cell_count_t'(NumCells) - fill_q + cell_count_t'(prefetch_count_q) + list_count_q;
+    for (int unsigned i = 0; i < ReturnDepth; i++) begin
+      if ((ReturnPtrWidth + 1)'(i) < return_count_q) begin
+        pool_cells = pool_cells + cell_count_t'(return_q[return_rd_q+ReturnPtrWidth'(i)].count);
+      end
+    end
+  end
 
   // ASSERTIONS
   `TUL_ASSERT_NEVER(TakeEmpty, take_i && !cell_valid_o, clk_i, rst_ni)

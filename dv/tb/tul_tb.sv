@@ -197,6 +197,59 @@ module tul_tb;
     .errors_o       (monitor_errors)
   );
 
+  tul_tb_cbs u_cbs (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .s_axis_tvalid_i(s_axis_tvalid_i),
+    .s_axis_tready_o(s_axis_tready_o),
+    .s_axis_tdata_i (s_axis_tdata_i),
+    .s_axis_tuser_i (s_axis_tuser_i),
+    .ptp_sec_i      (ptp_sec_i),
+    .ptp_nsec_i     (ptp_nsec_i),
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pwdata_i       (pwdata_i),
+    .pready_o       (pready_o),
+    .prdata_o       (prdata_o),
+    .pslverr_o      (pslverr_o),
+    .mac_link_rate_i(mac_link_rate_i),
+    .tx_valid_o     (tx_valid_o),
+    .tx_ready_i     (tx_ready_i),
+    .tx_data_o      (tx_data_o),
+    .tx_keep_o      (tx_keep_o),
+    .tx_last_o      (tx_last_o),
+    .tx_express_o   (tx_express_o),
+    .tx_start_o     (tx_start_o)
+  );
+
+  tul_tb_preempt_mon u_preempt_mon (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pwdata_i       (pwdata_i),
+    .pready_o       (pready_o),
+    .prdata_o       (prdata_o),
+    .pslverr_o      (pslverr_o),
+    .ptp_sec_i      (ptp_sec_i),
+    .ptp_nsec_i     (ptp_nsec_i),
+    .ptp_frac_i     (ptp_frac_i),
+    .mac_link_rate_i(mac_link_rate_i),
+    .mac_verified_i (mac_verified_i),
+    .tx_valid_o     (tx_valid_o),
+    .tx_ready_i     (tx_ready_i),
+    .tx_data_o      (tx_data_o),
+    .tx_last_o      (tx_last_o),
+    .tx_keep_o      (tx_keep_o),
+    .tx_express_o   (tx_express_o),
+    .tx_start_o     (tx_start_o),
+    .tx_final_o     (tx_final_o)
+  );
+
   // RESET AND READY CHECKS
   always @(posedge clk_i) begin
     longint now;
@@ -523,7 +576,7 @@ module tul_tb;
       compare_counter("DROP_KEEP", c, cnt_drop_keep[c], counters[CntDropKeep][c]);
       compare_counter("DROP_NOCELL", c, cnt_drop_nocell[c], counters[CntDropNocell][c]);
       compare_counter("DROP_ABORTED", c, cnt_drop_aborted[c], counters[CntDropAborted][c]);
-      compare_counter("CQF_OVERRUN", c, cnt_cqf_overrun[c], 32'd0);
+      compare_counter("CQF_OVERRUN", c, cnt_cqf_overrun[c], 32'(u_cbs.cqf_overrun_expected[c]));
       compare_counter("CELLS_HELD", c, cnt_cells_held[c], 32'(held[c]));
     end
     if (cnt_orphan_words !== orphan_words) begin

@@ -59,7 +59,6 @@ module tul_tb_monitors (
   localparam int ReadyRiseCycles = 3;
   localparam int CancelDelayCycles = 16;
   localparam int RingDepth = 1024;
-  localparam int ListDepth = 1024;
   localparam int QuietCycles = 32;
   localparam int StableCycles = 4;
   localparam int CyclePs = 3200;
@@ -86,6 +85,7 @@ module tul_tb_monitors (
 
   // Errors go to the testbench count, errors_o only repeats the monitor share of it.
   import tul_tb_pkg::tb_error;
+  import tul_tb_gate_model_pkg::*;
 
   task automatic report(input string message);
     error_count++;
@@ -104,13 +104,11 @@ module tul_tb_monitors (
   logic verified_previous;
   int config_stable_cycles;                 // cycles since a write that changes selection
   logic [1:0] rate_history [16];
-  longint ptp_ps_history [16];
 
   // Register model, indexed by word address
   logic [31:0] reg_value [16384];
   bit reg_known [16384];
   bit config_change_seen;
-  bit lock_unknown;
   bit gate_enable_seen;
   bit cqf_enable_seen;
   bit preempt_enable;
@@ -162,7 +160,6 @@ module tul_tb_monitors (
   int frag_bytes;
   int frag_context;
   bit frag_preempt_off;
-  longint frag_instant_ps;
   logic [6:0] frag_sideband;
   longint wire_free;
   bit idle_reported;                        // one report per idle stretch
@@ -201,24 +198,10 @@ module tul_tb_monitors (
   int pready_rise;
   int fabric_first;
   int apb_first;
+  longint last_apb_cycle;                   // cycle of the last completed APB access
 
-  // Gate list model
+  // Gate list
   bit gate_enabled;
-  bit oper_valid;
-  longint oper_base_ns;
-  longint oper_cycle_ns;
-  int oper_length;
-  logic [7:0] oper_gates [ListDepth];
-  longint oper_interval [ListDepth];
-  bit pending_valid;
-  bit pending_time_known;
-  longint pending_time_ns;
-  longint pending_write_ns;
-  longint pending_base_ns;
-  longint pending_cycle_ns;
-  int pending_length;
-  logic [7:0] pending_gates [ListDepth];
-  longint pending_interval [ListDepth];
   logic [31:0] change_time_low;
   bit change_time_low_seen;
   int class_mode [NumClasses];
@@ -281,12 +264,6 @@ module tul_tb_monitors (
     return (units + units_per_cycle(rate) - 1) / units_per_cycle(rate);
   endfunction
 
-  function automatic longint ptp_to_ps(input logic [47:0] sec, input logic [29:0] nsec,
-                                       input logic [15:0] frac);
-    longint ns = longint'(sec) * 64'd1000000000 + longint'(nsec);
-    return ns * 1000 + ((longint'(frac) * 1000) >>> 16);
-  endfunction
-
   // REGISTER MAP
   function automatic int address_kind(input logic [15:0] address);
     int offset;
@@ -296,7 +273,7 @@ module tul_tb_monitors (
     if (address >= 16'h0100 && address < 16'h0300) begin
       offset = int'(address[5:0]);
       if (offset <= 'h08) return KindReadWrite;
-      if (offset <= 'h30) return KindReadOnly;
+      if (offset <= 'h38) return KindReadOnly;
       return KindUnmapped;
     end
     case (address)
@@ -378,74 +355,17 @@ module tul_tb_monitors (
     return int'(address[9:6]) - 4;
   endfunction
 
-  // GATE LIST MODEL
-  // Nanoseconds from t until the gate of the class closes, 0 if closed at t, -1 if it never
-  // closes within the next two cycles.
-  function automatic longint time_to_close(input int class_index, input longint t_ns);
-    longint offset;
-    longint entry_start;
-    longint entry_end;
-    longint cycle_start;
-    if (!oper_valid || t_ns < oper_base_ns || oper_cycle_ns <= 0) return -1;
-    offset = (t_ns - oper_base_ns) % oper_cycle_ns;
-    cycle_start = t_ns - offset;
-
-    // walk entries from the cycle start, two cycles at most
-    for (int pass = 0; pass < 3; pass++) begin
-      entry_start = 0;
-      for (int i = 0; i < oper_length; i++) begin
-        entry_end = (i == oper_length - 1) ? oper_cycle_ns : entry_start + oper_interval[i];
-        if (entry_end > oper_cycle_ns) entry_end = oper_cycle_ns;
-        if (entry_start >= oper_cycle_ns) break;
-        if (cycle_start + entry_end > t_ns && !oper_gates[i][class_index])
-          return (cycle_start + entry_start > t_ns) ? cycle_start + entry_start - t_ns : 0;
-        entry_start = entry_end;
-      end
-      cycle_start += oper_cycle_ns;
-    end
-    return -1;
-  endfunction
-
-  function automatic bit follows_list(input int class_index);
-    return gate_enabled && class_mode[class_index] >= 2 && class_mode[class_index] <= 4;
-  endfunction
-
-  // Gate open at the selection instant, and the fragment fits before it closes
+  // GATE LIST
+  // A fragment ends: its bytes against the gate list model, and the fit of a whole express frame
   task automatic check_gate(input int class_index, input int data_bytes);
-    longint t_ns;
-    longint close_ns;
-    longint need_ps;
-    if (!follows_list(class_index)) return;
-    t_ns = frag_instant_ps / 1000;
-    if (pending_valid && !pending_time_known) begin
-      report($sformatf("class %0d sent while a list change is pending and CHANGE_TIME was not read",
-                       class_index));
-      return;
-    end
-    if (pending_valid && t_ns >= pending_time_ns) promote_pending();
-    if (!oper_valid) return;
-    close_ns = time_to_close(class_index, t_ns);
-    if (close_ns >= 0) begin
-      need_ps = longint'(8 + data_bytes + 4) * byte_time_ps(frag_rate);
-      if (close_ns == 0)
-        report($sformatf("class %0d fragment at cycle %0d while its gate is closed (t=%0d ns)",
-                         class_index, frag_port_time, t_ns));
-      else if (need_ps > close_ns * 1000 - (frag_instant_ps % 1000))
-        report($sformatf("class %0d fragment of %0d bytes does not fit its gate (%0d ps needed, %0d ns left)",
-                         class_index, data_bytes, need_ps, close_ns));
-    end
-  endtask
-
-  task automatic promote_pending();
-    oper_valid = 1'b1;
-    oper_base_ns = pending_time_ns;
-    oper_cycle_ns = pending_cycle_ns;
-    oper_length = pending_length;
-    for (int i = 0; i < ListDepth; i++) begin
-      oper_gates[i] = pending_gates[i];
-      oper_interval[i] = pending_interval[i];
-    end
-    pending_valid = 1'b0;
+    longint port;
+    longint instant;
+    bit whole;
+    port = gm_time_at(frag_port_time);
+    instant = gm_time_at(frag_port_time - TxLeadCycles) + TxLeadCycles * CyclePs;
+    whole = frag_sideband[6] && frag_sideband[5] && frag_sideband[4];
+    gm_check_fragment(class_index, instant, port, longint'(data_bytes), byte_time_ps(frag_rate), whole,
+                      frag_port_time);
   endtask
 
   // RESET
@@ -472,15 +392,12 @@ module tul_tb_monitors (
     // admin window has no reset value
     for (int i = 'h4000 / 4; i < 'h8000 / 4; i++) reg_known[i] = 1'b0;
     config_change_seen = 1'b0;
-    lock_unknown = 1'b0;
     gate_enable_seen = 1'b0;
     cqf_enable_seen = 1'b0;
     preempt_enable = 1'b0;
     gate_enabled = 1'b0;
-    oper_valid = 1'b0;
-    pending_valid = 1'b0;
-    pending_time_known = 1'b0;
     change_time_low_seen = 1'b0;
+    gm_reset();
 
     free_cells = NumCells;
     max_frame = 1522;
@@ -549,7 +466,7 @@ module tul_tb_monitors (
       if (rx_active && !rx_dropped) drop_frame(ReasonAborted);
       rx_active = 1'b1;
       rx_dropped = 1'b0;
-      rx_class = int'(s_axis_tuser_i[2:0]);
+      rx_class = tul_tb_pkg::fabric_queue(int'(s_axis_tuser_i[2:0]));
       rx_words = 0;
       rx_cells = 0;
       rx_max_frame = max_frame;
@@ -659,9 +576,8 @@ module tul_tb_monitors (
     frag_words = 0;
     frag_bytes = 0;
     frag_period = 0;
-    frag_preempt_off = !preempt_enable;
+    frag_preempt_off = !preempt_enable && !frame_open[1];
     frag_sideband = {tx_express_o, tx_start_o, tx_final_o, tx_frame_cnt_o, tx_frag_cnt_o};
-    frag_instant_ps = ptp_ps_history[history_index(cycle - TxLeadCycles)] + TxLeadCycles * CyclePs;
 
     // link rates in force between the selection sample and the port time
     for (int k = 0; k <= TxLeadCycles; k++) rate_mask |= 1 << rate_history[history_index(cycle - k)];
@@ -673,6 +589,12 @@ module tul_tb_monitors (
       report($sformatf("fragment at cycle %0d starts before the wire is free at cycle %0d",
                        cycle, wire_free));
     frag_context = tx_express_o ? 0 : 1;
+
+    // A preemptable start abandons an unfinished preemptable frame, whose cells the block returns
+    if (tx_start_o && !tx_express_o && frame_open[1]) begin
+      if (frame_class[1] >= 0) returned[frame_class[1]] += frame_cells[1];
+      frame_open[1] = 1'b0;
+    end
     if (tx_start_o) begin
       if (frame_open[frag_context])
         report($sformatf("new frame at cycle %0d while a %s frame is unfinished", cycle,
@@ -693,7 +615,9 @@ module tul_tb_monitors (
   task automatic transmit_word();
     int context_index = frag_context;
     bit last = tx_last_o;
-    if ({tx_express_o, tx_start_o, tx_final_o, tx_frame_cnt_o, tx_frag_cnt_o} != frag_sideband)
+    // tx_final_o is read with tx_last_o, so only the other fields are held
+    if ({tx_express_o, tx_start_o, tx_frame_cnt_o, tx_frag_cnt_o} !=
+        {frag_sideband[6:5], frag_sideband[3:0]})
       report($sformatf("sideband changed inside a fragment at cycle %0d", cycle));
     if (!last && tx_keep_o != 4'b1111)
       report($sformatf("tx_keep_o %b on a middle word at cycle %0d", tx_keep_o, cycle));
@@ -705,6 +629,7 @@ module tul_tb_monitors (
     frag_words++;
     frag_bytes += last ? popcount(tx_keep_o) : 4;
     if (frame_bytes_seen[context_index] == 4 && frame_class[context_index] >= 0 &&
+        !tul_tb_pkg::cqf_member[frame_class[context_index]] &&
         tx_data_o != {16'(frame_length[context_index]), 8'hA5, 8'(frame_class[context_index])})
       report($sformatf("frame %08h word 1 is %08h, class %0d length %0d were stored",
                        frame_word0[context_index], tx_data_o, frame_class[context_index],
@@ -827,9 +752,10 @@ module tul_tb_monitors (
     else if (kind == KindReadOnly || kind == KindOperWindow) refuse = 1'b1;
     else if (pstrb_i != 4'b1111) refuse = 1'b1;
     else if (!value_valid(address, pwdata_i)) refuse = 1'b1;
-    else if (locked_address(address, pwdata_i) && lock_unknown) begin
-      predictable = 1'b0;
-      refuse = pslverr_o;
+    else if (locked_address(address, pwdata_i) && gm_locked_write(gm_time_at(cycle)) != 0) begin
+      // inside the window where the swap may have begun the response tells the model
+      predictable = gm_locked_write(gm_time_at(cycle)) > 0;
+      refuse = predictable ? 1'b1 : pslverr_o;
     end else refuse = 1'b0;
 
     if (predictable) begin
@@ -849,6 +775,9 @@ module tul_tb_monitors (
       check_read(address);
       return;
     end
+    if (locked_address(address, pwdata_i))
+      gm_locked_accepted(gm_time_at(cycle), address == 16'h0040);
+    gm_write(address, pwdata_i);
     write_register(address, pwdata_i);
   endtask
 
@@ -883,42 +812,12 @@ module tul_tb_monitors (
         if (data[0]) gate_enable_seen = 1'b1;
         if (data[1]) begin
           config_change_seen = 1'b1;
-          lock_unknown = 1'b1;
-          snapshot_admin();
+          change_time_low_seen = 1'b0;
+          gm_config_change(gm_time_at(cycle), cycle, max_frame);
         end
       end
       default: ;
     endcase
-  endtask
-
-  task automatic snapshot_admin();
-    pending_valid = 1'b1;
-    pending_time_known = 1'b0;
-    change_time_low_seen = 1'b0;
-    pending_write_ns = ptp_ps_history[history_index(cycle)] / 1000;
-    pending_length = int'(reg_value['h48/4][10:0]);
-    pending_cycle_ns = longint'(reg_value['h4C/4]);
-    pending_base_ns = longint'(reg_value['h5C/4][15:0]) * 64'h1_0000_0000 * 64'd1000000000 +
-                      longint'(reg_value['h58/4]) * 64'd1000000000 + longint'(reg_value['h54/4]);
-    for (int i = 0; i < ListDepth; i++) begin
-      pending_gates[i] = reg_value['h4000/4 + 2*i][7:0];
-      pending_interval[i] = longint'(reg_value['h4004/4 + 2*i]);
-      if (i < pending_length && !reg_known['h4000/4 + 2*i])
-        report($sformatf("list change with admin entry %0d never written", i));
-    end
-  endtask
-
-  // The change time read back must follow the base time by whole cycles and leave the lead
-  // plus one MaxFrame at 1 Gb/s after CONFIG_CHANGE.
-  task automatic take_change_time(input longint change_ns);
-    longint earliest = pending_write_ns + TxLeadCycles * CyclePs / 1000 + longint'(max_frame) * 8;
-    pending_time_known = 1'b1;
-    pending_time_ns = change_ns;
-    if (change_ns < earliest)
-      report($sformatf("CHANGE_TIME %0d ns earlier than %0d ns", change_ns, earliest));
-    if (change_ns != pending_base_ns &&
-        (change_ns < pending_base_ns || (change_ns - pending_base_ns) % pending_cycle_ns != 0))
-      report($sformatf("CHANGE_TIME %0d ns is not the base time plus whole cycles", change_ns));
   endtask
 
   task automatic check_read(input logic [15:0] address);
@@ -929,8 +828,6 @@ module tul_tb_monitors (
     bit quiet = quiet_cycles >= QuietCycles && released_cycles >= QuietCycles;
     bit check = reg_known[word];
 
-    // locked admin state is not predicted
-    if (lock_unknown && (locked_address(address, 32'h0) || address == 16'h0040)) check = 1'b0;
     expected = reg_value[word];
 
     // dynamic registers
@@ -951,6 +848,8 @@ module tul_tb_monitors (
           check = quiet;
         end
         6'h30: check = !cqf_enable_seen;
+        6'h34: check = check && !gate_enable_seen;
+        6'h38: check = 1'b0;
         default: ;
       endcase
     end else if (address >= 16'h4000) begin
@@ -960,7 +859,12 @@ module tul_tb_monitors (
         16'h0008: begin
           expected = {24'h0, 1'b0, preempt_enable && mac_verified_i, mac_link_rate_i,
                       1'b0, mac_verified_i, 2'b00};
-          if (config_change_seen) mask[1:0] = 2'b00;
+          // pending and lock are known while no swap can be under way
+          if (config_change_seen) begin
+            gm_lock_seen(prdata_o[1], gm_time_at(cycle));
+            if (gm_locked_write(gm_time_at(cycle)) == 0) expected[1:0] = {1'b0, gm_pending()};
+            else mask[1:0] = 2'b00;
+          end
           if (gate_enable_seen) mask[7] = 1'b0;
           if (rate_stable_cycles < StableCycles) mask[5:4] = 2'b00;
           if (verified_stable_cycles < StableCycles || config_stable_cycles < StableCycles)
@@ -988,16 +892,41 @@ module tul_tb_monitors (
         change_time_low = prdata_o;
         change_time_low_seen = 1'b1;
       end
-      if (address == 16'h0080 && config_change_seen && change_time_low_seen && pending_valid &&
-          !pending_time_known)
-        take_change_time({prdata_o, change_time_low});
-      if (address == 16'h0008 && config_change_seen && !prdata_o[1]) lock_unknown = 1'b0;
+      if (address == 16'h0080 && config_change_seen && change_time_low_seen)
+        gm_take_change_time(longint'({prdata_o, change_time_low}), gm_time_at(cycle));
     end
     if (!check) return;
     read_checks++;
     if ((prdata_o & mask) != (expected & mask))
       report($sformatf("read of %04h returned %08h, expected %08h (mask %08h)", address, prdata_o,
                        expected, mask));
+  endtask
+
+  // HEAD DROP
+  // Takes a stored frame out of its ring when a test knows the block drops it at the head of its
+  // queue, and returns its cells.
+  task automatic forget_stored(input int class_index, input logic [31:0] word0);
+    int depth;
+    depth = -1;
+    for (int k = 0; k < stored_count[class_index] && depth < 0; k++)
+      if (stored_word0[class_index][(stored_head[class_index] + k) % RingDepth] == word0) depth = k;
+    if (depth < 0) begin
+      report($sformatf("frame %08h to be dropped is not stored in class %0d", word0, class_index));
+      return;
+    end
+    returned[class_index] += stored_cells[class_index][(stored_head[class_index] + depth) % RingDepth];
+    for (int k = depth; k > 0; k--) begin
+      int to = (stored_head[class_index] + k) % RingDepth;
+      int from = (stored_head[class_index] + k - 1) % RingDepth;
+      stored_word0[class_index][to] = stored_word0[class_index][from];
+      stored_sum[class_index][to] = stored_sum[class_index][from];
+      stored_length[class_index][to] = stored_length[class_index][from];
+      stored_cells[class_index][to] = stored_cells[class_index][from];
+      stored_tlast[class_index][to] = stored_tlast[class_index][from];
+    end
+    stored_head[class_index] = (stored_head[class_index] + 1) % RingDepth;
+    stored_count[class_index]--;
+    stored_waiting--;
   endtask
 
   // CONSERVATION
@@ -1048,15 +977,15 @@ module tul_tb_monitors (
     apb_first = -1;
     for (int i = 0; i < 16; i++) begin
       rate_history[i] = 2'd3;
-      ptp_ps_history[i] = 0;
     end
+    gm_init();
     reset_model();
   end
 
   always @(posedge clk_i) begin
     cycle++;
     rate_history[history_index(cycle)] = mac_link_rate_i;
-    ptp_ps_history[history_index(cycle)] = ptp_to_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i);
+    gm_tick(cycle, tul_tb_gate_model_pkg::ptp_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i));
     rate_stable_cycles = (mac_link_rate_i == rate_history[history_index(cycle - 1)]) ? rate_stable_cycles + 1 : 0;
     verified_stable_cycles = (mac_verified_i == verified_previous) ? verified_stable_cycles + 1 : 0;
     verified_previous = mac_verified_i;
@@ -1102,6 +1031,7 @@ module tul_tb_monitors (
         cells_read_sum = 0;
       end else quiet_cycles++;
       if (psel_i && penable_i && pready_o) begin
+        last_apb_cycle = cycle;
         conservation_read();
         apb_access();
       end
