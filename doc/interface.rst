@@ -427,6 +427,8 @@ class in a CBS mode:
   charged from cycle S + 2, at 32, 16, 8 or 3.2 bits per cycle for the rate it was sent at, so
   the charge ends with its wire time. The total is exactly 8 bits per wire byte. Together with the
   rise this gives sendSlope = idleSlope - portTransmitRate.
+- A fragment that is cut while it is sent keeps its pace and is charged for its length after the
+  cut, overhead included, exactly as if it had started with that length.
 - While the gate is closed the credit does not rise. The charge of a fragment on the wire goes on,
   which happens only after a time step.
 - When the gate is open, the class has no head frame and it is not being charged, positive credit
@@ -468,10 +470,11 @@ For the highest class in a CBS mode this gives hiCredit = f x (8 x (D + 24) + 13
 classes above it adds, as in IEEE 802.1Q Annex L, 8 x (D + 24) bits for each such class d and
 the bits that class d can send on its credit, hiCredit[d] / (1 - f[d]).
 
-The lower bound is proved for four classes by k-induction at depth 20 (``formal/credit_bounds``),
-for every rate, mode, gate and head sequence and any mix of fragments that follows the selection
-contract: a new frame starts 12 or 13 cycles after a sample in which its class was eligible, and
-every fragment but the last carries at least 60 data bytes. The upper bound is not proved.
+The lower bound is the subject of a proof for four classes by k-induction at depth 20
+(``formal/credit_bounds``), for every rate, mode, gate and head sequence and any mix of fragments
+that follows the selection contract: a new frame starts 12 or 13 cycles after a sample in which its
+class was eligible, and every fragment but the last carries at least 60 data bytes. The README
+gives the outcome of the last run. The upper bound is not proved.
 
 CQF
 ~~~

@@ -109,9 +109,7 @@ module tul_sched_top
 
   // EVENTS
   frag_start_t  frag_start;
-  /* verilator lint_off UNUSEDSIGNAL */
-  frag_start_t  frag_cut;  // the shaper does not yet take back the bytes a cut removes
-  /* verilator lint_on UNUSEDSIGNAL */
+  frag_start_t  frag_cut;
   class_event_t tx_frame;
   drop_event_t  drop_event;
   drop_event_t  tx_discard;
@@ -254,6 +252,7 @@ module tul_sched_top
     .gate_info_i  (gate_info),
     .head_i       (head),
     .frag_start_i (frag_start),
+    .frag_cut_i   (frag_cut),
     .credit_o     (credit),
     .eligible_o   (shaper_eligible),
     .cqf_overrun_o (cqf_overrun)

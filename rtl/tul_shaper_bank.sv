@@ -14,6 +14,7 @@ module tul_shaper_bank
     input gate_info_t                gate_info_i [Classes],
     input head_info_t                head_i      [Classes],
     input frag_start_t               frag_start_i,
+    input frag_start_t               frag_cut_i,
 
     output credit_t               credit_o     [Classes],
     output logic    [Classes-1:0] eligible_o,
@@ -27,11 +28,13 @@ module tul_shaper_bank
   for (genvar c = 0; c < Classes; c++) begin : gen_class
     head_info_t head;
     logic       frag_start;
+    logic       frag_cut;
     credit_t    credit;
     logic       eligible;
 
     assign head = head_i[c];
     assign frag_start = frag_start_i.valid && frag_start_i.tclass == class_t'(c);
+    assign frag_cut = frag_cut_i.valid && frag_cut_i.tclass == class_t'(c);
 
     tul_shaper_credit u_credit (
         .clk_i       (clk_i),
@@ -43,6 +46,8 @@ module tul_shaper_bank
         .frag_start_i(frag_start),
         .frag_bytes_i(frag_start_i.wire_bytes),
         .frag_rate_i (frag_start_i.rate),
+        .frag_cut_i  (frag_cut),
+        .cut_bytes_i (frag_cut_i.wire_bytes),
         .credit_o    (credit),
         .eligible_o  (eligible)
     );
@@ -86,7 +91,7 @@ module tul_shaper_bank
   logic unused_gate_info;
   always_comb begin
     unused_gate_info = ^{global_cfg_i.max_frame, global_cfg_i.add_frag_size,
-                         global_cfg_i.preempt_enable};
+                         global_cfg_i.preempt_enable, frag_cut_i.rate};
     for (int c = 0; c < Classes; c++) begin
       unused_gate_info = unused_gate_info ^ (^gate_info_i[c]);
     end

@@ -14,6 +14,8 @@ module tul_shaper_credit
     input logic                    frag_start_i,
     input logic       [LenWidth:0] frag_bytes_i,  // wire bytes, overhead included
     input link_rate_e              frag_rate_i,
+    input logic                    frag_cut_i,    // the fragment on the wire was cut
+    input logic       [LenWidth:0] cut_bytes_i,   // its wire bytes after the cut
 
     output credit_t credit_o,
     output logic    eligible_o
@@ -53,42 +55,47 @@ module tul_shaper_credit
   endfunction
 
   // FRAGMENT LENGTH IN CYCLES
-  logic   [CountWidth-1:0] start_count;
-  debit_t                  start_tail;
-  logic   [  CountWidth:0] five_bytes;
+  typedef logic [LenWidth:0] wire_bytes_t;
+  typedef logic [CountWidth-1:0] count_t;
 
-  assign five_bytes = (CountWidth + 1)'({frag_bytes_i, 2'b00}) + (CountWidth + 1)'(frag_bytes_i);
-
-  always_comb begin
-    case (frag_rate_i)
-      Rate10G: begin
-        start_count = CountWidth'(frag_bytes_i[LenWidth:2]);
-        start_tail  = debit_t'(frag_bytes_i[1:0]) << ByteShift;
-      end
-      Rate5G: begin
-        start_count = CountWidth'(frag_bytes_i[LenWidth:1]);
-        start_tail  = debit_t'(frag_bytes_i[0]) << ByteShift;
-      end
-      Rate2G5: begin
-        start_count = CountWidth'(frag_bytes_i);
-        start_tail  = '0;
-      end
-      default: begin
-        start_count = five_bytes[CountWidth:1];
-        start_tail  = frag_bytes_i[0] ? Debit1GTail : '0;
-      end
+  // At 1 Gb/s a byte takes 2.5 cycles
+  function automatic count_t cycles_of(wire_bytes_t bytes, link_rate_e rate);
+    case (rate)
+      Rate10G: return count_t'(bytes[LenWidth:2]);
+      Rate5G:  return count_t'(bytes[LenWidth:1]);
+      Rate2G5: return count_t'(bytes);
+      default: return count_t'({bytes, 1'b0}) + count_t'(bytes[LenWidth:1]);
     endcase
-  end
+  endfunction
+
+  function automatic debit_t tail_of(logic [1:0] low_bits, link_rate_e rate);
+    case (rate)
+      Rate10G: return debit_t'(low_bits) << ByteShift;
+      Rate5G:  return debit_t'(low_bits[0]) << ByteShift;
+      Rate2G5: return '0;
+      default: return low_bits[0] ? Debit1GTail : '0;
+    endcase
+  endfunction
+
+  count_t start_count;
+  debit_t start_tail;
+  count_t cut_count;
+  debit_t cut_tail;
+
+  assign start_count = cycles_of(frag_bytes_i, frag_rate_i);
+  assign start_tail  = tail_of(frag_bytes_i[1:0], frag_rate_i);
 
   // DEBIT SEQUENCE
-  logic       [CountWidth-1:0] count_q;  // full cycles left
-  debit_t                      tail_q;  // partial last cycle, 0 when none
-  link_rate_e                  rate_q;
-  logic       [           2:0] phase_q;  // cycle within five at 1 Gb/s
-  logic       [  RemWidth-1:0] rem_q;  // debit not yet applied
-  debit_t                      debit;
-  logic                        debiting;
-  logic                        transmitting;
+  logic        [CountWidth-1:0] count_q;  // full cycles left
+  debit_t                       tail_q;  // partial last cycle, 0 when none
+  link_rate_e                   rate_q;
+  logic        [           2:0] phase_q;  // cycle within five at 1 Gb/s
+  logic        [  RemWidth-1:0] rem_q;  // debit not yet applied
+  wire_bytes_t                  planned_q;  // wire bytes of the fragment being charged
+  count_t                       planned_count_q;
+  debit_t                       debit;
+  logic                         debiting;
+  logic                         transmitting;
 
   assign debiting = count_q != '0 || tail_q != '0;
   assign transmitting = debiting || frag_start_i;
@@ -105,21 +112,50 @@ module tul_shaper_credit
     end
   end
 
+  // A cut fragment keeps its schedule up to the cut and drops the rest, so from then on it is
+  // charged exactly like a fragment that was started with the cut length.
+  // A start and a cut never meet, so one signed term carries either into rem_q.
+  logic signed [LenWidth+1:0] cut_change;
+  logic        [RemWidth-1:0] rem_adjust;
+
+  assign cut_change = signed'({1'b0, cut_bytes_i}) - signed'({1'b0, planned_q});
+
+  always_comb begin
+    rem_adjust = '0;
+    if (frag_start_i) begin
+      rem_adjust = RemWidth'(frag_bytes_i) << ByteShift;
+    end else if (frag_cut_i) begin
+      rem_adjust = RemWidth'(cut_change) << ByteShift;
+    end
+  end
+
+  assign cut_count = cycles_of(cut_bytes_i, rate_q);
+  assign cut_tail  = tail_of(cut_bytes_i[1:0], rate_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      tail_q  <= '0;
-      rate_q  <= Rate10G;
+      tail_q <= '0;
+      rate_q <= Rate10G;
       phase_q <= '0;
-      rem_q   <= '0;
+      rem_q <= '0;
+      planned_q <= '0;
+      planned_count_q <= '0;
     end else begin
-      rem_q <= rem_q - RemWidth'(debit)
-          + (frag_start_i ? RemWidth'(frag_bytes_i) << ByteShift : '0);
+      rem_q <= rem_q - RemWidth'(debit) + rem_adjust;
       if (frag_start_i) begin
         count_q <= start_count;
-        tail_q  <= start_tail;
-        rate_q  <= frag_rate_i;
+        tail_q <= start_tail;
+        rate_q <= frag_rate_i;
         phase_q <= '0;
+        planned_q <= frag_bytes_i;
+        planned_count_q <= start_count;
+      end else if (frag_cut_i) begin
+        count_q <= count_q - 1'b1 - (planned_count_q - cut_count);
+        tail_q <= cut_tail;
+        phase_q <= (phase_q == 3'd4) ? 3'd0 : phase_q + 3'd1;
+        planned_q <= cut_bytes_i;
+        planned_count_q <= cut_count;
       end else if (count_q != '0) begin
         count_q <= count_q - 1'b1;
         phase_q <= (phase_q == 3'd4) ? 3'd0 : phase_q + 3'd1;
@@ -217,13 +253,16 @@ module tul_shaper_credit
   assign credit_o = credit_q;
 
   logic unused_bits;
-  assign unused_bits = ^{cfg_i.preemptable, cfg_i.idle_slope, cfg_i.cells_reserved, cfg_i.cells_max,
-                         five_bytes[0]};
+  assign unused_bits = ^{cfg_i.preemptable, cfg_i.idle_slope, cfg_i.cells_reserved, cfg_i.cells_max};
   assign eligible_o = eligible_q;
 
   // ASSERTIONS
   // An idle debit sequence has charged exactly 8 bits for every wire byte.
   `TUL_ASSERT(DebitExact, !debiting |-> rem_q == '0, clk_i, rst_ni)
+  `TUL_ASSERT(
+      CutLeavesCycles,
+      frag_cut_i |-> !frag_start_i && cut_bytes_i < planned_q && count_q > planned_count_q - cut_count,
+      clk_i, rst_ni)
   `TUL_ASSERT(FragmentAfterWire,
               frag_start_i |-> (count_q == '0 || (count_q == 1 && tail_q == '0)), clk_i, rst_ni)
   `TUL_ASSERT_NEVER(CreditWrapsDown,

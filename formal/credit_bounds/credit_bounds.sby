@@ -1,16 +1,20 @@
 [tasks]
 prove
+prove_yices
 cover
 
 [options]
 prove: mode prove
 prove: depth 20
+prove_yices: mode prove
+prove_yices: depth 20
 cover: mode cover
 cover: depth 40
 multiclock off
 
 [engines]
 prove: smtbmc bitwuzla
+prove_yices: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

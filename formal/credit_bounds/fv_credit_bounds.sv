@@ -95,10 +95,15 @@ module fv_credit_bounds
       .gate_info_i  ('{default: '0}),
       .head_i       (head),
       .frag_start_i (frag_start),
+      .frag_cut_i   ('0),
       .credit_o     (credit),
       .eligible_o   (eligible),
       .cqf_overrun_o(cqf_overrun)
   );
+
+  // A cut leaves the charge of a fragment exactly as if it had been started with its cut length
+  // (the unit testbench checks this cycle by cycle), so the fragment sizes are chosen here at
+  // the start and no cut is made.
 
   // SELECTION CONTRACT
   // A new frame's first word leaves Lead cycles after a sample in which its class was eligible,

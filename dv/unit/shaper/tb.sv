@@ -37,6 +37,7 @@ module tb;
   gate_info_t                gate_info           [Classes];
   head_info_t                head                [Classes];
   frag_start_t               frag_start = '0;
+  frag_start_t               frag_cut = '0;
   credit_t                   credit              [Classes];
   logic        [Classes-1:0] eligible;
   logic        [Classes-1:0] cqf_overrun;
@@ -53,6 +54,7 @@ module tb;
       .gate_info_i (gate_info),
       .head_i      (head),
       .frag_start_i(frag_start),
+      .frag_cut_i  (frag_cut),
       .credit_o    (credit),
       .eligible_o  (eligible),
       .cqf_overrun_o(cqf_overrun)
@@ -131,6 +133,7 @@ module tb;
   bit         model_overrun [Classes];
   bit         gate_before   [Classes];
   int unsigned overruns = 0;
+  int unsigned cuts = 0;
 
   task automatic model_reset();
     for (int c = 0; c < Classes; c++) begin
@@ -217,6 +220,11 @@ module tb;
           end
           model_k[c]++;
         end
+        // A cut shortens the fragment on the wire, whose charge so far stays
+        if (frag_cut.valid && frag_cut.tclass == class_t'(c)) begin
+          model_total[c] = longint'(frag_cut.wire_bytes) * 8 * BitUnits;
+          cuts++;
+        end
         if (start) begin
           model_on[c] = 1'b1;
           model_k[c] = 1;
@@ -281,6 +289,12 @@ module tb;
   int unsigned wire_free = 0;
   int unsigned sent_bytes[Classes];
 
+  int unsigned sent_cycle = 0;
+  int unsigned sent_class = 0;
+  int unsigned sent_wire = 0;
+  link_rate_e  sent_rate = Rate10G;
+  bit          cut_allowed = 1'b0;
+
   task automatic send(int unsigned c, int unsigned wire_bytes);
     frag_start.valid = 1'b1;
     frag_start.tclass = class_t'(c);
@@ -288,6 +302,35 @@ module tb;
     frag_start.rate = link_rate;
     wire_free = cycle + wire_cycles(link_rate, wire_bytes);
     sent_bytes[c] += wire_bytes;
+    sent_cycle = cycle;
+    sent_class = c;
+    sent_wire = wire_bytes;
+    sent_rate = link_rate;
+    cut_allowed = 1'b1;
+  endtask
+
+  // Cut the fragment on the wire to a whole number of words ahead of what has been charged
+  task automatic cut_fragment();
+    int unsigned tenths_done;
+    int unsigned low;
+    int unsigned high;
+    int unsigned words;
+    tenths_done = int'(wire_units_per_cycle(sent_rate)) * (cycle - sent_cycle + 3) + 40;
+    low = (tenths_done + 9) / 10;
+    if (low < MinFragDataBytes + OverheadBytes) low = MinFragDataBytes + OverheadBytes;
+    low = (low - OverheadBytes + 3) / 4;
+    if (sent_wire < OverheadBytes + 8) return;
+    high = (sent_wire - OverheadBytes - 1) / 4;
+    if (low > high) return;
+    words = low + pick(high - low + 1);
+    frag_cut.valid = 1'b1;
+    frag_cut.tclass = class_t'(sent_class);
+    frag_cut.wire_bytes = (LenWidth + 1)'(4 * words + OverheadBytes);
+    frag_cut.rate = sent_rate;
+    sent_bytes[sent_class] -= sent_wire - (4 * words + OverheadBytes);
+    sent_wire = 4 * words + OverheadBytes;
+    wire_free = sent_cycle + wire_cycles(sent_rate, sent_wire);
+    cut_allowed = 1'b0;
   endtask
 
   function automatic int unsigned random_bytes();
@@ -394,8 +437,11 @@ module tb;
         end
         gate_info[c] = gate_info_t'($urandom);
       end
+      frag_cut.valid = 1'b0;
       if (cycle >= wire_free && pick(3) == 0) begin
         send(pick(Classes), random_bytes());
+      end else if (cut_allowed && cycle < wire_free && pick(40) == 0) begin
+        cut_fragment();
       end
     end
 
@@ -403,6 +449,7 @@ module tb;
     @(negedge clk);
     #1;
     frag_start.valid = 1'b0;
+    frag_cut.valid = 1'b0;
     link_rate = Rate10G;
     for (int c = 0; c < Classes; c++) begin
       head_info_t h;
@@ -542,6 +589,8 @@ module tb;
       head[5] = '0;
     end
     if (overruns == 0) fail("no CQF overrun was seen");
+    if (cuts == 0) fail("no fragment was cut");
+    $display("%0d fragments cut, %0d CQF overruns", cuts, overruns);
 
     if (errors == 0) begin
       $display("TEST PASSED seed %0d, %0d cycles", seed, cycle);

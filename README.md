@@ -94,8 +94,6 @@ Features not built yet:
 - A head frame that cannot fit the longest window of its class is not dropped, because the
   compiler does not record the longest window yet, so one such frame still blocks its class.
 - A preempted remainder with no usable window is not discarded (preemption is not built).
-- `DROP_NOWINDOW` and `DROP_REMAINDER` count their events, but nothing drives them yet (head
-  drops and remainder discards are not built), so they read 0.
 - Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
   delays (planner, fetch calculation and resync load) and the enqueue admission decision is an
   estimated 1.5 adder delays, none of them checked by a timing tool.
