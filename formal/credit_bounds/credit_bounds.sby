@@ -5,9 +5,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 20
+prove: depth 6
 prove_yices: mode prove
-prove_yices: depth 20
+prove_yices: depth 6
 cover: mode cover
 cover: depth 40
 multiclock off

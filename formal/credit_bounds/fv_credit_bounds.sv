@@ -107,21 +107,32 @@ module fv_credit_bounds
 
   // SELECTION CONTRACT
   // A new frame's first word leaves Lead cycles after a sample in which its class was eligible,
-  // and its start event reaches the shaper then or one cycle later. A preempted frame's
-  // remainder needs no credit. Every fragment but the last carries at least 60 data bytes, and
-  // so does what is left after it.
-  logic [Classes-1:0] eligible_q [History];
+  // and its start event reaches the shaper then or one cycle later. No other fragment of the
+  // class can start in between, because every fragment holds the wire for at least 21 cycles. A
+  // preempted frame's remainder needs no credit. Every fragment but the last carries at least
+  // 60 data bytes, and so does what is left after it.
+  logic [Classes-1:0] clean_q[History];  // eligible i + 1 cycles ago, no start of the class since
+  logic [Classes-1:0] start_vec;
+  logic [Classes-1:0] start_prev_q;
   logic [Classes-1:0] pending_q;
-  len_t               remaining_q[Classes];
+  len_t remaining_q[Classes];
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      start_vec[c] = start_i && start_class_i == class_t'(c);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      for (int i = 0; i < History; i++) eligible_q[i] <= '0;
+      for (int i = 0; i < History; i++) clean_q[i] <= '0;
+      start_prev_q <= '0;
       pending_q <= '0;
       for (int c = 0; c < Classes; c++) remaining_q[c] <= '0;
     end else begin
-      eligible_q[0] <= eligible;
-      for (int i = 1; i < History; i++) eligible_q[i] <= eligible_q[i-1];
+      clean_q[0] <= eligible & ~start_vec & ~start_prev_q;
+      for (int i = 1; i < History; i++) clean_q[i] <= clean_q[i-1] & ~start_vec;
+      start_prev_q <= start_vec;
       if (start_i) begin
         remaining_q[start_class_i] <= (pending_q[start_class_i] ? remaining_q[start_class_i]
                                                                 : frame_bytes_i) - frag_bytes_i;
@@ -164,8 +175,7 @@ module fv_credit_bounds
       end
       if (start_i) begin
         `TUL_ASSUME(32'(start_class_i) < Classes)
-        `TUL_ASSUME(
-            start_pending || eligible_q[Lead-1][start_class_i] || eligible_q[Lead][start_class_i])
+        `TUL_ASSUME(start_pending || clean_q[Lead-1][start_class_i] || clean_q[Lead][start_class_i])
         `TUL_ASSUME(
             start_pending || (frame_bytes_i >= len_t'(MinFabricBytes) && frame_bytes_i <= max_data_q))
         `TUL_ASSUME(
@@ -202,6 +212,13 @@ module fv_credit_bounds
         end
         `TUL_PROVE(wide_t'(u_dut.gen_class[c].u_credit.lead_gain_q) <= lead_gain_max[c])
         `TUL_PROVE(u_dut.gen_class[c].u_credit.cbs_q || credit[c] == '0)
+        // A clean eligibility keeps the credit, less what is owed, above -(lead gain)
+        for (int i = 0; i < History; i++) begin
+          `TUL_PROVE(
+              !clean_q[i][c] || !u_dut.gen_class[c].u_credit.cbs_q
+                     || credit_now - owed + lead_gain_max[c] >= 0)
+        end
+        `TUL_PROVE(future[c] <= charge_max)
         `TUL_PROVE(credit_now - owed - future[c] >= lo_credit)
         `TUL_PROVE(owed + future[c] <= charge_max + (wide_t'(32) <<< CreditFracBits))
         `TUL_PROVE(credit_now >= lo_credit)
