@@ -436,6 +436,10 @@ legal only where the rest of the frame keeps at least 60 data bytes. A frame of 
 120 + 64 x ``ADD_FRAG_SIZE`` fabric bytes is therefore never cut. With ``ADD_FRAG_SIZE`` = 0 a
 120-byte frame is cut only into 60 + 60, and 119 bytes is the largest frame that is never cut.
 
+A fragment takes ``ADD_FRAG_SIZE`` as it was in the cycle before its first word. Software should
+change it only while ``CTRL.PREEMPT_EN`` is 0, because a remainder whose cut before the close was
+planned under the old value keeps its planned size.
+
 Yield
 ~~~~~
 

@@ -5,10 +5,10 @@ module tb;
 
   localparam int Classes = NumClasses;
   localparam int Lead = 12;
-  localparam int MaxCycles = 600000;
+  localparam int MaxCycles = 1000000;
   localparam int QueueDepth = 16;
-  localparam int MaxFrames = 1024;
-  localparam int MaxFrags = 2048;
+  localparam int MaxFrames = 8192;
+  localparam int MaxFrags = 16384;
   localparam logic [TimeLeftWidth-1:0] TimeLeftFull = '1;
 
   // RULES FROM THE SPECIFICATION
@@ -398,6 +398,7 @@ module tb;
   int frag_final     [MaxFrags];
   int frag_frame_cnt [MaxFrags];
   int frag_frag_cnt  [MaxFrags];
+  int frag_min       [MaxFrags];  // minimum non-final fragment when it started
 
   logic in_frag;
   int   cur_id;
@@ -415,11 +416,20 @@ module tb;
   // Shaper charge per class: the start event's bytes, replaced by a cut event
   int charge_bytes[Classes];
 
+  int cuts;
+  int afs_prev;  // ADD_FRAG_SIZE in the cycle before, which a fragment starting now takes
+
+  // Frame started last in each class, for the order check
+  int last_started[Classes];
+
   task automatic monitor_reset();
     in_frag = 0;
     pre_open = 0;
     pre_seen = 0;
-    for (int c = 0; c < Classes; c++) charge_bytes[c] = -1;
+    for (int c = 0; c < Classes; c++) begin
+      charge_bytes[c] = -1;
+      last_started[c] = -1;
+    end
   endtask
 
   task automatic end_fragment(input int n);
@@ -458,12 +468,13 @@ module tb;
       end
       if (!frag_final[n]) begin
         if (bytes % 4 != 0) fail($sformatf("fragment %0d ends off a word boundary", n));
-        if (bytes < min_fragment(add_frag_size))
+        if (bytes < frag_min[n])
           fail($sformatf("fragment %0d carries %0d bytes", n, bytes));
         if (frame_len[id] - frame_sent[id] < 60)
           fail($sformatf("fragment %0d leaves %0d bytes", n, frame_len[id] - frame_sent[id]));
       end
       pre_open = !frag_final[n];
+      if (!frag_final[n]) cuts++;
     end
     if (charge_bytes[frame_class[id]] != bytes + 24)
       fail($sformatf("fragment %0d of %0d bytes charged %0d wire bytes", n, bytes,
@@ -479,7 +490,7 @@ module tb;
         reserved_id[ch] = -1;
       end
       for (int c = 0; c < Classes; c++) queue_count[c] = 0;
-      if (tx_valid !== 1'b0) fail("tx_valid_o high in reset");
+      if (cyc > 0 && tx_valid !== 1'b0) fail("tx_valid_o high in reset");
     end else begin
       // Charge events
       if (frag_start.valid) begin
@@ -506,8 +517,13 @@ module tb;
           frag_startbit[frag_count] = tx_start;
           frag_frame_cnt[frag_count] = tx_frame_cnt;
           frag_frag_cnt[frag_count] = tx_frag_cnt;
+          frag_min[frag_count] = min_fragment(afs_prev);
           if (id >= frames_pushed) fail($sformatf("unknown frame %0d", id));
-          else if (index * 4 != frame_sent[id])
+          else if (index == 0 && id <= last_started[frame_class[id]])
+            fail($sformatf("frame %0d of class %0d started after frame %0d", id, frame_class[id],
+                           last_started[frame_class[id]]));
+          if (id < frames_pushed && index == 0) last_started[frame_class[id]] = id;
+          if (id < frames_pushed && index * 4 != frame_sent[id])
             fail($sformatf("frame %0d resumed at word %0d after %0d bytes", id, index,
                            frame_sent[id]));
         end else begin
@@ -549,6 +565,7 @@ module tb;
 
       // Advance registers
       if (release_advance !== '0) fail("release_advance not zero");
+      afs_prev = add_frag_size;
 
       channel_step();
     end
@@ -929,6 +946,8 @@ module tb;
   endtask
 
   // Reset while a remainder is pending, then a frame sampled in the first cycle after reset.
+  int reset_frames;
+
   task automatic reset_case();
     int p;
     int e;
@@ -946,6 +965,7 @@ module tb;
     if (tx_valid) fail("tx_valid_o high in reset");
     rst_n = 1'b1;
     in_frag = 0;
+    reset_frames = frames_pushed;
     sample = cyc;
     q = push(3, 200);
     drain();
@@ -953,12 +973,49 @@ module tb;
     expect_eq(frag_frame_cnt[find_frag(q, 0)], 0, "frame count after reset");
   endtask
 
+  // Mixed express and preemptable traffic with holds, steps, refused starts, rate changes,
+  // status changes and verification drops, checked by the monitor alone
+  task automatic random_case(input int cycles);
+    int cuts_before;
+    cuts_before = cuts;
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      step = 1'b0;
+      // About half the line rate at every rate
+      if ($urandom_range(0, 120 * slot_of(rate)) == 0) begin
+        int c;
+        c = $urandom_range(0, Classes - 1);
+        if (queue_count[c] < 6)
+          void'(push(
+              c, (c < 4 && $urandom_range(0, 1) == 0) ? $urandom_range(120, 1518) :
+                 $urandom_range(60, 260)
+          ));
+      end
+      if ($urandom_range(0, 3000) == 0) rate = 2'($urandom_range(0, 3));
+      if ($urandom_range(0, 900) == 0) step = 1'b1;
+      if ($urandom_range(0, hold ? 150 : 1500) == 0) hold = ~hold;
+      if ($urandom_range(0, 4000) == 0) verified = ~verified;
+      if ($urandom_range(0, 2500) == 0) preemptable[$urandom_range(0, Classes - 1)] ^= 1'b1;
+      if ($urandom_range(0, 3000) == 0) add_frag_size = 2'($urandom_range(0, 3));
+      tx_ready = in_frag ? 1'b1 : ($urandom_range(0, 6) != 0);
+    end
+    defaults();
+    drain();
+    $display("random traffic: %0d cuts", cuts - cuts_before);
+    if (cuts - cuts_before < 50) fail("random traffic made fewer than 50 cuts");
+  endtask
+
   // MAIN
+  int seed;
+
   initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     errors = 0;
     cyc = 0;
     frames_pushed = 0;
     frag_count = 0;
+    cuts = 0;
     for (int c = 0; c < Classes; c++) begin
       queue_head[c]  = 0;
       queue_count[c] = 0;
@@ -1013,10 +1070,12 @@ module tb;
     discard_case();
     close_cut_case();
     reset_case();
+    random_case(400000);
 
-    for (int id = 0; id < frames_pushed; id++)
-    if (!frame_done[id] && !frame_discarded[id] && id < frames_pushed)
-      $display("frame %0d of %0d bytes: %0d sent", id, frame_len[id], frame_sent[id]);
+    // Frames queued before the reset in reset_case were flushed by it
+    for (int id = reset_frames; id < frames_pushed; id++)
+    if (!frame_done[id] && !frame_discarded[id])
+      fail($sformatf("frame %0d of %0d bytes: %0d sent", id, frame_len[id], frame_sent[id]));
     $display("%0d frames, %0d fragments, %0d cycles", frames_pushed, frag_count, cyc);
     if (errors == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", errors);
