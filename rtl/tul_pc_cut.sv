@@ -11,12 +11,13 @@ module tul_pc_cut
     input wire_t planned_units_i,  // wire units of the fragment as planned, gap included
     input len_t rest_bytes_i,  // bytes of the frame still to send, this fragment included
     input logic pop_i,  // next word of the fragment popped this cycle
+    input logic pop_steady_i,  // the same once the fragment has started
     input logic enable_i,
     input logic request_i,
     output logic cut_o,
     output len_t cut_words_o,
     output len_t cut_rest_o,  // bytes of the frame left after the cut
-    output wire_t cut_units_o  // wire units given back, 0 without a cut
+    output wire_t freed_o  // wire units a cut decided now gives back
 );
 
   localparam int unsigned UnitsWidth = WireWidth + 1;
@@ -104,11 +105,12 @@ module tul_pc_cut
   end
 
   // DECISION
-  assign chosen = pop_i ? b_q : a_q;
+  // Only a started fragment can be cut, so the choice never waits for the start decision.
+  assign chosen = pop_steady_i ? b_q : a_q;
   assign cut_o = enable_i & request_i & ~done_q & legal(chosen.freed, chosen.rest);
   assign cut_words_o = chosen.words;
   assign cut_rest_o = len_t'(chosen.rest);
-  assign cut_units_o = cut_o ? wire_t'(chosen.freed) : '0;
+  assign freed_o = wire_t'(chosen.freed);
 
   // ASSERTIONS
   `TUL_ASSERT_NEVER(CutBelowMinimum, cut_o && chosen.words < minimum_q, clk_i, rst_ni)

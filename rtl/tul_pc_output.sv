@@ -41,6 +41,7 @@ module tul_pc_output
 
     // FRAGMENT IN PROGRESS
     output logic   pop_now_o,
+    output logic   pop_steady_o,     // pop of a started fragment, free of the start decision
     output len_t   popped_o,
     output logic   frag_busy_o,
     output logic   frag_preempt_o,   // the fragment is on the preemptable channel
@@ -218,6 +219,7 @@ module tul_pc_output
   assign tx_last_o = end_q;
 
   assign pop_now_o = pop_next;
+  assign pop_steady_o = active_q & more_q & slot_next;
   assign popped_o = popped_q;
   assign frag_busy_o = first_q | active_q;
   assign frag_preempt_o = chan_q == ChanPreemptable;

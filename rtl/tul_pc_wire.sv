@@ -8,13 +8,14 @@ module tul_pc_wire
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
-    input  logic       book_i,       // reservation made
-    input  logic       unbook_i,     // booked fragment started or cancelled
-    input  logic       start_i,      // first word of a fragment transferred
-    input  wire_t      units_i,      // wire units of that fragment, gap included
+    input  logic       book_i,      // reservation made
+    input  logic       unbook_i,    // booked fragment started or cancelled
+    input  logic       start_i,     // first word of a fragment transferred
+    input  wire_t      units_i,     // wire units of that fragment, gap included
     input  link_rate_e rate_i,
-    input  wire_t      cut_units_i,  // units given back by a cut decided now, else 0
-    output logic       lead_free_o   // free by the planned start of a reservation made now
+    input  logic       cut_i,       // cut of the fragment on the wire decided now
+    input  wire_t      freed_i,     // units that cut gives back
+    output logic       lead_free_o  // free by the planned start of a reservation made now
 );
 
   function automatic wire_t lead_units(link_rate_e rate);
@@ -48,8 +49,12 @@ module tul_pc_wire
   link_rate_e               drain_rate_q;
   logic       [WireWidth:0] drained;
 
-  // A cut never gives back more than the data not yet presented, so wire_left cannot wrap.
-  assign wire_left = wire_q - cut_units_i;
+  // A cut never gives back more than the data not yet presented, so wire_cut cannot wrap. The
+  // subtraction runs beside the cut decision, which only selects its result.
+  wire_t                    wire_cut;
+
+  assign wire_cut  = wire_q - freed_i;
+  assign wire_left = cut_i ? wire_cut : wire_q;
   assign drained   = {1'b0, wire_left} - (WireWidth + 1)'(wire_units_per_cycle(drain_rate_q));
 
   always_comb begin
@@ -74,14 +79,18 @@ module tul_pc_wire
     end
   end
 
-  assign lead_free_o = ~booked_q & (wire_left <= lead_units(drain_rate_q));
+  assign lead_free_o = ~booked_q & (cut_i ? (wire_cut <= lead_units(
+      drain_rate_q
+  )) : (wire_q <= lead_units(
+      drain_rate_q
+  )));
 
   // ASSERTIONS
   `TUL_ASSERT_NEVER(DoubleBooked, book_i && booked_q, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(StartOnBusyWire, start_i && wire_q != '0, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(StartUnbooked, start_i && !booked_q, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(UnbookUnbooked, unbook_i && !booked_q, clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(CutBeyondWire, cut_units_i > wire_q, clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(CutAndStart, start_i && cut_units_i != '0, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(CutBeyondWire, cut_i && freed_i > wire_q, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(CutAndStart, start_i && cut_i, clk_i, rst_ni)
 
 endmodule

@@ -241,7 +241,7 @@ module tul_preempt_ctrl
   end
 
   // WIRE
-  wire_t cut_units;
+  wire_t freed;
 
   tul_pc_wire #(
       .LeadCycles(LeadCycles)
@@ -253,12 +253,14 @@ module tul_preempt_ctrl
       .start_i    (|start),
       .units_i    (reserved_units[start_chan]),
       .rate_i     (reserved_rate[start_chan]),
-      .cut_units_i(cut_units),
+      .cut_i      (cut),
+      .freed_i    (freed),
       .lead_free_o(lead_free)
   );
 
   // OUTPUT STAGE
   logic pop_now;
+  logic pop_steady;
   len_t popped;
   logic frag_busy;
   logic frag_preempt;
@@ -299,6 +301,7 @@ module tul_preempt_ctrl
       .drop_held_i       (discard),
       .held_valid_o      (held_valid),
       .pop_now_o         (pop_now),
+      .pop_steady_o      (pop_steady),
       .popped_o          (popped),
       .frag_busy_o       (frag_busy),
       .frag_preempt_o    (frag_preempt),
@@ -347,12 +350,13 @@ module tul_preempt_ctrl
       .planned_units_i(reserved_units[ChanPreemptable]),
       .rest_bytes_i   (resuming[ChanPreemptable] ? left_bytes : reserved_length[ChanPreemptable]),
       .pop_i          (pop_now),
+      .pop_steady_i   (pop_steady),
       .enable_i       (active_q & frag_started & frag_preempt & ~frag_express),
       .request_i      (yield),
       .cut_o          (cut),
       .cut_words_o    (cut_words),
       .cut_rest_o     (cut_rest),
-      .cut_units_o    (cut_units)
+      .freed_o        (freed)
   );
 
   // PREEMPTED FRAME
