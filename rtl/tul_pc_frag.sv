@@ -115,57 +115,82 @@ module tul_pc_frag
 
   // RESUME STAGE 1: GATE OF THE REMAINDER'S CLASS
   // The remainder follows the selection pipeline, so its candidate is seen two cycles after the
-  // sample and leaves at the same lead.
+  // sample and leaves at the same lead. Byte times after the 12 bytes of preamble and FCS are
+  // taken here, so that stage 2 holds only compares.
+  localparam room_t FrameOverhead = room_t'(PreambleBytes + FcsBytes);
+
+  room_t      minimum;
   gate_info_t gate;
+  room_t      room;
+  room_t      longest;
   logic       s1_valid_q;
   logic       s1_open_q;
   logic       s1_held_q;
   logic       s1_active_q;
-  room_t      s1_room_q;
+  logic       s1_room_ok_q;  // at least the overhead fits
+  room_t      s1_room_q;  // byte times left for data
+  logic       s1_longest_ok_q;
   room_t      s1_longest_q;
 
-  assign gate   = gate_info_i[class_q];
-  assign held_o = active_i & hold_i;
+  assign minimum = room_t'(MinFragDataBytes) + (room_t'(add_frag_size_i) << 6);
+  assign gate    = gate_info_i[class_q];
+  assign held_o  = active_i & hold_i;
+  assign room    = bytes_in(gate.time_left, link_rate_i);
+  assign longest = bytes_in(gate.longest, link_rate_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q   <= 1'b0;
-      s1_open_q    <= 1'b0;
-      s1_held_q    <= 1'b0;
-      s1_active_q  <= 1'b0;
-      s1_room_q    <= '0;
-      s1_longest_q <= '0;
+      s1_valid_q      <= 1'b0;
+      s1_open_q       <= 1'b0;
+      s1_held_q       <= 1'b0;
+      s1_active_q     <= 1'b0;
+      s1_room_ok_q    <= 1'b0;
+      s1_room_q       <= '0;
+      s1_longest_ok_q <= 1'b0;
+      s1_longest_q    <= '0;
     end else begin
-      s1_valid_q   <= waiting_q;
-      s1_open_q    <= gate.open;
-      s1_held_q    <= held_o;
-      s1_active_q  <= active_i;
-      s1_room_q    <= bytes_in(gate.time_left, link_rate_i);
-      s1_longest_q <= bytes_in(gate.longest, link_rate_i);
+      s1_valid_q      <= waiting_q;
+      s1_open_q       <= gate.open;
+      s1_held_q       <= held_o;
+      s1_active_q     <= active_i;
+      s1_room_ok_q    <= room >= FrameOverhead;
+      s1_room_q       <= room - FrameOverhead;
+      s1_longest_ok_q <= longest >= FrameOverhead;
+      s1_longest_q    <= longest - FrameOverhead;
+    end
+  end
+
+  // REMAINDER SIZES
+  // Registered from left_q, which is stable for the two cycles before a remainder's first sample.
+  room_t left_cut_q;  // largest cut that leaves 60 bytes, on a word boundary
+  logic  left_big_q;  // long enough to be cut once more
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_cut_q <= '0;
+      left_big_q <= 1'b0;
+    end else begin
+      left_cut_q <= (room_t'(left_q) - room_t'(MinFragDataBytes)) & ~room_t'(WordBytes - 1);
+      left_big_q <= room_t'(left_q) >= minimum + room_t'(MinFragDataBytes);
     end
   end
 
   // RESUME STAGE 2: FIT, CUT BEFORE THE CLOSE, OR NO WINDOW AT ALL
-  room_t minimum;
+  // min(room, left_cut) >= minimum is taken as two compares side by side.
   room_t left;
   room_t room_cut;
-  room_t left_cut;
-  room_t planned;
-  room_t shortest;
+  len_t  planned;
   logic  whole_fits;
   logic  cut_fits;
   logic  window;
 
-  assign minimum = room_t'(MinFragDataBytes) + (room_t'(add_frag_size_i) << 6);
   assign left = room_t'(left_q);
-  assign whole_fits = s1_room_q >= left + room_t'(PreambleBytes + FcsBytes);
-  assign room_cut = (s1_room_q - room_t'(PreambleBytes + FcsBytes)) & ~room_t'(WordBytes - 1);
-  assign left_cut = (left - room_t'(MinFragDataBytes)) & ~room_t'(WordBytes - 1);
-  assign planned = (room_cut < left_cut) ? room_cut : left_cut;
-  assign cut_fits   = s1_active_q && s1_room_q >= minimum + room_t'(PreambleBytes + FcsBytes) &&
-      planned >= minimum;
-  assign shortest = (s1_active_q && left >= minimum + room_t'(MinFragDataBytes)) ? minimum : left;
-  assign window = s1_longest_q >= shortest + room_t'(PreambleBytes + FcsBytes);
+  assign whole_fits = s1_room_ok_q && s1_room_q >= left;
+  assign room_cut = s1_room_q & ~room_t'(WordBytes - 1);
+  assign planned = len_t'((room_cut < left_cut_q) ? room_cut : left_cut_q);
+  assign cut_fits = s1_active_q && s1_room_ok_q && room_cut >= minimum && left_cut_q >= minimum;
+  assign window     = s1_longest_ok_q && ((s1_active_q && left_big_q) ? s1_longest_q >= minimum :
+                                                                        s1_longest_q >= left);
 
   logic resume_q;
   logic final_q;
@@ -181,7 +206,7 @@ module tul_pc_frag
       resume_q  <= s1_valid_q & waiting_q & s1_open_q & ~s1_held_q & (whole_fits | cut_fits) &
           window & ~resume_book_i;
       final_q <= whole_fits;
-      bytes_q <= whole_fits ? left_q : len_t'(planned);
+      bytes_q <= whole_fits ? left_q : planned;
       discard_q <= s1_valid_q & waiting_q & ~window & ~resume_book_i & ~discard_q;
     end
   end
