@@ -143,7 +143,6 @@ module tul_preempt_ctrl
   logic       [Classes-1:0] status_q;  // preemptable as seen by this controller
   logic                     express_ok;
   logic                     preempt_ok;
-  logic                     resume_ok;
   logic                     reserve_resume;
   logic                     cut;
   logic                     remainder;
@@ -159,19 +158,18 @@ module tul_preempt_ctrl
   assign express_ok = express_cand_i.valid & ~(sample_active_q & status_q[express_cand_i.tclass]);
   assign preempt_ok = preempt_cand_i.valid & sample_active_q & status_q[preempt_cand_i.tclass] &
       ~remainder & ~cut;
-  assign resume_ok = resume_valid;
 
   assign reserve[ChanExpress] = express_ok & ~reserved[ChanExpress] & lead_free;
-  assign reserve_resume = ~reserve[ChanExpress] & resume_ok & ~reserved[ChanPreemptable] &
+  assign reserve_resume = ~reserve[ChanExpress] & resume_valid & ~reserved[ChanPreemptable] &
       lead_free;
-  assign reserve[ChanPreemptable] = reserve_resume | (~reserve[ChanExpress] & ~resume_ok &
+  assign reserve[ChanPreemptable] = reserve_resume | (~reserve[ChanExpress] & ~resume_valid &
       preempt_ok & ~reserved[ChanPreemptable] & lead_free);
 
   cand_t resume_cand;
 
   always_comb begin
     resume_cand = preempt_cand_i;
-    if (resume_ok) begin
+    if (resume_valid) begin
       resume_cand.valid  = 1'b1;
       resume_cand.tclass = remainder_class;
       resume_cand.length = resume_bytes;
