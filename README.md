@@ -92,7 +92,8 @@ Features not built yet:
   on the last word only. The Murphi model of the fragment stream exists, and the model of the
   controller pipeline does not.
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
-  bytes it was planned with.
+  bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
+  remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
