@@ -2,6 +2,7 @@
 
 package tul_tb_model_pkg;
   import tul_tb_pkg::*;
+  import tul_tb_gate_model_pkg::*;
 
   localparam int MaxFrames   = 1 << 17;
   localparam int QueueDepth  = 2048;
@@ -171,14 +172,14 @@ package tul_tb_model_pkg;
   endfunction
 
   // FEATURE COVERAGE
-  // The model covers the disabled gate list, strict mode and inactive preemption. Anything else
-  // that reaches traffic is reported so that a test cannot pass on an unmodelled feature.
+  // The model covers the gate list, strict, gated and CBS modes, and the encoder model and the
+  // preemption monitor cover preemption. Anything else that reaches traffic is reported so that a
+  // test cannot pass on an unmodelled feature.
   function automatic string uncovered_feature(input int cls);
-    if (gate_enabled) return "gate list enabled";
-    if (preempt_en && mac_verified_now) return "preemption active";
     if (cqf_pair[0]) return "CQF pair enabled";
-    if (class_mode[cls][2:0] != 3'd0) return $sformatf("class %0d in mode %0d",
-                                                       cls, class_mode[cls][2:0]);
+    if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd4)) return "";
+    if (class_mode[cls][2:0] != 3'd0 && class_mode[cls][2:0] != 3'd3)
+      return $sformatf("class %0d in mode %0d", cls, class_mode[cls][2:0]);
     return "";
   endfunction
 
@@ -198,7 +199,30 @@ package tul_tb_model_pkg;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
+    if (!gate_certainly_open(cls, sample, fr_len[frame])) return 1'b0;
+    if (cbs_model_active && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
+  endfunction
+
+  // The gate was open GateSettleCycles before the sample instant and the frame fits with a cycle
+  // to spare. The margin is the gate accuracy target, so an opening later than that is an error.
+  localparam longint GateSettleCycles = 3;
+  localparam longint GateResyncCycles = 320;  // gated classes may stay closed this long after a step
+
+  function automatic bit gate_certainly_open(input int cls, input longint sample, input int len);
+    longint instant;
+    longint from;
+    longint need;
+    longint close;
+    if (!follows_list(cls)) return 1'b1;
+    if (gm_pending() && gm_change_time() < 0) return 1'b0;
+    if (gm_last_step() >= sample + 1 - GateResyncCycles) return 1'b0;
+    instant = gm_time_at(sample + 1) + LeadPs;
+    from    = instant - GateSettleCycles * ClockPs;
+    need    = 64'(8 + len + FcsBytes) * (ClockPs * 10 / longint'(wire_units_per_cycle(mac_rate_now))) +
+              ClockPs + 1000;
+    close   = gm_close_after(cls, from);
+    return close == NeverPs || close >= instant + need;
   endfunction
 
   // CLASS QUEUES
@@ -288,7 +312,7 @@ package tul_tb_model_pkg;
     if (user[3]) begin
       if (in_frame && !cur_dropped) abort_previous = 1'b1;
       if (cqf_pair[0]) check_feature(int'(user[2:0]));
-      start_frame(int'(user[2:0]), cycle);
+      start_frame(fabric_queue(int'(user[2:0])), cycle);
     end else if (!in_frame) begin
       orphan_words = orphan_words + 32'd1;
       return;
@@ -406,7 +430,7 @@ package tul_tb_model_pkg;
     cls = class_of(addr);
     if (cls >= 0) begin
       offset = class_offset(addr);
-      if (offset > RegCqfOverrun) return 1;
+      if (offset > RegDropRemainder) return 1;
       if (!write) return 0;
       if (strb != 4'hF) return 1;
       case (offset)
@@ -584,6 +608,9 @@ package tul_tb_model_pkg;
     // rate change can move up to the lead away from the change itself.
     if (longint'(cycle) < mac_last_refusal + CancelRestartCycles) return;
     if (longint'(cycle) <= mac_last_rate_change + TxLeadCycles + CancelRestartCycles) return;
+    // A cut may free the wire shortly before the express frame that caused it, and no other
+    // preemptable frame is sampled until the last word of a preempted frame has left
+    if (mac_open_class >= 0 || longint'(cycle) <= mac_remainder_end + TxLeadCycles) return;
     waiting = -1;
     for (int c = ClassCount - 1; c >= 0; c--) begin
       if (waiting < 0 && head_certainly_eligible(c, longint'(cycle) - TxLeadCycles)) waiting = c;

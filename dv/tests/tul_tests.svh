@@ -106,6 +106,34 @@ endfunction
 `include "test_apb_errors.svh"
 `include "test_reg_reset_values.svh"
 `include "test_release_timing.svh"
+`include "test_gate_common.svh"
+`include "test_gate_accuracy.svh"
+`include "test_gate_fit_64.svh"
+`include "test_gate_long_entries.svh"
+`include "test_gate_ext_change.svh"
+`include "test_gate_time_step.svh"
+`include "test_cbs_bandwidth.svh"
+`include "test_cbs_rate_negative_credit.svh"
+`include "test_cbs_rate_large_slope.svh"
+`include "test_cqf_boundary_arrival.svh"
+`include "test_cqf_overrun.svh"
+`include "test_mode_change_queued.svh"
+`include "test_mode_change_negative_credit.svh"
+`include "test_config_reservation_full.svh"
+`include "test_config_errors.svh"
+`include "test_reset_cbs_traffic.svh"
+`include "test_config_drop_nowindow.svh"
+`include "test_preempt_common.svh"
+`include "test_preempt_cut_sizes.svh"
+`include "test_preempt_verified_drop.svh"
+`include "test_preempt_status_change.svh"
+`include "test_preempt_ready_low.svh"
+`include "test_preempt_reset.svh"
+`include "test_preempt_hold_window.svh"
+`include "test_preempt_hold_left.svh"
+`include "test_preempt_gate_never_reopens.svh"
+`include "test_preempt_express_blocking.svh"
+`include "test_preempt_random.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -138,6 +166,33 @@ bit   test_done;
 `TUL_TEST_PROCESS(apb_list_errors)
 `TUL_TEST_PROCESS(reg_reset_values)
 `TUL_TEST_PROCESS(release_timing)
+`TUL_TEST_PROCESS(gate_accuracy)
+`TUL_TEST_PROCESS(gate_fit_64)
+`TUL_TEST_PROCESS(gate_long_entries)
+`TUL_TEST_PROCESS(gate_ext_change)
+`TUL_TEST_PROCESS(gate_time_step)
+`TUL_TEST_PROCESS(cbs_bandwidth)
+`TUL_TEST_PROCESS(cbs_bandwidth_preempt)
+`TUL_TEST_PROCESS(cbs_rate_negative_credit)
+`TUL_TEST_PROCESS(cbs_rate_large_slope)
+`TUL_TEST_PROCESS(cqf_boundary_arrival)
+`TUL_TEST_PROCESS(cqf_overrun)
+`TUL_TEST_PROCESS(mode_change_queued)
+`TUL_TEST_PROCESS(mode_change_negative_credit)
+`TUL_TEST_PROCESS(config_reservation_full)
+`TUL_TEST_PROCESS(config_errors)
+`TUL_TEST_PROCESS(reset_cbs_traffic)
+`TUL_TEST_PROCESS(config_drop_nowindow)
+`TUL_TEST_PROCESS(preempt_cut_sizes)
+`TUL_TEST_PROCESS(preempt_verified_drop)
+`TUL_TEST_PROCESS(preempt_status_change)
+`TUL_TEST_PROCESS(preempt_ready_low)
+`TUL_TEST_PROCESS(preempt_reset)
+`TUL_TEST_PROCESS(preempt_hold_window)
+`TUL_TEST_PROCESS(preempt_hold_left)
+`TUL_TEST_PROCESS(preempt_gate_never_reopens)
+`TUL_TEST_PROCESS(preempt_express_blocking)
+`TUL_TEST_PROCESS(preempt_random)
 
 task automatic run_test(input string name);
   -> test_start;
