@@ -143,7 +143,6 @@ module tul_preempt_ctrl
   logic       [Classes-1:0] status_q;  // preemptable as seen by this controller
   logic                     express_ok;
   logic                     preempt_ok;
-  logic                     resume_ok;
   logic                     reserve_resume;
   logic                     cut;
   logic                     remainder;
@@ -159,19 +158,18 @@ module tul_preempt_ctrl
   assign express_ok = express_cand_i.valid & ~(sample_active_q & status_q[express_cand_i.tclass]);
   assign preempt_ok = preempt_cand_i.valid & sample_active_q & status_q[preempt_cand_i.tclass] &
       ~remainder & ~cut;
-  assign resume_ok = resume_valid;
 
   assign reserve[ChanExpress] = express_ok & ~reserved[ChanExpress] & lead_free;
-  assign reserve_resume = ~reserve[ChanExpress] & resume_ok & ~reserved[ChanPreemptable] &
+  assign reserve_resume = ~reserve[ChanExpress] & resume_valid & ~reserved[ChanPreemptable] &
       lead_free;
-  assign reserve[ChanPreemptable] = reserve_resume | (~reserve[ChanExpress] & ~resume_ok &
+  assign reserve[ChanPreemptable] = reserve_resume | (~reserve[ChanExpress] & ~resume_valid &
       preempt_ok & ~reserved[ChanPreemptable] & lead_free);
 
   cand_t resume_cand;
 
   always_comb begin
     resume_cand = preempt_cand_i;
-    if (resume_ok) begin
+    if (resume_valid) begin
       resume_cand.valid  = 1'b1;
       resume_cand.tclass = remainder_class;
       resume_cand.length = resume_bytes;
@@ -241,7 +239,7 @@ module tul_preempt_ctrl
   end
 
   // WIRE
-  wire_t cut_units;
+  wire_t freed;
 
   tul_pc_wire #(
       .LeadCycles(LeadCycles)
@@ -253,12 +251,14 @@ module tul_preempt_ctrl
       .start_i    (|start),
       .units_i    (reserved_units[start_chan]),
       .rate_i     (reserved_rate[start_chan]),
-      .cut_units_i(cut_units),
+      .cut_i      (cut),
+      .freed_i    (freed),
       .lead_free_o(lead_free)
   );
 
   // OUTPUT STAGE
   logic pop_now;
+  logic pop_steady;
   len_t popped;
   logic frag_busy;
   logic frag_preempt;
@@ -299,6 +299,7 @@ module tul_preempt_ctrl
       .drop_held_i       (discard),
       .held_valid_o      (held_valid),
       .pop_now_o         (pop_now),
+      .pop_steady_o      (pop_steady),
       .popped_o          (popped),
       .frag_busy_o       (frag_busy),
       .frag_preempt_o    (frag_preempt),
@@ -347,12 +348,13 @@ module tul_preempt_ctrl
       .planned_units_i(reserved_units[ChanPreemptable]),
       .rest_bytes_i   (resuming[ChanPreemptable] ? left_bytes : reserved_length[ChanPreemptable]),
       .pop_i          (pop_now),
+      .pop_steady_i   (pop_steady),
       .enable_i       (active_q & frag_started & frag_preempt & ~frag_express),
       .request_i      (yield),
       .cut_o          (cut),
       .cut_words_o    (cut_words),
       .cut_rest_o     (cut_rest),
-      .cut_units_o    (cut_units)
+      .freed_o        (freed)
   );
 
   // PREEMPTED FRAME

@@ -138,15 +138,12 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Features not built yet:
 
-- Preemption is tested only in its unit testbench, with stand-ins for selection inputs, the gate
-  engine and the read channels. No top-level preemption test exists yet, and the encoder model
-  still expects `tx_final_o` to be held through a fragment, while the specification now gives it
-  on the last word only.
+- Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
+  channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
+  through a fragment, while the specification gives it on the last word only.
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
-  bytes it was planned with.
-- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
-  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
-  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0.
+  bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
+  remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
 - The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
   in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
   `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
