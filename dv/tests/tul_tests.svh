@@ -112,6 +112,8 @@ endfunction
 `include "test_gate_long_entries.svh"
 `include "test_gate_ext_change.svh"
 `include "test_gate_time_step.svh"
+`include "test_gate_base_past.svh"
+`include "test_gate_copyback.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -149,6 +151,8 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_long_entries)
 `TUL_TEST_PROCESS(gate_ext_change)
 `TUL_TEST_PROCESS(gate_time_step)
+`TUL_TEST_PROCESS(gate_base_past)
+`TUL_TEST_PROCESS(gate_copyback)
 
 task automatic run_test(input string name);
   -> test_start;

@@ -1,0 +1,127 @@
+// Writes refused during the copy-back of a 1,024-entry list, the list read back after LIST_DONE,
+// and an admin write in the cycle before the lock is released and in the cycle it is released.
+// We take the first cycle with irq_o high (LIST_DONE enabled) as the cycle the lock is released.
+function automatic logic [9:0] gate_copyback_ctrl(input int index);
+  if (index == 0) return 10'h000;
+  return {2'(index % 3), 8'(index) | 8'h04};
+endfunction
+
+function automatic longint gate_copyback_interval(input int index);
+  return index == 0 ? 32 : 150 + index % 5;
+endfunction
+
+task automatic gate_copyback_wait_done(output longint done_cycle);
+  int waited = 0;
+  while (irq_o !== 1'b1 && waited < 20000) begin
+    gate_tick();
+    waited++;
+  end
+  done_cycle = u_monitors.cycle;
+  if (waited >= 20000) tb_error("LIST_DONE never raised irq_o");
+endtask
+
+task automatic test_gate_copyback();
+  localparam longint CycleNs = 200000;
+  longint base_ns;
+  longint change;
+  longint done_cycle;
+  longint release_delay;
+  longint index;
+  int unsigned tag;
+  longint write_cycle;
+  logic [31:0] rdata;
+  bit refused;
+  int waits;
+  int probe [5] = '{0, 1, 511, 1022, 1023};
+
+  tb_set_budget(500000);
+  mac_ready_always();
+  gate_start_clock();
+  gate_set_mode(2, GateModeGated);
+  apb_write(RegIrqEnable, 32'h1);
+
+  // class 2 closed until the long list takes over
+  base_ns = gate_round_us(gate_now_ns() + 100000);
+  gate_list(1, CycleNs, 0, base_ns);
+  gate_entry(0, 8'hFB, CycleNs);
+  gate_change_at(base_ns, "class 2 closed");
+  gate_wait_until(base_ns * 1000 + 1000000);
+  gate_wait_unlocked("class 2 closed");
+  apb_write(RegIrqStatus, 32'h3);
+
+  for (int i = 0; i < 1024; i++) begin
+    apb_write(AdminWindowBase + 16'(8 * i), 32'(gate_copyback_ctrl(i)));
+    apb_write(AdminWindowBase + 16'(8 * i + 4), 32'(gate_copyback_interval(i)));
+  end
+
+  // WRITES DURING THE COPY-BACK
+  base_ns = gate_round_us(gate_now_ns() + 100000);
+  gate_list(1024, CycleNs, 0, base_ns);
+  gate_change_at(base_ns, "1,024 entries");
+  change = base_ns * 1000;
+  gate_wait_until(change - 3000000);
+  tag = fabric_frame(2, 100, $urandom);
+  gate_wait_until(change + 1000000);
+  apb_write(RegAdminCycleTime, 32'd300000, 1'b1);
+  apb_write(AdminWindowBase + 16'd8, 32'h0FF, 1'b1);
+  apb_write(RegGateCtrl, 32'h3, 1'b1);
+  gate_copyback_wait_done(done_cycle);
+  release_delay = done_cycle - gate_cycle_of(change);
+  $display("MEASURED gate_copyback: lock released %0d cycles after the change time (copy-back bound 3,200)",
+           release_delay);
+  if (release_delay > 3200) tb_error($sformatf("copy-back took %0d cycles", release_delay));
+  gate_expect_opening(tag, change + 32000, "class 2 after an entry 0 of 32 ns");
+
+  // READ BACK
+  expect_read(RegStatus, {24'h0, 1'b1, 1'b0, 2'd3, 4'h0} | (32'(mac_verified_i) << 2), "STATUS after the copy-back");
+  expect_read(RegIrqStatus, 32'h3, "IRQ_STATUS after the copy-back and three refused writes");
+  expect_read(GateRegOperListLen, 32'd1024, "OPER_LIST_LEN");
+  expect_read(GateRegOperCycleTime, 32'(CycleNs), "OPER_CYCLE_TIME");
+  expect_read(GateRegOperCycleExt, 32'd0, "OPER_CYCLE_EXT");
+  expect_read(GateRegOperBaseNsec, 32'(base_ns % 64'd1000000000), "OPER_BASE_NSEC");
+  expect_read(GateRegOperBaseSecLo, 32'(base_ns / 64'd1000000000), "OPER_BASE_SEC_LO");
+  expect_read(GateRegOperBaseSecHi, 32'd0, "OPER_BASE_SEC_HI");
+  expect_read(GateRegChangeTimeLo, 32'(base_ns), "CHANGE_TIME_LO");
+  expect_read(GateRegChangeTimeHi, 32'(base_ns >> 32), "CHANGE_TIME_HI");
+  expect_read(RegAdminCycleTime, 32'(CycleNs), "ADMIN_CYCLE_TIME after a refused write");
+  foreach (probe[k]) begin
+    index = probe[k];
+    expect_read(OperWindowBase + 16'(8 * index), 32'(gate_copyback_ctrl(index)), $sformatf("OPER_ENTRY_CTRL %0d", index));
+    expect_read(OperWindowBase + 16'(8 * index + 4), 32'(gate_copyback_interval(index)),
+                $sformatf("OPER_ENTRY_INTERVAL %0d", index));
+    expect_read(AdminWindowBase + 16'(8 * index), 32'(gate_copyback_ctrl(index)), $sformatf("ADMIN_ENTRY_CTRL %0d", index));
+    expect_read(AdminWindowBase + 16'(8 * index + 4), 32'(gate_copyback_interval(index)),
+                $sformatf("ADMIN_ENTRY_INTERVAL %0d", index));
+  end
+  apb_write(RegIrqStatus, 32'h3);
+
+  // THE CYCLE BEFORE AND THE CYCLE OF THE RELEASE
+  // The same list three more times. The first run sets the release cycle, the second writes in
+  // the cycle before it (refused) and the third in the cycle itself (accepted). A write must not
+  // move the release.
+  for (int attempt = 0; attempt < 3; attempt++) begin
+    base_ns = base_ns + ((gate_now_ns() + 100000 - base_ns) / CycleNs + 1) * CycleNs;
+    apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
+    apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
+    gate_change_at(base_ns, $sformatf("repeat %0d", attempt));
+    change = base_ns * 1000;
+    if (attempt > 0) begin
+      write_cycle = gate_cycle_of(change) + release_delay + attempt - 2;
+      apb_wait_idle();
+      gate_wait_cycle(write_cycle - 2);
+      apb_access(1'b1, RegAdminCycleExt, 32'd0, 4'hF, rdata, refused, waits);
+      expect_equal("admin write completion cycle", u_monitors.last_apb_cycle, write_cycle);
+      expect_equal($sformatf("PSLVERR of an admin write %0d cycles from the lock release", attempt - 2),
+                   refused, attempt == 1);
+    end
+    gate_copyback_wait_done(done_cycle);
+    if (attempt == 0) release_delay = done_cycle - gate_cycle_of(change);
+    else expect_equal($sformatf("lock release after the change time, write %0d cycles from it", attempt - 2),
+                      done_cycle - gate_cycle_of(change), release_delay);
+    apb_write(RegIrqStatus, 32'h3);
+  end
+
+  apb_write(RegIrqEnable, 32'h0);
+  gate_release_all();
+  finish_test();
+endtask
