@@ -10,8 +10,9 @@ function automatic longint gate_copyback_interval(input int index);
   return index == 0 ? 32 : 150 + index % 5;
 endfunction
 
-task automatic gate_copyback_wait_done(output longint done_cycle);
+task automatic gate_copyback_wait_done(input longint change, output longint done_cycle);
   int waited = 0;
+  gate_wait_until(change);
   while (irq_o !== 1'b1 && waited < 20000) begin
     gate_tick();
     waited++;
@@ -65,7 +66,7 @@ task automatic test_gate_copyback();
   apb_write(RegAdminCycleTime, 32'd300000, 1'b1);
   apb_write(AdminWindowBase + 16'd8, 32'h0FF, 1'b1);
   apb_write(RegGateCtrl, 32'h3, 1'b1);
-  gate_copyback_wait_done(done_cycle);
+  gate_copyback_wait_done(change, done_cycle);
   release_delay = done_cycle - gate_cycle_of(change);
   $display("MEASURED gate_copyback: lock released %0d cycles after the change time (copy-back bound 3,200)",
            release_delay);
@@ -114,7 +115,7 @@ task automatic test_gate_copyback();
       expect_equal($sformatf("PSLVERR of an admin write %0d cycles from the lock release", attempt - 2),
                    refused, attempt == 1);
     end
-    gate_copyback_wait_done(done_cycle);
+    gate_copyback_wait_done(change, done_cycle);
     if (attempt == 0) release_delay = done_cycle - gate_cycle_of(change);
     else expect_equal($sformatf("lock release after the change time, write %0d cycles from it", attempt - 2),
                       done_cycle - gate_cycle_of(change), release_delay);
