@@ -114,6 +114,7 @@ endfunction
 `include "test_gate_time_step.svh"
 `include "test_gate_base_past.svh"
 `include "test_gate_copyback.svh"
+`include "test_gate_last_entry_cut.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -153,6 +154,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_time_step)
 `TUL_TEST_PROCESS(gate_base_past)
 `TUL_TEST_PROCESS(gate_copyback)
+`TUL_TEST_PROCESS(gate_last_entry_cut)
 
 task automatic run_test(input string name);
   -> test_start;
