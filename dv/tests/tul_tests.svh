@@ -115,6 +115,7 @@ endfunction
 `include "test_gate_base_past.svh"
 `include "test_gate_copyback.svh"
 `include "test_gate_last_entry_cut.svh"
+`include "test_gate_reset_mid.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -155,6 +156,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_base_past)
 `TUL_TEST_PROCESS(gate_copyback)
 `TUL_TEST_PROCESS(gate_last_entry_cut)
+`TUL_TEST_PROCESS(gate_reset_mid)
 
 task automatic run_test(input string name);
   -> test_start;
