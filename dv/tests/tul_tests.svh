@@ -134,6 +134,10 @@ endfunction
 `include "test_preempt_gate_never_reopens.svh"
 `include "test_preempt_express_blocking.svh"
 `include "test_preempt_random.svh"
+`include "test_gate_base_past.svh"
+`include "test_gate_copyback.svh"
+`include "test_gate_last_entry_cut.svh"
+`include "test_gate_reset_mid.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -193,6 +197,10 @@ bit   test_done;
 `TUL_TEST_PROCESS(preempt_gate_never_reopens)
 `TUL_TEST_PROCESS(preempt_express_blocking)
 `TUL_TEST_PROCESS(preempt_random)
+`TUL_TEST_PROCESS(gate_base_past)
+`TUL_TEST_PROCESS(gate_copyback)
+`TUL_TEST_PROCESS(gate_last_entry_cut)
+`TUL_TEST_PROCESS(gate_reset_mid)
 
 task automatic run_test(input string name);
   -> test_start;
