@@ -119,6 +119,7 @@ endtask
 // 60 to 1518 bytes. Each CBS class is measured from its first to its last start in the window.
 localparam int BandwidthClasses = 3;
 localparam int ExpressPeriod = 2500;          // cycles between express frames that cut CBS frames
+localparam int CreditReadPeriod = 100000;
 int  bandwidth_class [BandwidthClasses] = '{6, 5, 4};
 real bandwidth_slope [BandwidthClasses] = '{0.25, 0.15, 0.10};
 
@@ -126,8 +127,13 @@ task automatic run_bandwidth(input int frames, input bit preempt, input string w
   int unsigned sent_before;
   int unsigned bound_before;
   int unsigned start_before;
+  int unsigned reads_before;
   int cbs_sent;
+  int waited;
+  bit backlogged;
+  real credit;
   bound_before = u_cbs.bound_checks;
+  reads_before = u_cbs.credit_reads_checked;
   start_before = u_cbs.start_checks;
 
   // CONFIGURATION
@@ -143,10 +149,19 @@ task automatic run_bandwidth(input int frames, input bit preempt, input string w
   end
 
   // WARM UP
+  // Each CBS class stored FeedBytes deep before the window opens
   feed_min_length = 60;
   feed_max_length = 1518;
   feed_classes = '{6, 5, 4, 1, 0};
-  feed_cycles(4000);
+  waited = 0;
+  do begin
+    feed_cycles(100);
+    waited += 100;
+    backlogged = 1'b1;
+    for (int i = 0; i < BandwidthClasses; i++)
+      if (stored_bytes(bandwidth_class[i]) < FeedBytes) backlogged = 1'b0;
+  end while (!backlogged && waited < 100000);
+  if (!backlogged) tb_error({what, ": the CBS classes never filled up"});
 
   // WINDOW
   for (int i = 0; i < BandwidthClasses; i++) u_cbs.measure_begin(bandwidth_class[i]);
@@ -157,6 +172,10 @@ task automatic run_bandwidth(input int frames, input bit preempt, input string w
     @(posedge clk_i);
     feed_step();
     if (preempt && u_cbs.cycle % ExpressPeriod == 0) void'(fabric_frame(7, 124, $urandom));
+
+    // credit reads under load, compared with the model by the credit monitor
+    if (u_cbs.cycle % CreditReadPeriod == 0)
+      for (int i = 0; i < BandwidthClasses; i++) read_credit(bandwidth_class[i], credit);
     cbs_sent = -int'(sent_before);
     for (int i = 0; i < BandwidthClasses; i++) cbs_sent += stat_frames_out(bandwidth_class[i]);
   end
@@ -166,6 +185,7 @@ task automatic run_bandwidth(input int frames, input bit preempt, input string w
   for (int i = 0; i < BandwidthClasses; i++)
     bandwidth_result(bandwidth_class[i], bandwidth_slope[i], BandwidthLimitPercent, frames / 10, what);
   expect_monitor_active(bound_before, start_before, what);
+  if (u_cbs.credit_reads_checked == reads_before) tb_error({what, ": no credit read was compared"});
 endtask
 
 task automatic test_cbs_bandwidth();
