@@ -49,8 +49,12 @@ Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet a
   validation, compiler, change time by modular reduction, bank swap and copy-back with the list
   lock, cycle-time extension, executor with time left per class, hold and release, step resync.
 - Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
-  closed and saturation.
-- CQF queue choice in enqueue.
+  closed, saturation, mode and slope changes at the class's frame boundary, and CQF overrun
+  events. The lower credit bound is proved (`make formal`).
+- CQF queue choice in enqueue, with the CQF phase kept in every cycle.
+- Preemption controller: cuts at the first legal boundary for an express frame, a hold or a step,
+  resume before any other preemptable frame with a cut before the close, sideband counts, remainder
+  discard, status changes only on an idle class, and `HOLD_ADVANCE` (`make unit UNIT=preempt`).
 
 ## Running
 
@@ -61,6 +65,7 @@ make test     # unit and top-level tests on Verilator and Icarus
 make mutants  # one-line faults against their tests
 make model    # Murphi model of the preemptable fragment stream (outside CI)
 make formal   # SymbiYosys proofs (outside CI)
+make synth    # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test` and `make mutants`.
@@ -73,36 +78,96 @@ The design builds and tests from this repository alone.
 | 64-byte line rate at 10 Gb/s | one frame every 21 cycles | 1,200 frames, every gap 21 cycles | `make test TEST=line_rate_64` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | gate accuracy | first word within 2 cycles | not measured | none yet |
-| express blocking | bound plus one gap | not measured | none yet |
+| express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
 | list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | not run | none yet |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +177 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+
+### Synthesis
+
+`make synth` runs the stock OpenROAD flow on `syn/config.mk` and `syn/constraints.sdc` in a
+copy under `build/syn`. Yosys with the slang frontend maps the full-size design onto ASAP7 RVT
+cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clock, setup at the
+slow corner (WC) and hold at the fast corner (BC). The seven units keep their own hierarchy so
+that cells can be counted per unit. The run takes about 9 minutes and fails on negative slack or on
+a report that is missing or cannot be parsed.
+
+| unit | standard cells | macros |
+| --- | ---: | --- |
+| enqueue | 7,077 | |
+| buffer manager | 29,648 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 56,973 | 8 `fakeram7_256x256` |
+| shaper | 23,114 | |
+| selection | 6,005 | |
+| preemption controller | 5,153 | |
+| register file | 18,935 | |
+| top level | 5 | |
+| total | 146,910 | 20 |
+
+| check | corner | worst slack | failing endpoints |
+| --- | --- | ---: | --- |
+| setup | WC | +177 ps | 0 of 24,045 |
+| hold | BC | +14 ps | 0 of 24,045 |
+
+The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
+removal are not checked either, as the reset tree is not buffered before placement. Wires will take
+a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
+slack, which hold more than about two adder delays of logic:
+
+- Buffer manager, 1,220 endpoints, worst +177 ps. The admission decision in `tul_enqueue` runs
+  from the held-cell counts to `alloc_req_o` in about 1.75 ns, and the buffer manager uses the
+  request in the same cycle for its counters, class queues, free list and descriptor RAM address.
+- Preemption controller, 153 endpoints, worst +728 ps, all from `tx_ready_i`, which the
+  constraints let arrive at half the period.
+- Register file, 55 endpoints, worst +677 ps, from `paddr_i` into the reservation total check.
+- One port path, `penable_i` to `pslverr_o`, +384 ps.
+
+At about 147,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
+will therefore go unit by unit, each unit as the top of its own run from the same config and SDC. The gate engine is over
+the limit on its own and will be split along its submodules.
 
 ## Known issues
 
 Features not built yet:
 
+- Preemption is tested only in its unit testbench, with stand-ins for selection inputs, the gate
+  engine and the read channels. No top-level preemption test exists yet, and the encoder model
+  still expects `tx_final_o` to be held through a fragment, while the specification now gives it
+  on the last word only. The Murphi model of the fragment stream exists, and the model of the
+  controller pipeline does not.
+- The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
+  bytes it was planned with.
 - Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
   counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
   frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
   fragment stream exists, and the model of the controller pipeline does not.
+- The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
+  in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
+  `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
+  The express blocking bound they measure against is the test plan's reading, because the
+  specification does not give it in cycles yet.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
 - A head frame that cannot fit the longest window of its class is not dropped, because the
   compiler does not record the longest window yet, so one such frame still blocks its class.
-- A preempted remainder with no usable window is not discarded (preemption is not built).
-- `CQF_OVERRUN` is not driven and reads 0.
-- Synthesis and timing have not been run. The gate engine has three paths of about 2.5 adder
-  delays (planner, fetch calculation and resync load) and the enqueue admission decision is an
-  estimated 1.5 adder delays, none of them checked by a timing tool.
+- The discard of a preempted remainder with no usable window has no top-level test yet.
+- Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
+  wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
+  through `tul_enqueue` and back has 177 ps of slack there and is likely to fail once wires are
+  added.
+- `make pnr` does not exist yet. `syn/constraints.sdc` names only the top-level ports, so it
+  cannot yet constrain a unit laid out on its own.
 - Coverage, and proofs other than gate exclusion, are not set up.
 
 Deviations and weaknesses:
 
 - The gate engine sees an admin register write only as a change of value, so rewriting the same
   value does not cancel a pending change as the specification says. Window writes always cancel.
+- A frame offered by one selector while its class's express or preemptable status is still
+  changing is refused until the class is idle, and that selector offers no other class meanwhile,
+  for at most one frame time of the class.
 - The change-time margin for a frame on the wire uses the largest allowed frame (2,048 bytes at
   1 Gb/s) rather than the `MAX_FRAME` register, which is stronger than required.
 - The gate exclusion proof is bounded at depth 22, which covers about 5 steps after a list change
@@ -119,6 +184,12 @@ Deviations and weaknesses:
   about 14 minutes and 7.6 GB). m025 and m029 are equivalent by analysis without a proof, and m028
   survives because it only moves the end of the copy-back by a cycle, which the specification does
   not fix.
+- The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
+  frame boundary. A change into a gated mode can therefore close the gate under a frame of that
+  class that is reserved or on the wire. The specification tells software to make that change
+  with the class empty or the gate list disabled.
+- Only the lower credit bound is proved. The upper bound rests on the interference that the
+  specification assumes and is not proved or checked by a unit test.
 - If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that
   the change would have cut, the executor can load the stale cut plan and report a time left that
   is too small for about 4 cycles. This is on the safe side and has not been simulated.
