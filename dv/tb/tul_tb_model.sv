@@ -176,8 +176,9 @@ package tul_tb_model_pkg;
   // preemption monitor cover preemption. Anything else that reaches traffic is reported so that a
   // test cannot pass on an unmodelled feature.
   function automatic string uncovered_feature(input int cls);
-    if (cqf_pair[0]) return "CQF pair enabled";
-    if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd4)) return "";
+    if (cqf_pair[0] && !cbs_model_active) return "CQF pair enabled";
+    if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd2 ||
+                             class_mode[cls][2:0] == 3'd4)) return "";
     if (class_mode[cls][2:0] != 3'd0 && class_mode[cls][2:0] != 3'd3)
       return $sformatf("class %0d in mode %0d", cls, class_mode[cls][2:0]);
     return "";

@@ -10,7 +10,7 @@ function automatic logic [19:0] slope_q20(input real fraction);
   return 20'($rtoi(fraction * 1048576.0 + 0.5));
 endfunction
 
-task automatic set_class_mode(input int class_index, input int mode);
+task automatic write_class_mode(input int class_index, input int mode);
   apb_write(class_register(class_index, RegClassMode), 32'(mode));
 endtask
 
@@ -139,11 +139,11 @@ task automatic run_bandwidth(input int frames, input bit preempt, input string w
   // CONFIGURATION
   for (int i = 0; i < BandwidthClasses; i++) begin
     set_idle_slope(bandwidth_class[i], bandwidth_slope[i]);
-    set_class_mode(bandwidth_class[i], preempt ? 32'h11 : 32'h1);
+    write_class_mode(bandwidth_class[i], preempt ? 32'h11 : 32'h1);
   end
   if (preempt) begin
-    set_class_mode(1, 32'h10);
-    set_class_mode(0, 32'h10);
+    write_class_mode(1, 32'h10);
+    write_class_mode(0, 32'h10);
     mac_set_verified(1'b1);
     apb_write(RegCtrl, 32'h1);
   end

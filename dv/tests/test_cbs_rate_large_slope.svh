@@ -11,7 +11,7 @@ task automatic test_cbs_rate_large_slope();
   bound_before = u_cbs.bound_checks;
   start_before = u_cbs.start_checks;
   set_idle_slope(6, 0.95);
-  set_class_mode(6, 1);
+  write_class_mode(6, 1);
   feed_min_length = 60;
   feed_max_length = 1518;
   feed_classes = '{6};

@@ -60,7 +60,7 @@ task automatic test_cbs_rate_negative_credit();
   bound_before = u_cbs.bound_checks;
   start_before = u_cbs.start_checks;
   set_idle_slope(5, 0.3);
-  set_class_mode(5, 1);
+  write_class_mode(5, 1);
   feed_min_length = 60;
   feed_max_length = 1518;
   feed_classes = '{5};

@@ -44,7 +44,7 @@ endtask
 task automatic test_config_drop_nowindow();
   logic [31:0] count;
   tb_set_budget(2000000);
-  set_class_mode(3, 3);
+  write_class_mode(3, 3);
   load_two_entries(8'hFF, 1000, 8'hF7, 9000);
 
   nowindow_frame(1000, 1'b1);
@@ -76,7 +76,7 @@ task automatic test_config_drop_nowindow();
   for (int i = 0; i < nowindow_tags.size(); i++)
     expect_equal($sformatf("gated frame %0d fate", i), model_fate(nowindow_tags[i]), nowindow_fates[i]);
   apb_write(RegGateCtrl, 32'h0);
-  set_class_mode(3, 0);
+  write_class_mode(3, 0);
   mac_set_rate(3);
   finish_test();
 endtask

@@ -11,7 +11,7 @@ task automatic test_config_errors();
 
   // CLASS_MODE of a CBS class while it sends
   set_idle_slope(5, 0.2);
-  set_class_mode(5, 1);
+  write_class_mode(5, 1);
   feed_min_length = 60;
   feed_max_length = 1518;
   feed_classes = '{5};
@@ -96,7 +96,7 @@ task automatic test_config_errors();
   expect_refused(1'b0, 16'h0034, 32'h0, 4'b0000, 1'b0);
   expect_refused(1'b0, 16'h8000, 32'h0, 4'b0000, 1'b0);
   expect_equal("configuration error cases run", refused_cases, 40);
-  set_class_mode(5, 0);
+  write_class_mode(5, 0);
   apb_write(RegIrqEnable, 32'h0);
   finish_test();
 endtask

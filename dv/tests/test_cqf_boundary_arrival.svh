@@ -5,10 +5,10 @@ localparam int CqfOdd = 3;
 localparam int CqfEven = 2;
 localparam int CqfListWait = 25000;            // cycles for the compile of a short list
 
-longint list_change_ns;
+longint cqf_change_ns;
 longint cqf_phase_ns;
 
-task automatic wait_until_ns(input longint t_ns);
+task automatic wait_for_ns(input longint t_ns);
   while (longint'(ptp_ns_now()) < t_ns) @(posedge clk_i);
 endtask
 
@@ -37,9 +37,9 @@ task automatic load_two_entries(input logic [7:0] first_gates, input longint fir
   wait_cycles(CqfListWait);
   apb_read(16'h007C, low);
   apb_read(16'h0080, high);
-  list_change_ns = longint'({high, low});
-  if (list_change_ns != base_ns) tb_error($sformatf("CHANGE_TIME %0d ns, the base time %0d ns lies ahead", list_change_ns, base_ns));
-  wait_until_ns(list_change_ns + 1000);
+  cqf_change_ns = longint'({high, low});
+  if (cqf_change_ns != base_ns) tb_error($sformatf("CHANGE_TIME %0d ns, the base time %0d ns lies ahead", cqf_change_ns, base_ns));
+  wait_for_ns(cqf_change_ns + 1000);
   polls = 0;
   do begin
     apb_read(RegStatus, status);
@@ -54,14 +54,14 @@ task automatic cqf_load_list(input longint phase_ns);
 endtask
 
 task automatic cqf_enable_pair();
-  set_class_mode(CqfOdd, 2);
-  set_class_mode(CqfEven, 2);
+  write_class_mode(CqfOdd, 2);
+  write_class_mode(CqfEven, 2);
   apb_write(RegCqfPair, 32'h1 | (32'(CqfOdd) << 4) | (32'(CqfEven) << 8));
 endtask
 
 // Start of CQF cycle j after the change, and the member whose gate is closed in it
 function automatic longint cqf_boundary(input int j);
-  return list_change_ns + longint'(j) * cqf_phase_ns;
+  return cqf_change_ns + longint'(j) * cqf_phase_ns;
 endfunction
 
 function automatic int cqf_closed_member(input int j);
@@ -71,8 +71,8 @@ endfunction
 task automatic cqf_disable();
   apb_write(RegCqfPair, 32'h0);
   apb_write(RegGateCtrl, 32'h0);
-  set_class_mode(CqfOdd, 0);
-  set_class_mode(CqfEven, 0);
+  write_class_mode(CqfOdd, 0);
+  write_class_mode(CqfEven, 0);
 endtask
 
 // CQF BOUNDARY DURING ARRIVAL
@@ -84,7 +84,7 @@ int cqf_expected_queue [$];
 int cqf_sent [ClassCount];
 
 task automatic cqf_frame_at(input longint t_ns, input int user_class, input int length, input int j);
-  wait_until_ns(t_ns);
+  wait_for_ns(t_ns);
   cqf_tags.push_back(fabric_frame(user_class, length, $urandom));
   cqf_expected_queue.push_back(cqf_closed_member(j));
   cqf_sent[cqf_closed_member(j)]++;
@@ -107,7 +107,7 @@ task automatic test_cqf_boundary_arrival();
     cqf_frame_at(cqf_boundary(j) + 800, CqfEven, 61, j);
     frames += 4;
   end
-  wait_until_ns(cqf_boundary(9));
+  wait_for_ns(cqf_boundary(9));
   wait_cycles(QuietWaitCycles);
 
   for (int i = 0; i < cqf_tags.size(); i++)

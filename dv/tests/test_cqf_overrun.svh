@@ -13,11 +13,11 @@ task automatic test_cqf_overrun();
   cqf_load_list(2000);
 
   // cycle 2 has the even gate closed, cycle 3 sends its frames
-  wait_until_ns(cqf_boundary(2) + 100);
+  wait_for_ns(cqf_boundary(2) + 100);
   for (int i = 0; i < 30; i++) void'(fabric_frame(CqfEven, 60, $urandom));
   fabric_wait_idle();
   if (longint'(ptp_ns_now()) >= cqf_boundary(3)) tb_error("the thirty frames did not all arrive in one CQF cycle");
-  wait_until_ns(cqf_boundary(6));
+  wait_for_ns(cqf_boundary(6));
   wait_cycles(QuietWaitCycles);
 
   read_counters();
@@ -30,7 +30,7 @@ task automatic test_cqf_overrun();
 
   // a single frame afterwards is on time again
   tag = fabric_frame(CqfOdd, 100, $urandom);
-  wait_until_ns(cqf_boundary(9));
+  wait_for_ns(cqf_boundary(9));
   wait_cycles(QuietWaitCycles);
   expect_equal("frame after the overrun, fate", model_fate(tag), FateLeft);
   expect_equal("CQF frames a cycle late after the overrun", u_cbs.cqf_late, 1);

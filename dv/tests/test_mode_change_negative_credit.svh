@@ -14,7 +14,7 @@ task automatic test_mode_change_negative_credit();
   feed_max_length = 1518;
   feed_classes = '{4};
   set_idle_slope(4, 0.25);
-  set_class_mode(4, 1);
+  write_class_mode(4, 1);
   rate_phase(4, 0.25, 3, RatePhaseFrames, "mode_change_negative_credit CBS");
 
   // slope raised in debt
@@ -24,14 +24,14 @@ task automatic test_mode_change_negative_credit();
 
   // gated with CBS in debt keeps the credit
   wait_debt(4, "to gated with CBS");
-  set_class_mode(4, 4);
+  write_class_mode(4, 4);
   rate_phase(4, 0.4, 3, RatePhaseFrames, "mode_change_negative_credit gated with CBS");
 
   // strict in debt
   wait_debt(4, "to strict");
   read_credit(4, bits);
   if (bits >= 0.0) tb_error($sformatf("credit read %0.1f bits before leaving CBS, expected negative", bits));
-  set_class_mode(4, 0);
+  write_class_mode(4, 0);
   feed_until_sent(4, 2);
   expect_credit_zero(4, "leaving CBS in debt");
   first = last_sent_of(4);

@@ -44,13 +44,13 @@ task automatic test_mode_change_queued();
   // strict to CBS
   feed_cycles(100);
   if (queue_count[4] < 2) tb_error("mode_change_queued: fewer than two frames queued at the change to CBS");
-  set_class_mode(4, 1);
+  write_class_mode(4, 1);
   expect_credit_zero(4, "entering CBS");
   rate_phase(4, 0.25, 3, RatePhaseFrames, "mode_change_queued CBS");
 
   // CBS to strict
   if (queue_count[4] < 2) tb_error("mode_change_queued: fewer than two frames queued at the change to strict");
-  set_class_mode(4, 0);
+  write_class_mode(4, 0);
   feed_until_sent(4, 2);
   first = last_sent_of(4);
   feed_until_sent(4, 8);

@@ -10,8 +10,8 @@ task automatic test_reset_cbs_traffic();
   tb_set_budget(2000000);
   set_idle_slope(6, 0.3);
   set_idle_slope(5, 0.2);
-  set_class_mode(6, 1);
-  set_class_mode(5, 1);
+  write_class_mode(6, 1);
+  write_class_mode(5, 1);
   feed_min_length = 60;
   feed_max_length = 1518;
   feed_classes = '{6, 5, 0};
@@ -51,10 +51,10 @@ task automatic test_reset_cbs_traffic();
   expect_equal("TX_FRAMES[5] after reset", cnt_tx_frames[5], 0);
 
   // the slope written in the first cycle paces class 6
-  set_class_mode(6, 1);
+  write_class_mode(6, 1);
   feed_classes = '{6};
   rate_phase(6, 0.4, 3, RatePhaseFrames, "reset_cbs_traffic");
   feed_stop();
-  set_class_mode(6, 0);
+  write_class_mode(6, 0);
   finish_test();
 endtask
