@@ -523,8 +523,9 @@ Where the specification leaves a detail open, the monitors and tests take this r
   within 12 cycles of that word.
 - The credit monitor checks hiCredit only where the interference that the specification assumes
   holds. A class in strict, gated or CQF mode above a CBS class that has sent a frame since the
-  last reset leaves hiCredit of that class unchecked, and so do refused first words at the
-  transmit port until the credit of the class falls back to 0.
+  last reset leaves hiCredit of that class unchecked. So do refused first words at the transmit
+  port, and a rate change while a fragment of the class is still charged at the old rate, until
+  the credit of the class falls back to 0.
 - A CLASS_MODE or IDLE_SLOPE write takes effect in the shaper in the first cycle with no fragment
   of the class starting or owing charge. A frame that starts within 64 cycles of the change is not
   judged by the start check, and the credit bounds are not judged in that time.

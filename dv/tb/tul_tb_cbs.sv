@@ -79,7 +79,7 @@ module tul_tb_cbs
   longint charge_from [ClassCount];         // a fragment is charged from its start plus 2
   int     wire_rate [ClassCount];
   bit     starting [ClassCount];            // a fragment of the class starts in this cycle
-  bit     high_waived [ClassCount];         // refused starts held the class off
+  bit     high_waived [ClassCount];         // held off by refused starts or a rate change
   real    hi_bits [ClassCount];             // below 0 where no bound applies
   real    lo_bits [ClassCount];
   bit     bound_reported [ClassCount];
@@ -754,8 +754,13 @@ module tul_tb_cbs
       reset_state();
     end else begin
       promote_pending();
+      // A fragment of the old rate is charged slower than the new increment rises, which the
+      // interference behind hiCredit leaves out.
       if (mac_link_rate_i != rate_previous) begin
-        for (int c = 0; c < ClassCount; c++) last_change[c] = cycle;
+        for (int c = 0; c < ClassCount; c++) begin
+          last_change[c] = cycle;
+          if (wire_left[c] > 0) high_waived[c] = 1'b1;
+        end
         update_bounds();
       end
       rate_previous = mac_link_rate_i;
