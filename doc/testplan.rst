@@ -273,7 +273,7 @@ so the bandwidth test runs 10,000 frames.
      - rule
    * - ``cbs_bandwidth``
      - Classes 6, 5 and 4 in CBS at 0.25, 0.15 and 0.10, strict classes 1 and 0 below them, all
-       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (1,000 on Icarus).
+       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (2,500 on Icarus).
      - The share of each CBS class within 0.1% of its idle slope, no class starved in the window,
        the credit monitor active throughout.
      - Credit-based shaper and CQF
