@@ -659,7 +659,7 @@ module tul_tb_cbs
       if (open && (waiting || owed || credit[c] < 0)) credit[c] += increment(c, rate);
       credit[c] -= drained * FinePerUnit;
       if (open && !waiting && wire_left[c] == 0 && credit[c] > 0) credit[c] = 0;
-      if (credit[c] <= 0) high_waived[c] = 1'b0;
+      if (credit[c] <= 0 && wire_left[c] == 0) high_waived[c] = 1'b0;
 
       // bandwidth window needs the class backlogged throughout
       if (measuring[c] && measure_first[c] >= 0 && !waiting && wire_left[c] == 0)

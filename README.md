@@ -79,7 +79,8 @@ The design builds and tests from this repository alone.
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | gate accuracy | first word within 2 cycles | not measured | none yet |
 | express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
-| CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
+| CBS bandwidth | idleSlope within 0.1% | +0.0051%, -0.0072% and -0.0068% for slopes 0.25, 0.15 and 0.10 over 10,000 CBS frames with two strict classes below, Verilator | `make test TEST=cbs_bandwidth` |
+| CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0015% at every rate for slopes 0.3 and 0.95, 40 frames a window, Verilator | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +177 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
@@ -147,11 +148,11 @@ Features not built yet:
   `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
   The express blocking bound they measure against is the test plan's reading, because the
   specification does not give it in cycles yet.
-- The gate engine and the shaper bank are not exercised at the top level. The reference model
-  and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
-  targets are not measured, and no top-level test exists for the review cases that need them.
-- A head frame that cannot fit the longest window of its class is not dropped, because the
-  compiler does not record the longest window yet, so one such frame still blocks its class.
+- `mode_change_queued` fails: a strict class that sends back to back has no cycle without a
+  charge or a start, so the shaper never reaches the frame boundary at which it would take a
+  change to CBS. The test expects the change at the next frame, as a user would.
+- `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
+  cut CBS frames, so the bandwidth target with preemption cuts is not measured.
 - The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
@@ -198,6 +199,15 @@ Deviations and weaknesses:
   30 minutes.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
+- `cbs_bandwidth` and `cbs_bandwidth_preempt` run 2,500 CBS frames on Icarus instead of 10,000.
+  The error bound of a window is hiCredit over the window, so the Icarus run is a weaker check of
+  the 0.1% target.
+- The credit monitor checks hiCredit only under the interference that the specification assumes,
+  so it is left unchecked above a strict class that sends, after refused first words and after a
+  rate change under an unfinished charge, until the credit is back to 0.
+- The shaper, CQF, mode and configuration tests have run on Verilator only. Their testbench code
+  compiles on Icarus, but Icarus 13 stops with an internal assertion on `tul_buf_free_list.sv`, so
+  no top-level test builds there at present.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
