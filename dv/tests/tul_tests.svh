@@ -123,6 +123,7 @@ endfunction
 `include "test_config_errors.svh"
 `include "test_reset_cbs_traffic.svh"
 `include "test_config_drop_nowindow.svh"
+`include "test_config_list_locked.svh"
 `include "test_preempt_common.svh"
 `include "test_preempt_cut_sizes.svh"
 `include "test_preempt_verified_drop.svh"
@@ -183,6 +184,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(config_errors)
 `TUL_TEST_PROCESS(reset_cbs_traffic)
 `TUL_TEST_PROCESS(config_drop_nowindow)
+`TUL_TEST_PROCESS(config_list_locked)
 `TUL_TEST_PROCESS(preempt_cut_sizes)
 `TUL_TEST_PROCESS(preempt_verified_drop)
 `TUL_TEST_PROCESS(preempt_status_change)

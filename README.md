@@ -80,7 +80,7 @@ The design builds and tests from this repository alone.
 | gate accuracy | first word within 2 cycles | not measured | none yet |
 | express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
 | CBS bandwidth | idleSlope within 0.1% | +0.0051%, -0.0072% and -0.0068% for slopes 0.25, 0.15 and 0.10 over 10,000 CBS frames with two strict classes below, Verilator | `make test TEST=cbs_bandwidth` |
-| CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0015% at every rate for slopes 0.3 and 0.95, 40 frames a window, Verilator | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
+| CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95, 40 frames a window, Verilator | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +177 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
