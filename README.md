@@ -83,6 +83,9 @@ The design builds and tests from this repository alone.
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
 | list compile, 1,024 entries | 66 us at most (specification) | 10,244 cycles to publish | `make unit UNIT=gate_engine` |
 | list lock release after a change | exactly 4 x length + 64 cycles after the first sample at the change time | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
+| CBS bandwidth | idleSlope within 0.1% | +0.0051%, -0.0072% and -0.0068% for slopes 0.25, 0.15 and 0.10 over 10,000 CBS frames with two strict classes below, Verilator | `make test TEST=cbs_bandwidth` |
+| CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95, 40 frames a window, Verilator | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
+| list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +75 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
@@ -156,6 +159,11 @@ Features not built yet:
   but no top-level test makes a frame longer than every window of its class. The bound of 32
   cycles from a head drop to the return of its cells is argued from the design. The unit
   testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
+- `mode_change_queued` fails: a strict class that sends back to back has no cycle without a
+  charge or a start, so the shaper never reaches the frame boundary at which it would take a
+  change to CBS. The test expects the change at the next frame, as a user would.
+- `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
+  cut CBS frames, so the bandwidth target with preemption cuts is not measured.
 - The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
@@ -206,6 +214,15 @@ Deviations and weaknesses:
   been timed again.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
+- `cbs_bandwidth` and `cbs_bandwidth_preempt` run 2,500 CBS frames on Icarus instead of 10,000.
+  The error bound of a window is hiCredit over the window, so the Icarus run is a weaker check of
+  the 0.1% target.
+- The credit monitor checks hiCredit only under the interference that the specification assumes,
+  so it is left unchecked above a strict class that sends, after refused first words and after a
+  rate change under an unfinished charge, until the credit is back to 0.
+- The shaper, CQF, mode and configuration tests have run on Verilator only. Their testbench code
+  compiles on Icarus, but Icarus 13 stops with an internal assertion on `tul_buf_free_list.sv`, so
+  no top-level test builds there at present.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
