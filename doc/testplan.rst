@@ -426,6 +426,8 @@ Where the specification leaves a detail open, the monitors and tests take this r
   as long as the hold begins within the lead plus the wire time of a minimum fragment.
 - When a remainder resumes is not specified, so the idle-port check of the reference model is
   suspended while a remainder is pending.
+- The operational list is kept while ``GATE_ENABLED`` is 0 and its hold applies again when the list
+  is enabled, until a new list takes over.
 - The hold state is judged at the selection instant, like a gate, and an instant within 4 ns of an
   entry edge is not judged. A hold release lets a waiting preemptable frame start 0 to 2 cycles
   after the instant, as a gate opening does.

@@ -195,8 +195,9 @@ module tul_tb_mac
     {express, start, frame_cnt, frag_cnt, final_fragment} = fragment_sideband;
     in_fragment   = 1'b0;
     mac_wire_free = fragment_start + wire_cycles(fragment_bytes, fragment_rate);
-    tb_note($sformatf("fragment %0d..%0d tag 0x%08h %0d bytes, wire free at %0d", fragment_start,
-                      cycle, fragment_first_data, fragment_bytes, mac_wire_free));
+    tb_note($sformatf("fragment %0d..%0d tag 0x%08h %0d bytes, sideband %b, wire free at %0d",
+                      fragment_start, cycle, fragment_sideband[5] ? fragment_first_data : preempt_tag,
+                      fragment_bytes, fragment_sideband, mac_wire_free));
     wire_used     = 1'b1;
     fragment_count++;
 

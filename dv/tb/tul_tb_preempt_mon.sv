@@ -240,11 +240,8 @@ module tul_tb_preempt_mon
       16'h0048: if (pwrite_i) admin_length = int'(pwdata_i[10:0]);
       16'h004C: if (pwrite_i) admin_cycle = longint'(pwdata_i);
       16'h0040: if (pwrite_i) begin
+        // The operational list survives a disable and runs again when the list is enabled
         gate_enabled = pwdata_i[0];
-        if (!pwdata_i[0]) begin
-          oper_valid    = 1'b0;
-          pending_valid = 1'b0;
-        end
         if (pwdata_i[1]) begin
           pending_valid    = 1'b1;
           pending_known    = 1'b0;
