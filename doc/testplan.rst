@@ -422,10 +422,13 @@ Where the specification leaves a detail open, the monitors and tests take this r
   plus the lead lies in the hold counts the same way. The block may cut earlier.
 - A cut is made only for an express frame or a hold. The express frame starts at exactly the
   wire-free cycle of the cut fragment, because its data is prefetched, or at its idle-port start
-  if the cut came earlier than that. After a refused first word the order is free. A hold also justifies a cut that ends before the hold comes into force,
-  as long as the hold begins within the lead plus the wire time of a minimum fragment.
+  if the cut came earlier than that. After a refused first word the order is free. A hold also
+  justifies a cut that ends before the hold comes into force, as long as the hold begins within
+  the lead plus the wire time of a minimum fragment.
 - When a remainder resumes is not specified, so the idle-port check of the reference model is
-  suspended while a remainder is pending.
+  suspended while a remainder is pending. A preempted class is masked until the last word of its
+  frame, so a waiting preemptable frame starts 13 cycles after that word at the latest when the
+  wire is free by then.
 - The operational list is kept while ``GATE_ENABLED`` is 0 and its hold applies again when the list
   is enabled, until a new list takes over.
 - The hold state is judged at the selection instant, like a gate, and an instant within 4 ns of an
@@ -440,5 +443,5 @@ Where the specification leaves a detail open, the monitors and tests take this r
   held through the fragment.
 - The first preemptable frame after a reset has frame count 0, and a discarded remainder advances
   the frame count like a finished frame.
-- The register that counts discarded remainders is not specified yet, so the tests only check that
-  the frame is gone and its cells are back.
+- ``DROP_REMAINDER`` is not read yet, because the register monitor and the reference model do not
+  know the register. The tests check that the frame is gone and its cells are back.

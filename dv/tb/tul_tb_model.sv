@@ -197,6 +197,7 @@ package tul_tb_model_pkg;
     int frame;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
+    if (class_mode[cls][4] && preempt_en && mac_verified_now && hold_possible) return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
   endfunction

@@ -264,6 +264,7 @@ package tul_tb_pkg;
   bit              mac_verified_now;
   int              mac_open_class = -1;  // class of the preempted frame awaiting its remainder
   longint          mac_remainder_end = -1000;  // cycle of the last word of the last remainder
+  bit              hold_possible;  // a hold may be in force within a lead of this cycle
   bit              dut_in_reset = 1'b1;
   longint          last_reset_release = 0;
 

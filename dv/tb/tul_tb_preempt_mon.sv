@@ -433,7 +433,11 @@ module tul_tb_preempt_mon
 
     if (!rst_ni) begin
       reset_state();
+      hold_possible = 1'b0;
     end else begin
+      hold_possible = hold_at(instant_ps(cycle)) != 0 ||
+                      hold_at(instant_ps(cycle) - TxLeadCycles * ClockPs) != 0 ||
+                      hold_at(instant_ps(cycle) + TxLeadCycles * ClockPs) != 0;
       if (psel_i && penable_i && pready_o && !pslverr_o) apb_done();
       if (in_fragment) begin
         if (tx_valid_o) fragment_word();

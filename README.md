@@ -87,11 +87,11 @@ Features not built yet:
   counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
   frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
   fragment stream exists, and the model of the controller pipeline does not.
-- The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
-  in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
-  `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
-  The express blocking bound they measure against is the test plan's reading, because the
-  specification does not give it in cycles yet.
+- Eight of the ten top-level preemption tests (`preempt_*`) fail and are listed in
+  `dv/tests/known_failing.list`. The shaper assertion `FragmentAfterWire` stops every run in which a
+  remainder starts after an express frame, a preemptable frame starts one cycle later than the
+  specification allows after a remainder, and the reference model does not cover the gate list,
+  which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
