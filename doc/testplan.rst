@@ -545,3 +545,16 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - Test frames that must fit a window keep a few cycles of margin, because the window opens between
   two clock edges and the first word may follow it by up to 2 cycles.
 - Unaligned APB addresses are not checked.
+- An express frame is taken as certainly eligible in the sample of its ``tlast`` cycle plus
+  ``StoreLatencyMax``, so the yield check allows the block the rest of that window.
+- A cut is made only for an express frame or a hold. After a refused first word the order of the
+  next fragments is free.
+- The idle-port check of the reference model is suspended while a remainder is pending. A preempted
+  class is masked until the last word of its frame, so a waiting preemptable frame starts 13 cycles
+  after that word at the latest when the wire is free by then.
+- The operational list is kept while ``GATE_ENABLED`` is 0 and its hold applies again when the list
+  is enabled, until a new list takes over.
+- An instant within 4 ns of an entry edge is not judged for the hold. A hold release lets a waiting
+  preemptable frame start 0 to 2 cycles after the instant, as a gate opening does.
+- A preemptable start fragment or a cut is accepted if preemption was active in any cycle from 14
+  cycles before it, because the encoder model sees ``PREEMPT_EN`` only when its APB write completes.
