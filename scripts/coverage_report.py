@@ -8,6 +8,8 @@ from collections import defaultdict
 from pathlib import Path
 
 EXCLUSIONS = Path("dv/coverage/exclusions.tsv")
+KNOWN_LIST = Path("dv/tests/known_failing.list")
+KNOWN_NAME = "coverage"
 TARGET_PERCENT = 90.0
 
 # Branch records that Verilator writes for each basic block are line coverage, not branches
@@ -116,8 +118,17 @@ def main():
     if stale:
         print(f"coverage: exclusions that match nothing: {EXCLUSIONS} lines {stale}")
         failed = True
-    if line_percent < TARGET_PERCENT or branch_percent < TARGET_PERCENT:
+    # A miss of the target is a known issue while the known-failing list names it with a reason
+    known = any(line.split()[:1] == [KNOWN_NAME] and len(line.split()) > 1
+                for line in KNOWN_LIST.read_text().splitlines())
+    below = line_percent < TARGET_PERCENT or branch_percent < TARGET_PERCENT
+    if below and known:
+        print(f"coverage: below target, listed in {KNOWN_LIST}")
+    elif below:
         print("coverage: below target")
+        failed = True
+    elif known:
+        print(f"coverage: target met, take '{KNOWN_NAME}' off {KNOWN_LIST}")
         failed = True
     return 1 if failed else 0
 
