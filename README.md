@@ -142,11 +142,10 @@ Features not built yet:
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
   bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
   remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
-- The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
-  in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
-  `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
-  The express blocking bound they measure against is the test plan's reading, because the
-  specification does not give it in cycles yet.
+- The ten top-level preemption tests (`preempt_*`) are listed in `dv/tests/known_failing.list`.
+  `preempt_cut_sizes` and `preempt_verified_drop` pass on Verilator. Five fail on the shaper
+  assertion above, and `preempt_hold_window`, `preempt_hold_left` and
+  `preempt_gate_never_reopens` need the reference model to cover the gate list and the hold.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
