@@ -228,5 +228,12 @@ module tul_pc_frag
   `TUL_ASSERT_NEVER(BeginWithRemainder, frame_begin_i && remainder_q, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(ShortRemainder, waiting_q && left_q < len_t'(MinFragDataBytes), clk_i, rst_ni)
   `TUL_ASSERT(ResumeBookedOnce, resume_book_i |=> !resume_valid_o, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(ShortPlannedCut,
+                    resume_book_i && !resume_final_o && room_t'(resume_bytes_o) < minimum && $stable
+                    (add_frag_size_i), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(
+      PlannedCutLeavesShortRest,
+      resume_book_i && !resume_final_o && left_q - resume_bytes_o < len_t'(MinFragDataBytes),
+      clk_i, rst_ni)
 
 endmodule
