@@ -136,9 +136,6 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Features not built yet:
 
-- Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
-  channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
-  through a fragment, while the specification gives it on the last word only.
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
   bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
   remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
