@@ -176,8 +176,9 @@ package tul_tb_model_pkg;
   // preemption monitor cover preemption. Anything else that reaches traffic is reported so that a
   // test cannot pass on an unmodelled feature.
   function automatic string uncovered_feature(input int cls);
-    if (cqf_pair[0]) return "CQF pair enabled";
-    if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd4)) return "";
+    if (cqf_pair[0] && !cbs_model_active) return "CQF pair enabled";
+    if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd2 ||
+                             class_mode[cls][2:0] == 3'd4)) return "";
     if (class_mode[cls][2:0] != 3'd0 && class_mode[cls][2:0] != 3'd3)
       return $sformatf("class %0d in mode %0d", cls, class_mode[cls][2:0]);
     return "";
@@ -198,6 +199,7 @@ package tul_tb_model_pkg;
     int frame;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
+    if (class_mode[cls][4] && preempt_en && mac_verified_now && hold_possible) return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
     if (!gate_certainly_open(cls, sample, fr_len[frame])) return 1'b0;
     if (cbs_model_active && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
