@@ -565,8 +565,10 @@ express frame always goes ahead of a remainder and of a new preemptable frame.
 Resume
 ~~~~~~
 
-From the cycle after a cut until the last word of its frame has been transferred, the frame's class
-is masked from both selectors and no other preemptable frame is reserved. The rest of the frame
+The frame's class is masked from both selectors in every sample from the cycle after a cut to the
+cycle of the frame's last word (X), and no other preemptable frame is reserved from those samples.
+A new preemptable frame therefore comes from the sample of cycle X + 1 or later and leaves no
+earlier than X + 13, so it never passes the next frame of the remainder's class. The rest of the frame
 (the remainder, R bytes) waits off the wire from the second cycle after the last word of the cut
 fragment. In every sample t while it waits it is a candidate when, at the instant t + 12:
 

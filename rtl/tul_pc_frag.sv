@@ -211,7 +211,8 @@ module tul_pc_frag
     end
   end
 
-  assign remainder_valid_o = remainder_q;
+  // The mask ends in the cycle after the frame's last word, ahead of the registered state.
+  assign remainder_valid_o = remainder_q & ~(frag_done_i & frame_end_i);
   assign remainder_class_o = class_q;
   assign left_bytes_o      = left_q;
   assign resume_valid_o    = resume_q & waiting_q;

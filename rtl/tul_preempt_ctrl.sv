@@ -152,12 +152,14 @@ module tul_preempt_ctrl
   len_t                     resume_bytes;
   logic                     resume_final;
   logic                     held_valid;
+  logic                     remainder_d1_q;
+  logic                     remainder_d2_q;
 
   // A candidate whose class has changed status since the selection sample is refused until the
   // class is idle and this controller has taken up the new status.
   assign express_ok = express_cand_i.valid & ~(sample_active_q & status_q[express_cand_i.tclass]);
   assign preempt_ok = preempt_cand_i.valid & sample_active_q & status_q[preempt_cand_i.tclass] &
-      ~remainder & ~cut;
+      ~remainder & ~remainder_d1_q & ~remainder_d2_q & ~cut;
 
   assign reserve[ChanExpress] = express_ok & ~reserved[ChanExpress] & lead_free;
   assign reserve_resume = ~reserve[ChanExpress] & resume_valid & ~reserved[ChanPreemptable] &
@@ -395,6 +397,18 @@ module tul_preempt_ctrl
   );
 
   assign remainder_valid_o = remainder;
+
+  // A preemptable candidate sampled while a remainder was masked could pass the remainder's own
+  // class, so candidates from the two samples after the mask ends are refused too.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remainder_d1_q <= 1'b0;
+      remainder_d2_q <= 1'b0;
+    end else begin
+      remainder_d1_q <= remainder;
+      remainder_d2_q <= remainder_d1_q;
+    end
+  end
   assign remainder_class_o = remainder_class;
 
   // EVENTS TO THE BUFFER MANAGER, SHAPER AND COUNTERS

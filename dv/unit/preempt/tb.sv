@@ -945,6 +945,30 @@ module tb;
     expect_eq(frags_of(p), 3, "fragments of the frame cut before the close");
   endtask
 
+  // A preemptable frame of a higher class waits behind a remainder and leaves 13 cycles after
+  // the remainder's last word, from the first sample in which the remainder's class is unmasked.
+  task automatic after_remainder_case(input int r);
+    int p;
+    int e;
+    int q;
+    int f;
+    int last;
+    int free;
+    rate = r[1:0];
+    idle(3);
+    p = push(2, 1000);
+    idle(Lead + 20 * slot_of(r));
+    e = push(6, 60);
+    while (!remainder_valid) idle(1);
+    q = push(3, 200);
+    drain();
+    f = find_frag(p, frags_of(p) - 1);
+    last = frag_last_cyc[f];
+    free = frag_first[f] + wire_cycles(frag_bytes[f], r);
+    expect_eq(frag_first[find_frag(q, 0)], (free > last + 13) ? free : last + 13,
+              "preemptable frame after a remainder");
+  endtask
+
   // Reset while a remainder is pending, then a frame sampled in the first cycle after reset.
   int reset_frames;
 
@@ -1067,6 +1091,8 @@ module tb;
     pending_change_case(3, 0);
     pending_change_case(3, 1);
     pending_change_case(2, 0);
+    after_remainder_case(3);
+    after_remainder_case(0);
     discard_case();
     close_cut_case();
     reset_case();
