@@ -147,9 +147,9 @@ Second reading
      - The compiler records each class's longest window, and a head frame that cannot fit it at the
        current rate is dropped and counted. Selection issues the drop and the buffer manager returns
        the frame's chain without reading it.
-     - ``tx_select`` unit testbench (the window boundary at every rate, and drops against
-       candidates in flight) and ``buffer_mgr`` unit testbench (random head drops). Not written
-       yet: a 1,500-byte frame in a 1 us window at the top level.
+     - ``config_drop_nowindow`` at 10 and 1 Gb/s, ``tx_select`` unit testbench (the window
+       boundary at every rate, and drops against candidates in flight) and ``buffer_mgr`` unit
+       testbench (random head drops).
    * - S3
      - A hold left by the old list, or kept across a time step, blocks preemptable traffic forever or
        leaves a protected window without its hold.

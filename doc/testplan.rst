@@ -500,8 +500,6 @@ These tests wait for their features and are kept out of the regression until the
   express frame: class 2's remainder leaves before any class 1 frame
 - a frame of one class starting or cancelled (``tx_ready_i`` low) while the next frame of that class
   waits: each reservation takes the frame then at the head, and no frame leaves twice
-- head drop: a frame longer than every window of its class at the current rate is counted as
-  ``DropNoWindow`` and never leaves, and the frames behind it leave; the same after a rate drop
 
 Readings of the specification
 -----------------------------

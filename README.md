@@ -148,10 +148,9 @@ Features not built yet:
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
-- Head drop is built in selection and the buffer manager and tested in their unit testbenches,
-  but no top-level test makes a frame longer than every window of its class. The bound of 32
-  cycles from a head drop to the return of its cells is argued from the design. The unit
-  testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
+- The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
+  The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
+  heads at once.
 - The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
