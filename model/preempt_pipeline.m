@@ -1,7 +1,6 @@
--- Preemption controller pipeline, one rule firing per clock cycle.
--- Lengths are in words and one word goes out per cycle. The lead, the fragment minimum and the gap
--- are scaled down, and the stage structure and the stalls are those of the design.
-
+-- SIZES
+-- The lead, the fragment minimum and the gap are scaled down, and lengths are in words with one
+-- word per cycle. The stages and stalls are those of the design.
 const
   Lead : 4;            -- selection sample to first word
   SelectStages : 2;    -- eligibility, then the priority pick

@@ -32,5 +32,5 @@ setundef -undriven -anyseq
 ../../rtl/tul_buffer_mgr.sv
 ../cell_conservation/fv_fakeram7_256x256.sv
 ../cell_conservation/fv_buf_env.sv
-fv_order_watch.sv
+../../dv/unit/buffer_mgr/fv_order_watch.sv
 fv_class_order.sv

@@ -11,5 +11,5 @@ rtl/tul_buf_class_queues.sv
 rtl/tul_buf_read_chan.sv
 rtl/tul_buf_ram_arb.sv
 rtl/tul_buffer_mgr.sv
-formal/class_order/fv_order_watch.sv
+dv/unit/buffer_mgr/fv_order_watch.sv
 dv/unit/buffer_mgr/tb.sv
