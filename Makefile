@@ -31,7 +31,7 @@ help:
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
-	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 8 minutes)"
+	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 9 minutes)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
@@ -60,9 +60,9 @@ waiver-check:
 
 # ELABORATION
 # The fakeram7 models are left out here and each macro is read as a blackbox from its ASAP7
-# Liberty file, as synthesis sees it, so the models' port names are checked against the macros.
+# Liberty file, as synthesis sees it, so the wrappers' port names are checked against the macros.
 ELAB_DIR   := build/elab
-MACRO_LIBS  = $(patsubst rtl/macros/%.sv,$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib,$(shell grep '^rtl/macros/' $(FILELIST)))
+MACRO_LIBS  = $(patsubst rtl/macros/%.sv,$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib,$(shell grep '^rtl/macros/fakeram7_[0-9]' $(FILELIST)))
 ELAB_SCRIPT = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
   read_slang -f $(ELAB_DIR)/elab.f --top $(TOP); \
   hierarchy -check -top $(TOP); proc; opt_clean; flatten; opt_clean; \

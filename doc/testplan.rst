@@ -273,7 +273,7 @@ so the bandwidth test runs 10,000 frames.
      - rule
    * - ``cbs_bandwidth``
      - Classes 6, 5 and 4 in CBS at 0.25, 0.15 and 0.10, strict classes 1 and 0 below them, all
-       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (1,000 on Icarus).
+       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (2,500 on Icarus).
      - The share of each CBS class within 0.1% of its idle slope, no class starved in the window,
        the credit monitor active throughout.
      - Credit-based shaper and CQF
@@ -527,8 +527,9 @@ Where the specification leaves a detail open, the monitors and tests take this r
   within 12 cycles of that word.
 - The credit monitor checks hiCredit only where the interference that the specification assumes
   holds. A class in strict, gated or CQF mode above a CBS class that has sent a frame since the
-  last reset leaves hiCredit of that class unchecked, and so do refused first words at the
-  transmit port until the credit of the class falls back to 0.
+  last reset leaves hiCredit of that class unchecked. So do refused first words at the transmit
+  port, and a rate change while a fragment of the class is still charged at the old rate, until
+  the credit of the class falls back to 0.
 - A CLASS_MODE or IDLE_SLOPE write takes effect in the shaper in the first cycle with no fragment
   of the class starting or owing charge. A frame that starts within 64 cycles of the change is not
   judged by the start check, and the credit bounds are not judged in that time.
@@ -542,3 +543,16 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - Test frames that must fit a window keep a few cycles of margin, because the window opens between
   two clock edges and the first word may follow it by up to 2 cycles.
 - Unaligned APB addresses are not checked.
+- An express frame is taken as certainly eligible in the sample of its ``tlast`` cycle plus
+  ``StoreLatencyMax``, so the yield check allows the block the rest of that window.
+- A cut is made only for an express frame or a hold. After a refused first word the order of the
+  next fragments is free.
+- The idle-port check of the reference model is suspended while a remainder is pending. A preempted
+  class is masked until the last word of its frame, so a waiting preemptable frame starts 13 cycles
+  after that word at the latest when the wire is free by then.
+- The operational list is kept while ``GATE_ENABLED`` is 0 and its hold applies again when the list
+  is enabled, until a new list takes over.
+- An instant within 4 ns of an entry edge is not judged for the hold. A hold release lets a waiting
+  preemptable frame start 0 to 2 cycles after the instant, as a gate opening does.
+- A preemptable start fragment or a cut is accepted if preemption was active in any cycle from 14
+  cycles before it, because the encoder model sees ``PREEMPT_EN`` only when its APB write completes.

@@ -47,7 +47,8 @@ Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet a
 
 - Gate control engine: time base and step detection, admin and operational lists with
   validation, compiler, change time by modular reduction, bank swap and copy-back with the list
-  lock, cycle-time extension, executor with time left per class, hold and release, step resync.
+  lock released in an exact cycle, cycle-time extension, cancel on any admin write, executor with
+  time left and longest window per class, hold and release, step resync.
 - Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
   closed, saturation, mode and slope changes at the class's frame boundary, and CQF overrun
   events. The lower credit bound is proved (`make formal`).
@@ -80,9 +81,13 @@ The design builds and tests from this repository alone.
 | gate accuracy | first word within 2 cycles | not measured | none yet |
 | express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
+| list compile, 1,024 entries | 66 us at most (specification) | 10,244 cycles to publish | `make unit UNIT=gate_engine` |
+| list lock release after a change | exactly 4 x length + 64 cycles after the first sample at the change time | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
+| CBS bandwidth | idleSlope within 0.1% | +0.0051%, -0.0072% and -0.0068% for slopes 0.25, 0.15 and 0.10 over 10,000 CBS frames with two strict classes below, Verilator | `make test TEST=cbs_bandwidth` |
+| CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95, 40 frames a window, Verilator | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +177 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +75 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 ### Synthesis
 
@@ -95,66 +100,83 @@ a report that is missing or cannot be parsed.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 7,077 | |
-| buffer manager | 29,648 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 56,973 | 8 `fakeram7_256x256` |
-| shaper | 23,114 | |
+| enqueue | 6,798 | |
+| buffer manager | 29,684 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 57,715 | 8 `fakeram7_256x256` |
+| shaper | 23,257 | |
 | selection | 6,005 | |
-| preemption controller | 5,153 | |
+| preemption controller | 4,947 | |
 | register file | 18,935 | |
 | top level | 5 | |
-| total | 146,910 | 20 |
+| total | 147,346 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +177 ps | 0 of 24,045 |
-| hold | BC | +14 ps | 0 of 24,045 |
+| setup | WC | +75 ps | 0 of 24,048 |
+| hold | BC | +14 ps | 0 of 24,048 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 1,220 endpoints, worst +177 ps. The admission decision in `tul_enqueue` runs
+- Buffer manager, 1,220 endpoints, worst +75 ps. The admission decision in `tul_enqueue` runs
   from the held-cell counts to `alloc_req_o` in about 1.75 ns, and the buffer manager uses the
-  request in the same cycle for its counters, class queues, free list and descriptor RAM address.
-- Preemption controller, 153 endpoints, worst +728 ps, all from `tx_ready_i`, which the
+  request in the same cycle for its counters, class queues, free list and descriptor RAM address
+  (63 cells in all). An earlier run on the same logic of these two units gave +177 ps, so the
+  mapping alone moves this path by about 100 ps.
+- Preemption controller, 174 endpoints, worst +720 ps, all from `tx_ready_i`, which the
   constraints let arrive at half the period.
 - Register file, 55 endpoints, worst +677 ps, from `paddr_i` into the reservation total check.
 - One port path, `penable_i` to `pslverr_o`, +384 ps.
 
 At about 147,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
-will therefore go unit by unit, each unit as the top of its own run from the same config and SDC. The gate engine is over
-the limit on its own and will be split along its submodules.
+will therefore go unit by unit, each unit as the top of its own run from the same config and SDC.
+The gate engine is over the limit on its own, so its executor (with the resync and time-left
+blocks, about 33,000 cells) will be laid out apart from the rest of the engine (about 30,000
+cells with the list RAM). These two figures come from the same flow run with every module above
+1,000 gates kept (`SYNTH_MINIMUM_KEEP_SIZE=1000` in place of the unit list).
 
 ## Known issues
 
 Features not built yet:
 
-- Preemption is tested only in its unit testbench, with stand-ins for selection inputs, the gate
-  engine and the read channels. No top-level preemption test exists yet, and the encoder model
-  still expects `tx_final_o` to be held through a fragment, while the specification now gives it
-  on the last word only.
+- Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
+  channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
+  through a fragment, while the specification gives it on the last word only.
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
-  bytes it was planned with.
-- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
-  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
-  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0.
+  bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
+  remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
 - The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
   in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
   `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
   The express blocking bound they measure against is the test plan's reading, because the
   specification does not give it in cycles yet.
+  bytes it was planned with.
+- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
+  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
+  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
+  fragment stream exists, and the model of the controller pipeline does not.
+- Eight of the ten top-level preemption tests (`preempt_*`) fail and are listed in
+  `dv/tests/known_failing.list`. The shaper assertion `FragmentAfterWire` stops every run in which a
+  remainder starts after an express frame, a preemptable frame starts one cycle later than the
+  specification allows after a remainder, and the reference model does not cover the gate list,
+  which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
 - The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
   The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
   heads at once.
+- `mode_change_queued` fails: a strict class that sends back to back has no cycle without a
+  charge or a start, so the shaper never reaches the frame boundary at which it would take a
+  change to CBS. The test expects the change at the next frame, as a user would.
+- `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
+  cut CBS frames, so the bandwidth target with preemption cuts is not measured.
 - The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
-  through `tul_enqueue` and back has 177 ps of slack there and is likely to fail once wires are
+  through `tul_enqueue` and back has 75 ps of slack there and is likely to fail once wires are
   added.
 - `make pnr` does not exist yet. `syn/constraints.sdc` names only the top-level ports, so it
   cannot yet constrain a unit laid out on its own.
@@ -164,41 +186,52 @@ Features not built yet:
 
 Deviations and weaknesses:
 
-- The gate engine sees an admin register write only as a change of value, so rewriting the same
-  value does not cancel a pending change as the specification says. Window writes always cancel.
 - A frame offered by one selector while its class's express or preemptable status is still
   changing is refused until the class is idle, and that selector offers no other class meanwhile,
   for at most one frame time of the class.
 - The change-time margin for a frame on the wire uses the largest allowed frame (2,048 bytes at
   1 Gb/s) rather than the `MAX_FRAME` register, which is stronger than required.
 - The gate exclusion proof is bounded at depth 22, which covers about 5 steps after a list change
-  and not the first entry boundary of the new list. It ran once in about 36 minutes and is not
-  part of CI.
+  and not the first entry boundary of the new list, against the requirement of at least one whole
+  scaled cycle of the new list. It ran once in about 36 minutes and is not part of CI. No
+  k-induction version exists yet.
 - Mutants: the 24 rows of enqueue, buffer manager, selection, transmit path, register file and
   shaper run in `make mutants`. m021 is proved equivalent by the Yosys equivalence script in
   `mutants/equiv/`, which calls the Yosys equivalence passes that eqy drives directly so that
   internal nets that differ by design can be left unpaired. m013 and m016 change reset values that are never read before they are loaded, and
   are waived as equivalent (`mutants/waivers.tsv`), because a miter proof from reset did not finish
   reliably within the CI limit.
-- The six gate engine rows are not yet in `make mutants`. Against the unit testbench m027 is
-  killed and m026 and m030 are proved equivalent by the scripts in `mutants/equiv/` (m026 needs
-  about 14 minutes and 7.6 GB). m025 and m029 are equivalent by analysis without a proof, and m028
-  survives because it only moves the end of the copy-back by a cycle, which the specification does
-  not fix.
+- The six gate engine rows run in `make mutants`: m027, m028 and m029 are killed by the unit
+  testbench, and m025, m026 and m030 are proved equivalent by the scripts in `mutants/equiv/`
+  (m025 and m026 by SymbiYosys miter proofs over the change flow).
+- A cancel within a few cycles of the end of a cycle that the pending change extends ends that
+  cycle at its own end, although the time left already reported counted on the extension, so a
+  frame started on it could run through the closed gate. The unit test
+  `unit:gate_engine/cancel_in_extension` shows it (gate exclusion assertion) and is listed as known
+  to fail. A cancel before a truncated cycle is correct.
+- The top-level testbench does not build on Icarus, because `rtl/tul_regfile.sv` uses an `inside`
+  expression that Icarus 13 does not support.
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
   with the class empty or the gate list disabled.
 - Only the lower credit bound is proved. The upper bound rests on the interference that the
   specification assumes and is not proved or checked by a unit test.
-- If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that
-  the change would have cut, the executor can load the stale cut plan and report a time left that
-  is too small for about 4 cycles. This is on the safe side and has not been simulated.
-- `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim. Most of it is
-  the Icarus run of the gate engine unit testbench (about 10.5 minutes), so CI allows each test
-  30 minutes.
+- `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it
+  the Icarus run of the gate engine unit testbench. That run now uses a shorter sequence
+  (`+short`, described in the design notes) and took 2 minutes with its build. `.ci/run` has not
+  been timed again.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
+- `cbs_bandwidth` and `cbs_bandwidth_preempt` run 2,500 CBS frames on Icarus instead of 10,000.
+  The error bound of a window is hiCredit over the window, so the Icarus run is a weaker check of
+  the 0.1% target.
+- The credit monitor checks hiCredit only under the interference that the specification assumes,
+  so it is left unchecked above a strict class that sends, after refused first words and after a
+  rate change under an unfinished charge, until the credit is back to 0.
+- The shaper, CQF, mode and configuration tests have run on Verilator only. Their testbench code
+  compiles on Icarus, but Icarus 13 stops with an internal assertion on `tul_buf_free_list.sv`, so
+  no top-level test builds there at present.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
