@@ -152,10 +152,9 @@ Features not built yet:
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
-- Head drop is built in selection and the buffer manager and tested in their unit testbenches,
-  but no top-level test makes a frame longer than every window of its class. The bound of 32
-  cycles from a head drop to the return of its cells is argued from the design. The unit
-  testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
+- The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
+  The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
+  heads at once.
 - `mode_change_queued` fails: a strict class that sends back to back has no cycle without a
   charge or a start, so the shaper never reaches the frame boundary at which it would take a
   change to CBS. The test expects the change at the next frame, as a user would.
