@@ -13,29 +13,29 @@ module tul_gate_change
     input logic      time_valid_i,
 
     // COMPILER
-    output logic                         compile_start_o,
-    output logic                         compile_abort_o,
-    output logic      [ListLenWidth-1:0] compile_len_o,
-    output interval_t                    compile_cycle_o,
-    input  logic                         compile_done_i,
-    input  logic      [ListLenWidth-1:0] compile_effective_i,
-    output logic                         copy_start_o,
-    input  logic                         copy_done_i,
-    input  time_left_t                   compile_longest_i[NumClasses],
+    output logic                          compile_start_o,
+    output logic                          compile_abort_o,
+    output logic       [ListLenWidth-1:0] compile_len_o,
+    output interval_t                     compile_cycle_o,
+    input  logic                          compile_done_i,
+    input  logic       [ListLenWidth-1:0] compile_effective_i,
+    output logic                          copy_start_o,
+    input  logic                          copy_done_i,
+    input  time_left_t                    compile_longest_i  [NumClasses],
 
     // EXECUTOR
-    output logic                         pend_valid_o,      // change time published
-    output time_ns_t                     pend_time_o,
-    output interval_t                    pend_cycle_o,
-    output interval_t                    pend_ext_o,
-    output time_ns_t                     pend_base_o,
-    output logic      [ListLenWidth-1:0] pend_effective_o,
-    output logic      [ListLenWidth-1:0] pend_len_o,
-    output time_left_t                   pend_longest_o   [NumClasses],
-    output logic                         swap_ok_o,         // swap has begun, no more cancels
-    input  logic                         exec_near_i,
-    input  logic                         exec_swap_i,
-    output logic                         install_o,         // pending list becomes operational
+    output logic pend_valid_o,  // change time published
+    output time_ns_t pend_time_o,
+    output interval_t pend_cycle_o,
+    output interval_t pend_ext_o,
+    output time_ns_t pend_base_o,
+    output logic [ListLenWidth-1:0] pend_effective_o,
+    output logic [ListLenWidth-1:0] pend_len_o,
+    output time_left_t pend_longest_o[NumClasses],
+    output logic swap_ok_o,  // swap has begun, no more cancels
+    input logic exec_near_i,
+    input logic exec_swap_i,
+    output logic install_o,  // pending list becomes operational
 
     // BANKS AND STATUS
     output logic                         oper_bank_o,
@@ -83,12 +83,12 @@ module tul_gate_change
   logic          [ListLenWidth-1:0] snap_effective_q;
   time_left_t                       snap_longest_q   [NumClasses];
 
-  logic                  cancellable;
-  logic                  restart;
-  logic                  cancel;
+  logic                             cancellable;
+  logic                             restart;
+  logic                             cancel;
 
   // The admin gate states are read by the executor
-  logic unused_cfg;
+  logic                             unused_cfg;
   assign unused_cfg = ^gate_cfg_i.admin_gate_states;
 
   // A rewrite of the same value cancels too, so the register strobe is used and not a compare.
@@ -194,11 +194,6 @@ module tul_gate_change
       snap_sec_q       <= '0;
       snap_nsec_q      <= '0;
       snap_effective_q <= '0;
-      for (int c = 0; c < NumClasses; c++) begin
-        snap_longest_q[c] <= TimeLeftMax;
-      end
-      copied_q         <= 1'b0;
-      release_count_q  <= '0;
       earliest_q       <= '0;
       now_q            <= '0;
       change_q         <= '0;
@@ -216,6 +211,11 @@ module tul_gate_change
       errors_q         <= '0;
       done_q           <= 1'b0;
       disabled_swap_q  <= 1'b0;
+      copied_q         <= 1'b0;
+      release_count_q  <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        snap_longest_q[c] <= TimeLeftMax;
+      end
     end else begin
       done_q <= 1'b0;
       disabled_swap_q <= !gate_cfg_i.gate_enabled && time_valid_i && (time_i >= change_q)
@@ -240,7 +240,7 @@ module tul_gate_change
               for (int c = 0; c < NumClasses; c++) begin
                 snap_longest_q[c] <= compile_longest_i[c];
               end
-              state_q          <= ChLimit;
+              state_q <= ChLimit;
             end
           end
 

@@ -6,14 +6,14 @@ module tul_gate_compiler
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                         start_i,
-    input  logic                         abort_i,
-    input  logic      [ListLenWidth-1:0] len_i,
-    input  interval_t                    cycle_i,
-    input  logic                         oper_bank_i,
-    output logic                         done_o,
-    output logic      [ListLenWidth-1:0] effective_o,  // entries that start inside the cycle
-    output time_left_t                   longest_o  [NumClasses],
+    input logic start_i,
+    input logic abort_i,
+    input logic [ListLenWidth-1:0] len_i,
+    input interval_t cycle_i,
+    input logic oper_bank_i,
+    output logic done_o,
+    output logic [ListLenWidth-1:0] effective_o,  // entries that start inside the cycle
+    output time_left_t longest_o[NumClasses],
 
     input  logic                    copy_start_i,  // in the install cycle, before the bank swap
     input  logic [ListLenWidth-1:0] copy_len_i,
@@ -51,36 +51,36 @@ module tul_gate_compiler
     return (value > (IntervalWidth + 1)'(CloseMax)) ? CloseMax : value[CloseWidth-1:0];
   endfunction
 
-  comp_state_e                                    state_q;
-  logic                                           bank_q;
-  logic                                           dst_bank_q;
-  logic        [ListLenWidth-1:0]                 len_q;
-  interval_t                                      cycle_q;
-  list_index_t                                    index_q;
-  logic        [ListLenWidth-1:0]                 effective_q;
-  list_entry_t                                    entry_q;
-  list_entry_t                                    write_q;
-  logic        [ IntervalWidth:0]                 offset_q;  // start of the next entry
-  logic                                           hold_seen_q;
-  logic                                           hold_run_q;
-  logic                                           wrap_hold_q;
+  comp_state_e state_q;
+  logic bank_q;
+  logic dst_bank_q;
+  logic [ListLenWidth-1:0] len_q;
+  interval_t cycle_q;
+  list_index_t index_q;
+  logic [ListLenWidth-1:0] effective_q;
+  list_entry_t entry_q;
+  list_entry_t write_q;
+  logic [IntervalWidth:0] offset_q;  // start of the next entry
+  logic hold_seen_q;
+  logic hold_run_q;
+  logic wrap_hold_q;
 
   // Successor of the entry being processed in the backward passes
-  logic        [  NumClasses-1:0]                 succ_gates_q;
-  interval_t                                      succ_dur_q;
-  logic        [  NumClasses-1:0][CloseWidth-1:0] succ_close_q;
-  time_left_t                                     succ_run_q   [NumClasses];  // open time after it
+  logic [NumClasses-1:0] succ_gates_q;
+  interval_t succ_dur_q;
+  logic [NumClasses-1:0][CloseWidth-1:0] succ_close_q;
+  time_left_t succ_run_q[NumClasses];  // open time after it
 
   // Window of the entry being written, kept for the longest-window update
-  interval_t                                      win_dur_q;
-  time_left_t                                     win_run_q    [NumClasses];
-  logic        [  NumClasses-1:0]                 win_gates_q;
-  time_left_t                                     longest_q    [NumClasses];
+  interval_t win_dur_q;
+  time_left_t win_run_q[NumClasses];
+  logic [NumClasses-1:0] win_gates_q;
+  time_left_t longest_q[NumClasses];
 
   // FORWARD PASS
-  logic        [ IntervalWidth:0]                 fwd_sum;
-  logic                                           fwd_last;
-  list_entry_t                                    fwd_entry;
+  logic [IntervalWidth:0] fwd_sum;
+  logic fwd_last;
+  list_entry_t fwd_entry;
 
   assign fwd_sum = offset_q + (IntervalWidth + 1)'(entry_q.interval);
   assign fwd_last = fwd_sum >= (IntervalWidth + 1)'(cycle_q)
@@ -123,12 +123,12 @@ module tul_gate_compiler
   endfunction
 
   time_left_t back_run[NumClasses];
-  time_left_t window [NumClasses];
+  time_left_t window  [NumClasses];
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      back_run[c] = succ_gates_q[c] ?
-          saturate_left((IntervalWidth + 1)'(succ_dur_q) + (IntervalWidth + 1)'(succ_run_q[c])) : '0;
+      back_run[c] = succ_gates_q[c] ? saturate_left((IntervalWidth + 1)'(succ_dur_q) +
+                                                    (IntervalWidth + 1)'(succ_run_q[c])) : '0;
       window[c] = win_gates_q[c] ?
           saturate_left((IntervalWidth + 1)'(win_dur_q) + (IntervalWidth + 1)'(win_run_q[c])) : '0;
     end
@@ -163,8 +163,8 @@ module tul_gate_compiler
         win_run_q[c]  <= '0;
         longest_q[c]  <= '0;
       end
-      done_q       <= 1'b0;
-      copy_done_q  <= 1'b0;
+      done_q      <= 1'b0;
+      copy_done_q <= 1'b0;
     end else begin
       done_q      <= 1'b0;
       copy_done_q <= 1'b0;
@@ -217,7 +217,7 @@ module tul_gate_compiler
                 for (int c = 0; c < NumClasses; c++) begin
                   succ_run_q[c] <= TimeLeftMax;
                 end
-                state_q      <= CpB1Read;
+                state_q <= CpB1Read;
               end else begin
                 index_q <= index_q + 1'b1;
                 state_q <= CpFwdRead;
@@ -271,7 +271,7 @@ module tul_gate_compiler
               succ_run_q[c] <= back_run[c];
               win_run_q[c]  <= back_run[c];
             end
-            state_q      <= CpB2Write;
+            state_q <= CpB2Write;
           end
 
           CpB2Write: begin

@@ -88,36 +88,36 @@ module tul_gate_engine
   );
 
   // CHANGE FLOW
-  logic                         compile_start;
-  logic                         compile_abort;
-  logic      [ListLenWidth-1:0] compile_len;
-  interval_t                    compile_cycle;
-  logic                         compile_done;
-  logic      [ListLenWidth-1:0] compile_effective;
-  time_left_t                   compile_longest  [NumClasses];
-  time_left_t                   pend_longest     [NumClasses];
-  logic                         copy_start;
-  logic                         copy_done;
-  logic                         pend_valid;
-  time_ns_t                     pend_time;
-  interval_t                    pend_cycle;
-  interval_t                    pend_ext;
-  time_ns_t                     pend_base;
-  logic      [ListLenWidth-1:0] pend_effective;
-  logic      [ListLenWidth-1:0] pend_len;
-  logic                         swap_ok;
-  logic                         exec_near;
-  logic                         exec_swap;
-  logic                         install;
-  logic                         config_pending;
-  logic                         change_done;
-  logic      [ListLenWidth-1:0] oper_len;
-  interval_t                    oper_cycle;
-  interval_t                    oper_ext;
-  logic      [ PtpSecWidth-1:0] oper_base_sec;
-  logic      [PtpNsecWidth-1:0] oper_base_nsec;
-  time_ns_t                     change_time;
-  logic      [            15:0] change_errors;
+  logic                          compile_start;
+  logic                          compile_abort;
+  logic       [ListLenWidth-1:0] compile_len;
+  interval_t                     compile_cycle;
+  logic                          compile_done;
+  logic       [ListLenWidth-1:0] compile_effective;
+  time_left_t                    compile_longest   [NumClasses];
+  time_left_t                    pend_longest      [NumClasses];
+  logic                          copy_start;
+  logic                          copy_done;
+  logic                          pend_valid;
+  time_ns_t                      pend_time;
+  interval_t                     pend_cycle;
+  interval_t                     pend_ext;
+  time_ns_t                      pend_base;
+  logic       [ListLenWidth-1:0] pend_effective;
+  logic       [ListLenWidth-1:0] pend_len;
+  logic                          swap_ok;
+  logic                          exec_near;
+  logic                          exec_swap;
+  logic                          install;
+  logic                          config_pending;
+  logic                          change_done;
+  logic       [ListLenWidth-1:0] oper_len;
+  interval_t                     oper_cycle;
+  interval_t                     oper_ext;
+  logic       [ PtpSecWidth-1:0] oper_base_sec;
+  logic       [PtpNsecWidth-1:0] oper_base_nsec;
+  time_ns_t                      change_time;
+  logic       [            15:0] change_errors;
 
   tul_gate_change u_change (
       .clk_i              (clk_i),
@@ -186,7 +186,7 @@ module tul_gate_engine
 
   // EXECUTOR
   logic       [Classes-1:0] exec_open;
-  time_left_t               exec_left [Classes];
+  time_left_t               exec_left   [Classes];
   time_left_t               exec_longest[Classes];
   logic                     exec_hold;
 

@@ -19,18 +19,18 @@ module tul_gate_executor
     input logic [NumClasses-1:0] admin_states_i,
 
     // LISTS
-    input  logic                         oper_bank_i,
-    input  logic                         pend_valid_i,
-    input  time_ns_t                     pend_time_i,
-    input  interval_t                    pend_cycle_i,
-    input  interval_t                    pend_ext_i,
-    input  time_ns_t                     pend_base_i,
-    input  logic      [ListLenWidth-1:0] pend_effective_i,
-    input  time_left_t                   pend_longest_i  [NumClasses],
-    input  logic                         swap_ok_i,
-    input  logic                         install_i,
-    output logic                         near_o,
-    output logic                         swap_o,
+    input  logic                          oper_bank_i,
+    input  logic                          pend_valid_i,
+    input  time_ns_t                      pend_time_i,
+    input  interval_t                     pend_cycle_i,
+    input  interval_t                     pend_ext_i,
+    input  time_ns_t                      pend_base_i,
+    input  logic       [ListLenWidth-1:0] pend_effective_i,
+    input  time_left_t                    pend_longest_i  [NumClasses],
+    input  logic                          swap_ok_i,
+    input  logic                          install_i,
+    output logic                          near_o,
+    output logic                          swap_o,
 
     // LIST RAM, READ ONLY AND NEVER REFUSED
     output logic        req_o,
@@ -47,7 +47,8 @@ module tul_gate_executor
   `include "tul_assert.svh"
 
   localparam int unsigned ArmWindowBits = 34;  // arm when the change is closer than 2^34 ns
-  localparam int unsigned FreezeNs = 256;  // swap begins this far ahead of the change
+  localparam int unsigned FreezeNs = 256;  // room to load entry 0 of the new list
+  localparam int unsigned LockAheadNs = MaxFrameWireNs + FreezeNs;
   localparam int unsigned ResyncAheadNs = 1024;  // a resync places the list this far ahead
 
   function automatic rem_t to_rem(interval_t value);
@@ -286,7 +287,7 @@ module tul_gate_executor
   rem_t                   resync_pos_q;  // instant minus cycle start, for the resync entry
   logic [IntervalWidth:0] first_end;
 
-  assign first_end = {1'b0, first_q.end_offset};
+  assign first_end   = {1'b0, first_q.end_offset};
   assign list_loaded = do_swap || resync_load_q;
   // A new cycle or list invalidates the plan. Arming and disarming keep the old plan usable until
   // the new one is ready, which only matters when the cycle ends within the few cycles of planning.
@@ -295,9 +296,9 @@ module tul_gate_executor
   logic unplanned;
   logic extended;
 
-  assign plan_restart   = list_loaded || do_cycle;
-  assign plan_redo      = arm_now || (disarm && armed_q);
-  assign plan_apply     = plan_state_q == PlApply && !plan_restart && !plan_redo && !do_next;
+  assign plan_restart = list_loaded || do_cycle;
+  assign plan_redo = arm_now || (disarm && armed_q);
+  assign plan_apply = plan_state_q == PlApply && !plan_restart && !plan_redo && !do_next;
   assign plan_moves_end = cut_len_q != cycle_len_q;
   assign fetch_kill     = plan_restart || plan_redo || do_next
                        || (plan_state_q == PlApply && plan_moves_end);
@@ -305,9 +306,9 @@ module tul_gate_executor
   // A cancelled change must not leave its cut in force. The next cycle starts without the change,
   // and a cycle that was extended ends at its own end again, at once, because the replanning takes
   // six cycles and a boundary can fall inside them.
-  assign use_cut    = plan_cut_q && !disarm;
-  assign unplanned  = disarm && armed_q;
-  assign extended   = cycle_len_q > {1'b0, list_cycle_q};
+  assign use_cut = plan_cut_q && !disarm;
+  assign unplanned = disarm && armed_q;
+  assign extended = cycle_len_q > {1'b0, list_cycle_q};
   assign rem_cycle_now = (unplanned && extended) ? rem_free_cycle_q : rem_cycle_q;
 
   // Next cycle without the change, from the end of the current one
@@ -356,17 +357,17 @@ module tul_gate_executor
       fetch_state_q    <= FeIdle;
       fetch_q          <= '0;
     end else begin
-      resync_load_q <= 1'b0;
-      late_swap_q   <= 1'b0;
+      resync_load_q    <= 1'b0;
+      late_swap_q      <= 1'b0;
 
       // Tracked times move with the instant
-      rem_start_q   <= rem_start_q - delta;
-      rem_end_q     <= rem_end_q - delta;
-      rem_cycle_q   <= rem_cycle_q - delta;
+      rem_start_q      <= rem_start_q - delta;
+      rem_end_q        <= rem_end_q - delta;
+      rem_cycle_q      <= rem_cycle_q - delta;
       rem_free_cycle_q <= rem_free_cycle_q - delta;
-      rem_next_q    <= rem_next_q - delta;
-      rem_target_q  <= rem_target_q - delta;
-      pos_q         <= pos_q + delta;
+      rem_next_q       <= rem_next_q - delta;
+      rem_target_q     <= rem_target_q - delta;
+      pos_q            <= pos_q + delta;
       if (lead_in_q && track && cross_start) begin
         lead_in_q <= 1'b0;
       end
@@ -419,11 +420,13 @@ module tul_gate_executor
         rem_start_q     <= to_rem(resync_entry.start_offset) - resync_pos_q - delta;
         rem_end_q       <= to_rem(resync_entry.end_offset) - resync_pos_q - delta;
         rem_cycle_q     <= to_rem(list_cycle_q) - resync_pos_q - delta;
-        rem_free_cycle_q <= to_rem(list_cycle_q) - resync_pos_q - delta;
         pos_q           <= resync_pos_q + delta;
         cycle_len_q     <= {1'b0, list_cycle_q};
         endless_q       <= list_single_q;
         next_valid_q    <= 1'b0;
+      end
+      if (resync_load_q && mode_q == ExResync) begin
+        rem_free_cycle_q <= to_rem(list_cycle_q) - resync_pos_q - delta;
       end
 
       // SWAP TO THE NEW LIST AT THE CHANGE TIME
@@ -708,7 +711,10 @@ module tul_gate_executor
     end
   end
 
-  assign near_o = armed_q && rem_change_q <= rem_t'(FreezeNs);
+  // The change becomes final before any time left that counts on it can be outrun by a cancel:
+  // once a frame reported to fit could still be on the wire at the change, and once the last
+  // entry of a cycle that the change extends is running.
+  assign near_o = armed_q && (rem_change_q <= rem_t'(LockAheadNs) || (extended && cur_cycle_end_q));
   assign swap_o = do_swap;
 
   // TIME LEFT

@@ -1093,10 +1093,10 @@ module tb;
   endtask
 
   // SAME-VALUE ADMIN WRITE
-  task automatic admin_strobe();
+  task automatic admin_strobe(input bit cancels);
     @(negedge clk);
     gate_cfg.admin_write = 1'b1;
-    cancel_cycle = cycle;
+    if (cancels) cancel_cycle = cycle;
     @(negedge clk);
     gate_cfg.admin_write = 1'b0;
   endtask
@@ -1109,22 +1109,23 @@ module tb;
     set_admin(2, 1000, 0, now_instant() + 100_000);
     request_change(1'b0);
     run_ns(1_000);
-    admin_strobe();
+    admin_strobe(1'b1);
     repeat (20) @(negedge clk);
     if (gate_status.config_pending) fail("same-value admin write did not cancel the change");
     run_ns(2_000);
   endtask
 
   // CHANGES AND CANCELS NEAR A BOUNDARY
-  // The running list has three entries, a 5 us cycle and a 3 us extension. A change 1.5 us into a
-  // cycle extends the cycle before it, and a change 3.5 us into a cycle truncates that cycle at
-  // the boundary of entries 1 and 2.
-  task automatic install_boundary_list();
-    set_entry(0, 8'h0F, 2'd0, 2000);
-    set_entry(1, 8'hF0, 2'd0, 1500);
-    set_entry(2, 8'h3C, 2'd0, 1500);
+  // The running list has a 20 us cycle of three entries (9, 8 and 3 us). With a 3 us extension, a
+  // change 17 us into a cycle truncates it at the boundary of entries 1 and 2, far enough ahead
+  // for a cancel before that cycle starts. With a 30 us extension, a change 18 us into a cycle
+  // extends the cycle before it, and a cancel is refused once its last entry runs.
+  task automatic install_boundary_list(input longint signed ext);
+    set_entry(0, 8'h0F, 2'd0, 9000);
+    set_entry(1, 8'hF0, 2'd0, 8000);
+    set_entry(2, 8'h3C, 2'd0, 3000);
     write_list(3);
-    set_admin(3, 5000, 3000, now_instant() + 40_000);
+    set_admin(3, 20_000, ext, now_instant() + 40_000);
     request_change(1'b0);
     wait_change_done(3);
     run_ns(6_000);
@@ -1134,61 +1135,53 @@ module tb;
     return m_base[0] + (floor_div(now_instant() + lead - m_base[0], m_cycle[0]) + 1) * m_cycle[0];
   endfunction
 
-  task automatic change_near_boundary(input bit extension, input int cancel_cycles);
+  // A cancel_ns of 0 lets the change land. The cancel is written when the executor's instant is
+  // cancel_ns before the boundary.
+  task automatic change_near_boundary(input bit extension, input longint signed cancel_ns);
     longint signed boundary;
     longint signed target;
+    bit refused;
     boundary = boundary_after(30_000);
-    $display("  %s at %0d, cancel %0d cycles before", extension ? "extension" : "truncation", boundary,
-             cancel_cycles);
-    target = boundary + (extension ? 1500 : 3500);
+    target = boundary + (extension ? 18_000 : 17_000);
+    refused = extension && cancel_ns != 0 && cancel_ns < 3000;
+    $display("  %s at %0d, cancel %0d ns before", extension ? "extension" : "truncation", boundary,
+             cancel_ns);
     set_entry(0, 8'h55, 2'd0, 700);
     set_entry(1, 8'hAA, 2'd0, 900);
     write_list(2);
     set_admin(2, 1600, 0, target);
     request_change(1'b0);
     if (m_change != target) fail("change time not the base time");
-    if (cancel_cycles == 0) begin
-      wait_change_done(2);
-      run_ns(4_000);
-      install_boundary_list();
-      return;
+    if (cancel_ns != 0) begin
+      // The executor sees the cancel five cycles after the instant of the outputs.
+      while (now_instant() + 16 + cancel_ns < boundary) @(negedge clk);
+      admin_strobe(!refused);
+      repeat (20) @(negedge clk);
+      if (refused && !gate_status.list_locked) fail("last entry of an extended cycle not locked");
+      if (!refused && gate_status.config_pending) fail("cancel before the boundary not taken");
+      if (!refused) begin
+        run_ns(4_000);
+        return;
+      end
     end
-    // The executor sees the cancel five cycles after the instant of the outputs.
-    while (now_instant() + 16 + cancel_cycles * 32 / 10 < boundary) @(negedge clk);
-    admin_strobe();
-    repeat (20) @(negedge clk);
-    if (gate_status.config_pending) fail("cancel near the boundary not taken");
+    wait_change_done(2);
     run_ns(4_000);
+    install_boundary_list(extension ? 30_000 : 3_000);
   endtask
 
   task automatic test_boundary_changes();
     $display("test: changes that extend and truncate a cycle, cancels 1 to 8 cycles before");
-    install_boundary_list();
-    change_near_boundary(1'b1, 0);
+    install_boundary_list(3_000);
     change_near_boundary(1'b0, 0);
     for (int k = 1; k <= 8; k++) begin
-      if (!short_run || k == 1 || k == 8) change_near_boundary(1'b0, k);
+      if (!short_run || k == 1 || k == 8) change_near_boundary(1'b0, k * 32 / 10);
     end
-  endtask
-
-  task automatic test_cancel_in_extension();
-    $display("test: cancels 1 to 8 cycles before the end of a cycle that the change extends");
-    for (int c = 0; c < Classes; c++) begin
-      class_cfg_t cfg;
-      cfg = class_cfg[c];
-      cfg.mode = ModeGated;
-      class_cfg[c] = cfg;
+    install_boundary_list(30_000);
+    change_near_boundary(1'b1, 0);
+    change_near_boundary(1'b1, 12_000);
+    for (int k = 1; k <= 8; k++) begin
+      if (!short_run || k == 1 || k == 8) change_near_boundary(1'b1, k * 32 / 10);
     end
-    gate_cfg.admin_gate_states = 8'hFF;
-    @(negedge clk);
-    gate_cfg.gate_enabled = 1'b1;
-    m_initial = 8'hFF;
-    m_valid[0] = 1'b0;
-    m_pend = 0;
-    check_gates = 1'b1;
-    repeat (50) @(negedge clk);
-    install_boundary_list();
-    for (int k = 1; k <= 8; k++) change_near_boundary(1'b1, k);
   endtask
 
   // SECOND READING CASES
@@ -1284,8 +1277,6 @@ module tb;
     run_ns(5_000);
   endtask
 
-  string only;
-
   initial begin
     gate_cfg = '0;
     gate_cfg.admin_gate_states = 8'hFF;
@@ -1303,12 +1294,6 @@ module tb;
     drive_time();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    if ($value$plusargs("test=%s", only)) begin
-      repeat (30) @(negedge clk);
-      if (only == "cancel_in_extension") test_cancel_in_extension();
-      else fail($sformatf("unknown test %s", only));
-      finish_checks(1'b0);
-    end
 
     // Icarus runs about 1,500 cycles a second, so its short run leaves out the long entries, the
     // list of 1,024 entries, the compile boundary, two of the three cut entries, the cancel and
@@ -1339,21 +1324,13 @@ module tb;
     if (!short_run) test_full_list();
     test_reset_mid_schedule();
 
-    finish_checks(1'b1);
-  end
-
-  task automatic finish_checks(input bit whole);
-    if (whole) begin
-      if (time_checks < 400) fail("time base checked too few times");
-      if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
-      if (gate_checks < (short_run ? 200_000 : 500_000)) begin
-        fail($sformatf("only %0d gate checks", gate_checks));
-      end
-      if (disabled_checks < 100) begin
-        fail($sformatf("only %0d checks with gating disabled", disabled_checks));
-      end
-    end else if (gate_checks < 10_000) begin
+    if (time_checks < 400) fail("time base checked too few times");
+    if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
+    if (gate_checks < (short_run ? 200_000 : 500_000)) begin
       fail($sformatf("only %0d gate checks", gate_checks));
+    end
+    if (disabled_checks < 100) begin
+      fail($sformatf("only %0d checks with gating disabled", disabled_checks));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -1361,6 +1338,6 @@ module tb;
       $display("ERROR %0d checks failed", errors);
     end
     $finish;
-  endtask
+  end
 
 endmodule
