@@ -286,6 +286,11 @@ disarm by a cancel drops an extension of the running cycle and the cut of the ne
 because the boundary can fall inside the replanning. The prefetched next entry is kept when a plan
 does not move the end of the cycle.
 
+The change flow moves to the swap state, which refuses every cancel, once the executor reports the
+change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
+counted on the change can still be on the wire when a cancel takes it back, or from the start of
+the last entry of a cycle that the change extends, whose time left already counts on the extension.
+
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
 three port cycles per entry, and the executor reads at most once per entry of at least 10 cycles,
@@ -320,8 +325,9 @@ cycles a second.
    * - lock release cycle
      - entry 0 of 32 ns right after the swap, a write refused in R - 1 and accepted in R
    * - changes and cancels near a boundary
-     - a change that extends a cycle and one that truncates a cycle at an entry boundary, and a
-       cancel 1 to 8 cycles before the boundary of a truncated cycle
+     - a change that extends a cycle and one that truncates a cycle at an entry boundary, a cancel
+       1 to 8 cycles before the start of a truncated cycle (taken), a cancel early in an extended
+       cycle (taken) and 1 to 8 cycles before its own end (refused)
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation
@@ -329,8 +335,6 @@ cycles a second.
      - saturation of close times, resync
    * - list of 1,024 entries (Verilator only)
      - compile and copy-back time, writes and ``CONFIG_CHANGE`` during the copy-back
-   * - ``cancel_in_extension`` (known to fail)
-     - a cancel 1 to 8 cycles before the end of a cycle that the change extends
 
 The mutant rows of the engine run in ``make mutants``. m027, m028 and m029 are killed by the unit
 testbench. m025, m026 and m030 are proved equivalent by the scripts in ``mutants/equiv``. m025 and

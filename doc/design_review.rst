@@ -233,10 +233,12 @@ Review of the landed design
      - One parameterized model behind four wrappers, and a shorter Icarus sequence.
      - ``make unit UNIT=gate_engine`` on both simulators
    * - L6
-     - A cancel a few cycles before the end of a cycle that the pending change extends ends the
+     - A cancel a few cycles before the end of a cycle that the pending change extends ended the
        cycle at its own end, although a time left that counted on the extension was already
-       reported. A frame started on it would run through the closed gate.
+       reported. A frame started on it would run through the closed gate. The same holds for any
+       time left that reaches past the change time.
      - high
-     - Still open. The change would have to become final once an extension is reported, or the
-       time left would have to allow for both outcomes until then.
-     - ``unit:gate_engine/cancel_in_extension`` (known to fail)
+     - The change becomes final, and the list is locked, 16,800 ns before the change time and from
+       the start of the last entry of a cycle that the change extends.
+     - Gate engine unit testbench (cancels before an extended cycle's end refused, gate exclusion
+       assertion on)

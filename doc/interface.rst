@@ -464,8 +464,12 @@ within ``OPER_CYCLE_EXT`` of that cycle's end. The new list starts its first cyc
 cycles after ``CHANGE_TIME`` is published, the time left of a class whose close falls at or after c
 is the time to c plus the time the class stays open in entry 0 of the new list.
 
-The swap begins about 256 ns before the change time, and ``LIST_LOCKED`` is set from then until
-the release cycle. The new operational list is copied back into the admin bank in that time, so
+The swap begins, and ``LIST_LOCKED`` is set, at the first sample instant that lies 16,800 ns or
+less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus 256 ns). It begins
+earlier, at the start of the last entry, in a cycle that the change extends. From then on the
+change can no longer be cancelled, because a frame that was found to fit on the strength of the
+change could still be on the wire. ``LIST_LOCKED`` stays set until the release cycle. The new
+operational list is copied back into the admin bank in that time, so
 that the admin list reads back what software wrote. Let S be the first cycle whose sample instant
 is at or after the change time, and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is
 exactly R = S + 4 x L + 64:

@@ -188,11 +188,6 @@ Deviations and weaknesses:
 - The six gate engine rows run in `make mutants`: m027, m028 and m029 are killed by the unit
   testbench, and m025, m026 and m030 are proved equivalent by the scripts in `mutants/equiv/`
   (m025 and m026 by SymbiYosys miter proofs over the change flow).
-- A cancel within a few cycles of the end of a cycle that the pending change extends ends that
-  cycle at its own end, although the time left already reported counted on the extension, so a
-  frame started on it could run through the closed gate. The unit test
-  `unit:gate_engine/cancel_in_extension` shows it (gate exclusion assertion) and is listed as known
-  to fail. A cancel before a truncated cycle is correct.
 - The top-level testbench does not build on Icarus, because `rtl/tul_regfile.sv` uses an `inside`
   expression that Icarus 13 does not support.
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
@@ -203,8 +198,8 @@ Deviations and weaknesses:
   specification assumes and is not proved or checked by a unit test.
 - `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it
   the Icarus run of the gate engine unit testbench. That run now uses a shorter sequence
-  (`+short`, described in the design notes) and took 2 minutes with its build. `.ci/run` has not
-  been timed again.
+  (`+short`, described in the design notes) and took between 2 and 4 minutes with its build,
+  depending on the load of the machine. `.ci/run` has not been timed again.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
