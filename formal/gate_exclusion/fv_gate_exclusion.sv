@@ -144,6 +144,14 @@ module fv_gate_exclusion
   logic       [Classes-1:0] open;
   time_left_t               time_left[Classes];
   logic                     hold;
+  time_left_t               longest_in[NumClasses];  // not watched
+  /* verilator lint_off UNUSEDSIGNAL */
+  time_left_t               longest_out[Classes];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) longest_in[c] = TimeLeftMax;
+  end
 
   tul_gate_executor #(
       .Classes(Classes)
@@ -163,6 +171,7 @@ module fv_gate_exclusion
       .pend_ext_i      ('0),
       .pend_base_i     (change_time),
       .pend_effective_i(ListLenWidth'(effective)),
+      .pend_longest_i  (longest_in),
       .swap_ok_i       (swap_ok_q),
       .install_i       (swap),
       .near_o          (near),
@@ -172,6 +181,7 @@ module fv_gate_exclusion
       .rdata_i         (ram_rdata_q),
       .open_o          (open),
       .time_left_o     (time_left),
+      .longest_o       (longest_out),
       .hold_o          (hold)
   );
 
