@@ -455,7 +455,7 @@ block then compiles the admin list and computes the change time:
   times to the first instant that is not earlier. ``CHANGE_ERRORS`` counts the change when the base
   time was in the past while a list was running. A frame admitted under the old list can therefore
   never run through a gate that the new list closes.
-- ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the swap.
+- ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the change time.
 
 The old list runs its cycles as usual until the first cycle, starting at s, for which the change
 time c satisfies c - s <= ``OPER_CYCLE_TIME`` + ``OPER_CYCLE_EXT``. That cycle ends at c, so the
@@ -468,11 +468,10 @@ The swap begins, and ``LIST_LOCKED`` is set, at the first sample instant that li
 less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus 256 ns). It begins
 earlier, at the start of the last entry, in a cycle that the change extends. From then on the
 change can no longer be cancelled, because a frame that was found to fit on the strength of the
-change could still be on the wire. ``LIST_LOCKED`` stays set until the release cycle. The new
-operational list is copied back into the admin bank in that time, so
-that the admin list reads back what software wrote. Let S be the first cycle whose sample instant
-is at or after the change time, and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is
-exactly R = S + 4 x L + 64:
+change could still be on the wire. ``LIST_LOCKED`` stays set until the release cycle, and in that
+time the new operational list is copied back into the admin bank, so that the admin list reads back
+what software wrote. Let S be the first cycle whose sample instant is at or after the change time,
+and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is exactly R = S + 4 x L + 64:
 
 - ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R.
 - Writes to 0x0044 to 0x005C, to the admin list window and of ``CONFIG_CHANGE`` are refused
