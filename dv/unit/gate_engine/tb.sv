@@ -1116,16 +1116,17 @@ module tb;
   endtask
 
   // CHANGES AND CANCELS NEAR A BOUNDARY
-  // The running list has a 20 us cycle of three entries (9, 8 and 3 us). With a 3 us extension, a
-  // change 17 us into a cycle truncates it at the boundary of entries 1 and 2, far enough ahead
-  // for a cancel before that cycle starts. With a 30 us extension, a change 18 us into a cycle
-  // extends the cycle before it, and a cancel is refused once its last entry runs.
-  task automatic install_boundary_list(input longint signed ext);
-    set_entry(0, 8'h0F, 2'd0, 9000);
-    set_entry(1, 8'hF0, 2'd0, 8000);
-    set_entry(2, 8'h3C, 2'd0, 3000);
+  // For truncation the running list has a 25 us cycle (entries of 19, 4 and 2 us) and a 3 us
+  // extension. A change 18 us into a cycle cuts it inside entry 0, far enough ahead for a cancel
+  // just before that cycle starts, and a change 19 us in cuts it at the end of entry 0. For
+  // extension the list has a 20 us cycle (9, 8 and 3 us) and a 30 us extension, and a change 18 us
+  // into a cycle extends the cycle before it. A cancel there is refused once its last entry runs.
+  task automatic install_boundary_list(input bit extension);
+    set_entry(0, 8'h0F, 2'd0, extension ? 9000 : 19_000);
+    set_entry(1, 8'hF0, 2'd0, extension ? 8000 : 4000);
+    set_entry(2, 8'h3C, 2'd0, extension ? 3000 : 2000);
     write_list(3);
-    set_admin(3, 20_000, ext, now_instant() + 40_000);
+    set_admin(3, extension ? 20_000 : 25_000, extension ? 30_000 : 3_000, now_instant() + 40_000);
     request_change(1'b0);
     wait_change_done(3);
     run_ns(6_000);
@@ -1137,14 +1138,15 @@ module tb;
 
   // A cancel_ns of 0 lets the change land. The cancel is written when the executor's instant is
   // cancel_ns before the boundary.
-  task automatic change_near_boundary(input bit extension, input longint signed cancel_ns);
+  task automatic change_near_boundary(input bit extension, input longint signed offset,
+                                      input longint signed cancel_ns);
     longint signed boundary;
     longint signed target;
     bit refused;
     boundary = boundary_after(30_000);
-    target = boundary + (extension ? 18_000 : 17_000);
+    target = boundary + offset;
     refused = extension && cancel_ns != 0 && cancel_ns < 3000;
-    $display("  %s at %0d, cancel %0d ns before", extension ? "extension" : "truncation", boundary,
+    $display("  change %0d ns after the boundary at %0d, cancel %0d ns before", offset, boundary,
              cancel_ns);
     set_entry(0, 8'h55, 2'd0, 700);
     set_entry(1, 8'hAA, 2'd0, 900);
@@ -1166,21 +1168,22 @@ module tb;
     end
     wait_change_done(2);
     run_ns(4_000);
-    install_boundary_list(extension ? 30_000 : 3_000);
+    install_boundary_list(extension);
   endtask
 
   task automatic test_boundary_changes();
     $display("test: changes that extend and truncate a cycle, cancels 1 to 8 cycles before");
-    install_boundary_list(3_000);
-    change_near_boundary(1'b0, 0);
+    install_boundary_list(1'b0);
+    change_near_boundary(1'b0, 19_000, 0);
+    change_near_boundary(1'b0, 18_000, 0);
     for (int k = 1; k <= 8; k++) begin
-      if (!short_run || k == 1 || k == 8) change_near_boundary(1'b0, k * 32 / 10);
+      if (!short_run || k == 1 || k == 8) change_near_boundary(1'b0, 18_000, k * 32 / 10);
     end
-    install_boundary_list(30_000);
-    change_near_boundary(1'b1, 0);
-    change_near_boundary(1'b1, 12_000);
+    install_boundary_list(1'b1);
+    change_near_boundary(1'b1, 18_000, 0);
+    change_near_boundary(1'b1, 18_000, 12_000);
     for (int k = 1; k <= 8; k++) begin
-      if (!short_run || k == 1 || k == 8) change_near_boundary(1'b1, k * 32 / 10);
+      if (!short_run || k == 1 || k == 8) change_near_boundary(1'b1, 18_000, k * 32 / 10);
     end
   endtask
 
