@@ -58,7 +58,10 @@ Plan review
      - high
      - Credit is charged at the port rate as bytes are sent, fragment overhead included, and
        remainders need no credit.
-     - Shaper unit testbench. Credit-bounds proof and CBS bandwidth test not written yet.
+     - Shaper unit testbench: every cycle of every class against a credit model, with random
+       fragments, cuts, gates, modes and rates, and loCredit asserted in the phases that start
+       frames only on eligibility. Credit-bounds proof of loCredit at 4 classes
+       (``formal/credit_bounds``). No top-level CBS bandwidth test with cuts in this branch.
    * - R6
      - An idleSlope in bits per second exceeds the port rate after a rate drop, and credit grows
        without bound.

@@ -283,7 +283,10 @@ module tul_shaper_credit
   `define TUL_SHAPER_OWED
 `endif
 `ifdef TUL_SHAPER_OWED
-  logic [  RemWidth-1:0] owed;
+  // Wide enough that the product never wraps, so the equality also bounds the count.
+  localparam int unsigned OwedWidth = RemWidth + CountWidth;
+
+  logic [ OwedWidth-1:0] owed;
   logic [CountWidth-1:0] first_offset;
   logic [CountWidth-1:0] first_cycles;
   logic                  tail_legal;
@@ -294,31 +297,31 @@ module tul_shaper_credit
         (count_q - first_offset - 1'b1) / CountWidth'(5) + 1'b1 : '0;
     case (rate_q)
       Rate10G: begin
-        owed = RemWidth'(count_q) * RemWidth'(Debit10G) + RemWidth'(tail_q);
+        owed = OwedWidth'(count_q) * OwedWidth'(Debit10G) + OwedWidth'(tail_q);
         tail_legal = tail_q[ByteShift-1:0] == '0 && tail_q <= (debit_t'(3) << ByteShift);
       end
       Rate5G: begin
-        owed = RemWidth'(count_q) * RemWidth'(Debit5G) + RemWidth'(tail_q);
+        owed = OwedWidth'(count_q) * OwedWidth'(Debit5G) + OwedWidth'(tail_q);
         tail_legal = tail_q == '0 || tail_q == (debit_t'(1) << ByteShift);
       end
       Rate2G5: begin
-        owed = RemWidth'(count_q) * RemWidth'(Debit2G5) + RemWidth'(tail_q);
+        owed = OwedWidth'(count_q) * OwedWidth'(Debit2G5) + OwedWidth'(tail_q);
         tail_legal = tail_q == '0;
       end
       default: begin
-        owed = RemWidth'(count_q) * RemWidth'(Debit1GOther) + RemWidth'(first_cycles)
-            + RemWidth'(tail_q);
+        owed = OwedWidth'(count_q) * OwedWidth'(Debit1GOther) + OwedWidth'(first_cycles)
+            + OwedWidth'(tail_q);
         tail_legal = tail_q == '0 || tail_q == Debit1GTail;
       end
     endcase
   end
 
-  `TUL_ASSERT(RemainingDebit, rem_q == owed, clk_i, rst_ni)
+  `TUL_ASSERT(RemainingDebit, OwedWidth'(rem_q) == owed, clk_i, rst_ni)
   `TUL_ASSERT(DebitTailLegal, tail_legal && phase_q <= 3'd4, clk_i, rst_ni)
 
   always_comb begin
     if (rst_ni) begin
-      `TUL_PROVE(rem_q == owed)
+      `TUL_PROVE(OwedWidth'(rem_q) == owed)
       `TUL_PROVE(tail_legal && phase_q <= 3'd4)
     end
   end
