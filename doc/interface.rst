@@ -251,6 +251,13 @@ A frame becomes eligible for transmission no later than 16 cycles after its ``tl
 accepted (``StoreLatencyMax``). Frames of one class leave in the order their ``tlast`` words were
 accepted. A dropped frame never leaves.
 
+A queued frame can also be removed without being sent, by a head drop (see Eligibility) or by the
+transmit path discarding a preempted remainder. Its cells return to the free pool in one step and
+its data is not read again. A frame dropped at the head of its class is hidden from selection from
+the second cycle after the sample that dropped it, and its cells are free no more than 32 cycles
+after that sample. The cells of a discarded remainder are free in the cycle after the transmit path
+ends it.
+
 Transmit output
 ---------------
 
@@ -286,8 +293,12 @@ slot period of the link rate in force for the fragment.
 
 ``tx_valid_o`` is high exactly in the slot cycles of a fragment and low in every other cycle.
 ``tx_data_o``, ``tx_keep_o`` and ``tx_last_o`` are meaningful when ``tx_valid_o`` is high.
-``tx_keep_o`` is 4'b1111 except on the last word of a fragment, ``tx_last_o`` marks that word, and
-the sideband outputs are held from the first to the last word of the fragment.
+``tx_keep_o`` is 4'b1111 except on the last word of a frame, and ``tx_last_o`` marks the last word
+of a fragment. ``tx_express_o``, ``tx_start_o``, ``tx_frame_cnt_o`` and ``tx_frag_cnt_o`` are held
+from the first to the last word of the fragment. ``tx_final_o`` is read with ``tx_last_o``, because
+a preemptable fragment can still be cut after its first word has left. It is 1 on every word of an
+express fragment, and on a preemptable fragment it is 0 on every word but the last word of its
+frame.
 
 The encoder must hold ``tx_ready_i`` high in every slot of a fragment after its first word. The block
 asserts this rule and its behaviour is undefined otherwise. If ``tx_ready_i`` is low in the cycle of
@@ -298,7 +309,9 @@ may choose a different frame. The link rate is sampled when a fragment starts an
 A planned start is also cancelled when ``mac_link_rate_i`` changes between the selection sample and
 the planned start. After a cancellation the frame is selected again, and when it is still the
 chosen frame and the wire is free its first word leaves exactly 16 cycles after the cancelled
-planned start.
+planned start. A cancelled remainder of a preempted frame is sampled again in the next cycle, so it
+leaves exactly 13 cycles after the cancelled start when its gate, the hold and the fit still allow
+it and the wire is free.
 
 Wire time
 ~~~~~~~~~
@@ -309,7 +322,8 @@ interframe gap. The encoder adds the preamble, SMD, FCS or mCRC and gap, and non
 this port. The wire drains the per-cycle units of the table above. The next fragment may start in
 the first cycle at or after the instant the wire becomes free, and a fraction of a cycle is not
 carried over. At 10 Gb/s a 64-byte frame (60 fabric bytes) therefore occupies exactly 21 cycles,
-and a 61-byte fabric frame 22.
+and a 61-byte fabric frame 22. Every fragment of a preempted frame pays the 24 bytes of overhead
+again, and a fragment cut short occupies the wire only for the bytes it carried.
 
 Release instant and selection lead
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -334,11 +348,62 @@ A class's head frame is eligible when, at the transmit instant:
 Among eligible classes the highest class number wins (class 7 has the highest priority). Express
 and preemptable classes are chosen separately when preemption is active.
 
+A head frame that no window of its class can hold is dropped, so that it does not block the frames
+behind it. At the selection sample of cycle t, the head frame of class c with D fabric bytes is
+dropped when all of these hold:
+
+- (8 + D + 4) byte times at the link rate of cycle t are longer than the longest open window of
+  class c in the operational list, as the gate engine reports it for that sample (in ns, saturated
+  at 2^18 - 1),
+- the frame is not eligible at t, was not eligible at the sample of cycle t - 1, and was not the
+  candidate chosen from the sample of cycle t - 2,
+- its class has no reserved frame and had no start or cancelled start in the three cycles before t.
+
+Classes without gating, and every class while the gate list is disabled, see a saturated window and
+never drop. At most one frame is dropped per cycle, the highest class first, and the others follow
+in later samples. The drop is reported in cycle t + 1 with reason ``DropNoWindow`` and counted
+against class c. The requests that can meet a head drop are settled as follows:
+
+- A reservation never takes a frame that is being dropped. A frame in the two selection stages or
+  reserved is not dropped, and a class is not eligible in the cycle after its drop.
+- A commit of the class's next frame in the same cycle queues behind the dropped frame. It becomes
+  the head once the drop has removed it and is judged on its own length from then on.
+- An abort or a fabric drop only returns cells of a frame in reception. The free pool takes an
+  abort, a return from each read channel and a head drop in the same cycle.
+- A rate change counts from the sample in which the new rate is seen. A frame dropped at a low rate
+  stays dropped if the rate rises again.
+
 Sideband
 ~~~~~~~~
 
-An unfragmented frame is sent with ``tx_express_o`` = 1, ``tx_start_o`` = 1, ``tx_final_o`` = 1 and
-both counts 0. The fragment rules for preemptable frames are given under Preemption.
+An express frame is sent with ``tx_express_o`` = 1, ``tx_start_o`` = 1, ``tx_final_o`` = 1 and
+both counts 0. A preemptable frame is sent with ``tx_express_o`` = 0 and the counts below, also
+when it is not cut.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 30 28
+
+   * - fragment
+     - ``tx_start_o``
+     - ``tx_frame_cnt_o``
+     - ``tx_frag_cnt_o``
+   * - first fragment of a frame
+     - 1
+     - frame count
+     - 0
+   * - first continuation
+     - 0
+     - frame count
+     - 0
+   * - each later continuation
+     - 0
+     - frame count
+     - previous + 1, modulo 4
+
+The frame count is 0 after reset and advances by one, modulo 4, after the last word of every
+preemptable frame and after every discarded remainder. ``tx_final_o`` is 1 on the last word of the
+fragment that ends the frame.
 
 Time of day
 -----------
@@ -349,37 +414,106 @@ may step. A change from one cycle to the next that is negative, or larger than 3
 ``StepThresholdNs`` = 8 ns, is a step. While the gate list is disabled a step has no effect on
 transmission.
 
+While the list is enabled, a step makes the block find the entry in force at the new time (the
+cycle start follows from the base time by whole cycle times). Gated classes read closed from the
+first sample instant after the step until at most 1.5 us after it, and then follow the list from
+the new time. The hold state is taken from the entry found. A frame reserved but not yet started
+is released back to its queue. A frame already on the wire finishes if it is express. This is the
+only case in which a byte can leave while its gate is closed.
+
 Gate control list
 -----------------
 
 The list, its change flow and its timing follow IEEE 802.1Q, clause 8.6.9. While ``GATE_ENABLED``
 is 0 (the reset state) every gate is open and a gate never closes. Classes in strict or CBS mode
 see their gate open at all times. Classes in CQF, gated, and gated with CBS mode follow the
-operational list when it is enabled.
+operational list when it is enabled. When the list is enabled before any list has been installed,
+those classes keep the ``ADMIN_GATE_STATES`` value of that moment until the first change.
 
 An admin entry holds the gate states of the eight classes, an operation and an interval in
 nanoseconds. The operations are SetGateStates (0), Set-And-Hold-MAC (1) and Set-And-Release-MAC
-(2). An interval below ``MinIntervalNs`` = 32 ns and operation 3 are refused when written.
+(2). An interval below ``MinIntervalNs`` = 32 ns and operation 3 are refused when written. Entry i
+starts at the sum of the intervals before it, counted from the cycle start. The entry that reaches
+the cycle time is cut there and is the last entry of the cycle, and the last entry of the list is
+stretched to the cycle time.
 
-After ``CONFIG_CHANGE`` the block compiles the admin list and computes the change time. For a
-list of 1,024 entries this takes at most 66 us (about 20,600 cycles) while the executor and the
-list windows compete for the list RAM. The copy-back after the swap takes at most about 3,200
-cycles, and ``LIST_LOCKED`` is set for that time.
+Gate state and time left
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules settle cases that the standard leaves open:
+Selection sees, for every class and the instant of its sample, the gate state, the time left and the
+longest window:
 
-- The hold state is a property of each entry, carried cyclically from the last hold or release
-  entry of the list (released if the list has neither). It is loaded at every entry start, at a
-  list change and after a time step, and cleared when the list is disabled.
-- A change time is never earlier than the end of compilation, and never earlier than the selection
-  lead plus the wire time of a ``MaxFrame`` frame at 1 Gb/s after ``CONFIG_CHANGE`` is written.
-  An earlier change time moves forward by whole cycle times. A frame admitted under the old list
-  can therefore never run through a gate that the new list closes.
-- A ``CONFIG_CHANGE`` written while a change is pending and before its swap has begun replaces the
-  pending change, and an admin write in that time cancels it.
-- A head frame that cannot fit the longest open window of its class at the current link rate is
-  dropped from the head of its queue and counted, so that one frame never blocks its class. The
-  compiler records each class's longest window for this check.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - value
+     - definition
+   * - open
+     - the gate state of the class in the entry in force at the instant
+   * - time left
+     - ns from the instant until the gate of an open class next closes under the operational list,
+       taking a pending change into account (see below), saturated at ``TimeLeftMax`` = 262,143
+       ns. It is 0 for a closed gate and ``TimeLeftMax`` for a class that is not gated or while
+       the list is disabled.
+   * - longest window
+     - the longest time the class is open without a break in one cycle of the operational list,
+       where a window that is open across the end of the cycle counts together with its
+       continuation at the start of the next. It is saturated at ``TimeLeftMax`` and is
+       ``TimeLeftMax`` for a class that is never closed, for a class that is not gated, while the
+       list is disabled and before the first list is installed. It changes with the list at the
+       change time.
+
+The fit rule of selection uses the time left. A head frame that cannot fit the longest window of
+its class at the current link rate is dropped from the head of its queue and counted, so that one
+frame never blocks its class.
+
+The hold state is a property of each entry, carried cyclically from the last hold or release entry
+of the list (released if the list has neither). It is loaded at every entry start, at a list change
+and after a time step, and cleared when the list is disabled.
+
+List change
+~~~~~~~~~~~
+
+Software writes the admin list and ``ADMIN_GATE_STATES``, ``ADMIN_LIST_LEN``,
+``ADMIN_CYCLE_TIME``, ``ADMIN_CYCLE_EXT`` and the base time, then writes ``CONFIG_CHANGE``. The
+block then compiles the admin list and computes the change time:
+
+- For a list of 1,024 entries the compile and the change time take at most 66 us (about 20,600
+  cycles) while the executor and the list windows compete for the list RAM.
+- The change time is the base time if that is no earlier than 18,592 ns after the sample instant
+  at the end of this calculation. The margin is the wire time of a frame of 2,048 bytes at 1 Gb/s
+  (16,544 ns) plus 2,048 ns to load the new list. An earlier base time moves forward by whole cycle
+  times to the first instant that is not earlier. ``CHANGE_ERRORS`` counts the change when the base
+  time was in the past while a list was running. A frame admitted under the old list can therefore
+  never run through a gate that the new list closes.
+- ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the swap.
+
+The old list runs its cycles as usual until the first cycle, starting at s, for which the change
+time c satisfies c - s <= ``OPER_CYCLE_TIME`` + ``OPER_CYCLE_EXT``. That cycle ends at c, so the
+cycle that contains c is truncated there, or the cycle before it is extended to c when c falls
+within ``OPER_CYCLE_EXT`` of that cycle's end. The new list starts its first cycle at c. From 30
+cycles after ``CHANGE_TIME`` is published, the time left of a class whose close falls at or after c
+is the time to c plus the time the class stays open in entry 0 of the new list.
+
+The swap begins about 256 ns before the change time, and ``LIST_LOCKED`` is set from then until
+the release cycle. The new operational list is copied back into the admin bank in that time, so
+that the admin list reads back what software wrote. Let S be the first cycle whose sample instant
+is at or after the change time, and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is
+exactly R = S + 4 x L + 64:
+
+- ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R.
+- Writes to 0x0044 to 0x005C, to the admin list window and of ``CONFIG_CHANGE`` are refused
+  (``PSLVERR``) while ``LIST_LOCKED`` is set. A write whose access phase is in cycle R - 1 is
+  refused, and one in cycle R is accepted.
+- A time step during the copy-back can delay the copy-back, because the list is then read to find
+  the entry in force, and R then follows the end of the copy-back.
+
+While a change is pending and its swap has not begun, every accepted write to 0x0044 to 0x005C or
+to the admin list window cancels the change (``CONFIG_PENDING`` clears), also when it writes the
+value the register already holds. A new ``CONFIG_CHANGE`` in that time replaces the pending change
+with the admin values then in force. A cancel restores the old list's own cycle boundaries at once.
+A write in the cycle the swap begins is refused.
 
 The gate list engine is described with its own tests in the design notes, and the known-issues
 list in the README says which of its features are built.
@@ -387,23 +521,145 @@ list in the README says which of its features are built.
 Preemption
 ----------
 
-Preemption is active while ``CTRL.PREEMPT_EN`` is 1 and ``mac_verified_i`` is high. While it is not
-active, every frame is sent express and unfragmented. The fragment rules, which follow IEEE 802.3br,
-are:
+Preemption is active in a cycle when ``CTRL.PREEMPT_EN`` was 1 and ``mac_verified_i`` was high in
+the cycle before (``STATUS.PREEMPT_ACTIVE``). While it is active, classes with ``PREEMPTABLE`` set
+are chosen by a selector of their own and their frames may be cut into fragments. While it is not
+active every class goes through the express selector and nothing new is cut. A new frame whose
+first word leaves in cycle S is sent express if preemption was not active in cycle S - 1, whichever
+selector chose it. The fragment rules follow IEEE 802.3br.
 
-- A non-final fragment carries at least 60 data bytes (64 with its mCRC), plus 64 bytes for each
-  step of ``ADD_FRAG_SIZE``. A cut is legal only on a 4-byte word boundary where the remainder carries
-  at least 60 data bytes. A frame of fewer than 120 fabric bytes (124 with the FCS) is never cut.
-- The first fragment has ``tx_start_o`` = 1 and the frame count. Continuation fragments have
-  ``tx_start_o`` = 0, the same frame count, and a fragment count that is 0 for the first
-  continuation and increments modulo 4. The last fragment has ``tx_final_o`` = 1.
-- A preempted frame resumes before any other preemptable frame starts, and its class is masked from
-  selection until it has finished.
-- A preempted remainder that the operational list or the link rate leaves with no usable window is
-  discarded and counted, and its cells return to the free pool. The encoder treats the next start
-  fragment as abandoning the incomplete frame.
+Fragment sizes
+~~~~~~~~~~~~~~
 
-The known-issues list in the README says which of these are built.
+A cut falls on a 4-byte word boundary of the frame. A non-final fragment carries at least
+60 + 64 x ``ADD_FRAG_SIZE`` data bytes (64 + 64 x ``ADD_FRAG_SIZE`` with its mCRC), and a cut is
+legal only where the rest of the frame keeps at least 60 data bytes. A frame of fewer than
+120 + 64 x ``ADD_FRAG_SIZE`` fabric bytes is therefore never cut. With ``ADD_FRAG_SIZE`` = 0 a
+120-byte frame is cut only into 60 + 60, and 119 bytes is the largest frame that is never cut.
+
+A fragment takes ``ADD_FRAG_SIZE`` as it was in the cycle before its first word. Software should
+change it only while ``CTRL.PREEMPT_EN`` is 0, because a remainder whose cut before the close was
+planned under the old value keeps its planned size.
+
+Yield
+~~~~~
+
+A preemptable fragment on the wire yields when, in a cycle c after its first word, one of these
+holds while preemption is active:
+
+- an express frame was eligible in the selection sample of cycle c - 2,
+- a hold is in force at the transmit instant of cycle c (the hold input is seen 12 cycles ahead of
+  its instant, like the gates),
+- a time step was seen in cycle c or earlier during the fragment.
+
+The fragment then ends with the first word presented in cycle c + 2 or later at which a cut is
+legal, counted from the first cycle c in which the condition held. If there is no such word the
+fragment runs to the end it was planned with. A fragment is cut by a yield at most once. A cut
+never moves a word that has already been taken from the read channel, which is why the earliest
+last word is the one presented two cycles after the decision.
+
+An express frame that was eligible in the sample of cycle t leaves in the first cycle at or after
+t + 12 in which the wire is free, counting the cut fragment only up to its new end. The reserved
+express frame always goes ahead of a remainder and of a new preemptable frame.
+
+Resume
+~~~~~~
+
+From the cycle after a cut until the last word of its frame has been transferred, the frame's class
+is masked from both selectors and no other preemptable frame is reserved. The rest of the frame
+(the remainder, R bytes) waits off the wire from the second cycle after the last word of the cut
+fragment. In every sample t while it waits it is a candidate when, at the instant t + 12:
+
+- the gate of its class is open,
+- no hold is in force, if preemption is active,
+- it fits whole, 8 + R + 4 byte times from the port time ending no later than the gate closes, or,
+  if preemption is active, a cut before the close is legal.
+
+A cut before the close sends F = min(4 x floor((B - 12) / 4), 4 x floor((R - 60) / 4)) bytes, where
+B is the number of whole byte times in the time left (floor of time left in ns x 10 / tenths of a
+ns per byte), and is legal when F is at least the minimum non-final fragment. The candidate leaves
+at exactly t + 12 when the wire is free by then and no express frame takes that slot. A remainder
+therefore leaves no earlier than 14 cycles after the last word of the fragment before it. Each
+resumed fragment can itself be cut again by a yield.
+
+Remainders need no credit, because credit only decides when a frame starts.
+
+Preemption ending and status changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+If preemption stops being active while a frame is preempted, its remainder is still sent as
+continuation fragments (``tx_express_o`` = 0), with no yield and no cut before the close, so it
+waits until it fits whole. The hold does not apply to it then. It goes before any other frame of its
+class, because the class stays masked until the remainder's last word.
+
+A write of ``CLASS_MODE.PREEMPTABLE`` takes effect in the transmit path only when the class has no
+frame reserved, on the wire or preempted. Until then a frame of that class offered by the other
+selector is refused each cycle, and while it is refused that selector offers no other class.
+
+Discard of a remainder
+~~~~~~~~~~~~~~~~~~~~~~
+
+A waiting remainder is discarded when, in a sample t, the longest open window of its class in the
+operational list (as the gate engine reports it, 0 when the gate never opens) cannot hold the
+shortest legal next fragment at the link rate of that sample. The shortest fragment is
+60 + 64 x ``ADD_FRAG_SIZE`` bytes when preemption is active and R >= 120 + 64 x ``ADD_FRAG_SIZE``,
+and R bytes otherwise. It fits when 8 + bytes + 4 byte times are no longer than the window.
+
+The discard takes effect in cycle t + 2. The read channel drops the rest of the frame and its cells
+return to the free pool, the class's ``DROP_REMAINDER`` counter counts it, the frame count advances,
+and the class is unmasked one cycle later. No continuation of the frame follows, and the encoder
+must treat the next start fragment as abandoning the incomplete frame.
+
+Express blocking bound
+~~~~~~~~~~~~~~~~~~~~~~
+
+The longest wait of an express frame behind preemptable traffic comes from the largest frame that
+cannot be cut, 119 + 64 x ``ADD_FRAG_SIZE`` fabric bytes, which holds the wire for
+(143 + 64 x ``ADD_FRAG_SIZE``) x 10 units with its overhead and one interframe gap. Rounded up to
+whole cycles as the output rounds, this is W = ceil((143 + 64 x ``ADD_FRAG_SIZE``) x 10 / u) for u
+wire units per cycle.
+
+The block's fixed decision latency is -1 cycle. A preemptable frame reserved in the same cycle as an
+express candidate loses to it, so the blocking frame starts no later than one cycle before the
+express frame's release instant (sample + 12). The wait, from the release instant to the express
+frame's first word, is therefore at most B = W - 1 cycles, and this worst case is reached when the
+largest uncut frame starts exactly one cycle before the release instant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - ``ADD_FRAG_SIZE``
+     - 1 Gb/s
+     - 2.5 Gb/s
+     - 5 Gb/s
+     - 10 Gb/s
+   * - 0
+     - 357
+     - 142
+     - 71
+     - 35
+   * - 1
+     - 517
+     - 206
+     - 103
+     - 51
+   * - 2
+     - 677
+     - 270
+     - 135
+     - 67
+   * - 3
+     - 837
+     - 334
+     - 167
+     - 83
+
+``HOLD_ADVANCE`` reads ceil(B x 3.2) ns for the link rate and ``ADD_FRAG_SIZE`` of the cycle before.
+A hold that takes effect that long before an express window lets the last preemptable fragment
+clear the wire, gap included, by the window's start. ``RELEASE_ADVANCE`` reads 0, because the hold
+is evaluated at the transmit instant and a preemptable frame can start at the instant its release
+takes effect.
 
 Credit-based shaper and CQF
 ---------------------------
@@ -720,12 +976,7 @@ Gate list registers
      - [15:0] ``ConfigChangeError`` counter
      - 0
 
-Writes to 0x0044 to 0x005C, writes to the admin list window and a write of ``CONFIG_CHANGE`` are
-refused while ``STATUS.LIST_LOCKED`` is set, which is from the cycle the bank swap begins until the
-new list has been copied back into the admin bank. ``IRQ_STATUS.LIST_DONE`` is set at that moment.
-While a change is pending and its swap has not begun, an admin write is accepted and cancels the
-pending change (``CONFIG_PENDING`` clears), and a new ``CONFIG_CHANGE`` restarts the change with the
-admin values then in force. A write in the cycle the swap begins is refused.
+The lock, the release cycle and the cancel rules are given under List change.
 
 Per-class registers
 ~~~~~~~~~~~~~~~~~~~
@@ -880,6 +1131,11 @@ Requests that meet
      - the order is free: either frame may be the next one sent
    * - two frames of different classes eligible in the same sample
      - the higher class number is sent first
+   * - an express candidate, a waiting remainder and a preemptable candidate in one cycle with the
+       wire free
+     - the express frame is reserved, then the remainder, then the new preemptable frame
+   * - a hold and a remainder's sample in the same cycle
+     - the remainder waits, the hold being in force at its instant
    * - the data RAM, the list RAM and the link memories
      - internal, with a fixed priority. No access at any port ever waits for them except the
        gate list windows, which take wait states.

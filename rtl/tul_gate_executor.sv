@@ -112,6 +112,7 @@ module tul_gate_executor
   logic [IntervalWidth:0] plan_len_q;
   logic plan_first_end_q;
   logic plan_cut_q;  // the plan above ends the next cycle at the change
+  logic plan_current_q;  // the plan above saw the arming state now in force
   logic use_cut;
 
   // PENDING CHANGE
@@ -133,6 +134,7 @@ module tul_gate_executor
   assign new_single    = pend_effective_i == ListLenWidth'(1);
 
   // BOUNDARY CROSSINGS
+  rem_t rem_cycle_now;  // cycle end in force, without an extension that a cancel drops
   logic cross_end;
   logic cross_cycle;
   logic cross_change;
@@ -142,7 +144,7 @@ module tul_gate_executor
   logic do_next;
 
   assign cross_end = rem_end_q <= delta;
-  assign cross_cycle = !endless_q && rem_cycle_q <= delta;
+  assign cross_cycle = !endless_q && rem_cycle_now <= delta;
   assign cross_change = armed_q && rem_change_q <= delta;
   assign cross_start = rem_start_q <= delta;
 
@@ -238,7 +240,8 @@ module tul_gate_executor
     PlCalc,
     PlApply,
     PlNext,
-    PlNextLen
+    PlNextLen,
+    PlResume
   } plan_state_e;
 
   plan_state_e                   plan_state_q;
@@ -305,13 +308,14 @@ module tul_gate_executor
   assign use_cut    = plan_cut_q && !disarm;
   assign unplanned  = disarm && armed_q;
   assign extended   = cycle_len_q > {1'b0, list_cycle_q};
+  assign rem_cycle_now = (unplanned && extended) ? rem_free_cycle_q : rem_cycle_q;
 
   // Next cycle without the change, from the end of the current one
   rem_t free_cycle_end;
   rem_t free_first_end;
 
-  assign free_cycle_end = rem_cycle_q + to_rem(list_cycle_q) - delta;
-  assign free_first_end = rem_cycle_q + rem_t'(first_end) - delta;
+  assign free_cycle_end = rem_cycle_now + to_rem(list_cycle_q) - delta;
+  assign free_first_end = rem_cycle_now + rem_t'(first_end) - delta;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,7 +478,7 @@ module tul_gate_executor
         rem_end_q        <= use_cut ? rem_plan_first_q - delta : free_first_end;
         rem_cycle_q      <= use_cut ? rem_plan_cycle_q - delta : free_cycle_end;
         rem_free_cycle_q <= free_cycle_end;
-        pos_q            <= delta - rem_cycle_q;
+        pos_q            <= delta - rem_cycle_now;
         cycle_len_q      <= use_cut ? plan_len_q : {1'b0, list_cycle_q};
         next_valid_q     <= 1'b0;
       end
@@ -556,6 +560,7 @@ module tul_gate_executor
       plan_len_q          <= '0;
       plan_first_end_q    <= 1'b0;
       plan_cut_q          <= 1'b0;
+      plan_current_q      <= 1'b0;
     end else begin
       rem_change_q     <= rem_change_q - delta;
       rem_swap_cycle_q <= rem_swap_cycle_q - delta;
@@ -612,14 +617,19 @@ module tul_gate_executor
       end
 
       // PLAN
+      // A new cycle that starts from a current plan needs only the plan of the cycle after it.
       if (plan_restart) begin
-        plan_ready_q <= 1'b0;
-        if (mode_q == ExRun || list_loaded) begin
+        plan_ready_q   <= 1'b0;
+        plan_current_q <= 1'b0;
+        if (do_cycle && !list_loaded && !plan_redo && plan_current_q) begin
+          plan_state_q <= PlResume;
+        end else if (mode_q == ExRun || list_loaded) begin
           plan_state_q <= PlChange;
         end else begin
           plan_state_q <= PlIdle;
         end
       end else if (plan_redo) begin
+        plan_current_q <= 1'b0;
         if (mode_q == ExRun) begin
           plan_state_q <= PlChange;
         end
@@ -659,6 +669,12 @@ module tul_gate_executor
 
           PlApply: plan_state_q <= PlNext;
 
+          PlResume: begin
+            change_from_start_q <= rem_change_q + pos_q;
+            cut_len_q           <= cycle_len_q;
+            plan_state_q        <= PlNext;
+          end
+
           PlNext: begin
             next_from_start_q <= change_from_start_q - rem_t'(cut_len_q);
             plan_state_q      <= PlNextLen;
@@ -681,6 +697,7 @@ module tul_gate_executor
                     && rem_t'(first_end) >= next_from_start_q)
                    ? next_from_start_q : rem_t'(first_end)) - delta;
             plan_cut_q <= armed_q && next_from_start_q <= rem_t'(list_cycle_ext_q);
+            plan_current_q <= 1'b1;
             plan_ready_q <= 1'b1;
             plan_state_q <= PlIdle;
           end

@@ -41,9 +41,10 @@ module tul_pc_output
 
     // FRAGMENT IN PROGRESS
     output logic   pop_now_o,
+    output logic   pop_steady_o,     // pop of a started fragment, free of the start decision
     output len_t   popped_o,
     output logic   frag_busy_o,
-    output chan_e  frag_chan_o,
+    output logic   frag_preempt_o,   // the fragment is on the preemptable channel
     output class_t frag_class_o,
     output logic   frag_express_o,
     output logic   frag_started_o,
@@ -218,9 +219,10 @@ module tul_pc_output
   assign tx_last_o = end_q;
 
   assign pop_now_o = pop_next;
+  assign pop_steady_o = active_q & more_q & slot_next;
   assign popped_o = popped_q;
   assign frag_busy_o = first_q | active_q;
-  assign frag_chan_o = chan_q;
+  assign frag_preempt_o = chan_q == ChanPreemptable;
   assign frag_class_o = class_q;
   assign frag_started_o = active_q;
 

@@ -99,19 +99,26 @@ module tul_preempt_ctrl
   assign release_advance_o = '0;
 
   // PREEMPTION STATUS
+  // Candidates are checked against the activity and link rate of their own selection sample.
   logic       active_q;
+  logic       active_d1_q;
+  logic       sample_active_q;
   link_rate_e rate_d1_q;
   link_rate_e sample_rate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q      <= 1'b0;
-      rate_d1_q     <= Rate10G;
-      sample_rate_q <= Rate10G;
+      active_q        <= 1'b0;
+      active_d1_q     <= 1'b0;
+      sample_active_q <= 1'b0;
+      rate_d1_q       <= Rate10G;
+      sample_rate_q   <= Rate10G;
     end else begin
-      active_q      <= global_cfg_i.preempt_enable & mac_verified_i;
-      rate_d1_q     <= link_rate_i;
-      sample_rate_q <= rate_d1_q;
+      active_q        <= global_cfg_i.preempt_enable & mac_verified_i;
+      active_d1_q     <= active_q;
+      sample_active_q <= active_d1_q;
+      rate_d1_q       <= link_rate_i;
+      sample_rate_q   <= rate_d1_q;
     end
   end
 
@@ -136,7 +143,6 @@ module tul_preempt_ctrl
   logic       [Classes-1:0] status_q;  // preemptable as seen by this controller
   logic                     express_ok;
   logic                     preempt_ok;
-  logic                     resume_ok;
   logic                     reserve_resume;
   logic                     cut;
   logic                     remainder;
@@ -149,22 +155,21 @@ module tul_preempt_ctrl
 
   // A candidate whose class has changed status since the selection sample is refused until the
   // class is idle and this controller has taken up the new status.
-  assign express_ok = express_cand_i.valid & ~(active_q & status_q[express_cand_i.tclass]);
-  assign preempt_ok = preempt_cand_i.valid & active_q & status_q[preempt_cand_i.tclass] &
+  assign express_ok = express_cand_i.valid & ~(sample_active_q & status_q[express_cand_i.tclass]);
+  assign preempt_ok = preempt_cand_i.valid & sample_active_q & status_q[preempt_cand_i.tclass] &
       ~remainder & ~cut;
-  assign resume_ok = resume_valid;
 
   assign reserve[ChanExpress] = express_ok & ~reserved[ChanExpress] & lead_free;
-  assign reserve_resume = ~reserve[ChanExpress] & resume_ok & ~reserved[ChanPreemptable] &
+  assign reserve_resume = ~reserve[ChanExpress] & resume_valid & ~reserved[ChanPreemptable] &
       lead_free;
-  assign reserve[ChanPreemptable] = reserve_resume | (~reserve[ChanExpress] & ~resume_ok &
+  assign reserve[ChanPreemptable] = reserve_resume | (~reserve[ChanExpress] & ~resume_valid &
       preempt_ok & ~reserved[ChanPreemptable] & lead_free);
 
   cand_t resume_cand;
 
   always_comb begin
     resume_cand = preempt_cand_i;
-    if (resume_ok) begin
+    if (resume_valid) begin
       resume_cand.valid  = 1'b1;
       resume_cand.tclass = remainder_class;
       resume_cand.length = resume_bytes;
@@ -234,7 +239,7 @@ module tul_preempt_ctrl
   end
 
   // WIRE
-  wire_t cut_units;
+  wire_t freed;
 
   tul_pc_wire #(
       .LeadCycles(LeadCycles)
@@ -246,15 +251,17 @@ module tul_preempt_ctrl
       .start_i    (|start),
       .units_i    (reserved_units[start_chan]),
       .rate_i     (reserved_rate[start_chan]),
-      .cut_units_i(cut_units),
+      .cut_i      (cut),
+      .freed_i    (freed),
       .lead_free_o(lead_free)
   );
 
   // OUTPUT STAGE
   logic pop_now;
+  logic pop_steady;
   len_t popped;
   logic frag_busy;
-  chan_e frag_chan;
+  logic frag_preempt;
   class_t frag_class;
   logic frag_express;
   logic frag_started;
@@ -292,9 +299,10 @@ module tul_preempt_ctrl
       .drop_held_i       (discard),
       .held_valid_o      (held_valid),
       .pop_now_o         (pop_now),
+      .pop_steady_o      (pop_steady),
       .popped_o          (popped),
       .frag_busy_o       (frag_busy),
-      .frag_chan_o       (frag_chan),
+      .frag_preempt_o    (frag_preempt),
       .frag_class_o      (frag_class),
       .frag_express_o    (frag_express),
       .frag_started_o    (frag_started),
@@ -321,7 +329,7 @@ module tul_preempt_ctrl
   logic held;
   logic yield;
 
-  assign preempt_on_wire = frag_busy & (frag_chan == ChanPreemptable) & ~frag_express;
+  assign preempt_on_wire = frag_busy & frag_preempt & ~frag_express;
   assign yield = express_ok | held | step_i | step_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -340,18 +348,19 @@ module tul_preempt_ctrl
       .planned_units_i(reserved_units[ChanPreemptable]),
       .rest_bytes_i   (resuming[ChanPreemptable] ? left_bytes : reserved_length[ChanPreemptable]),
       .pop_i          (pop_now),
-      .enable_i       (active_q & frag_started & (frag_chan == ChanPreemptable) & ~frag_express),
+      .pop_steady_i   (pop_steady),
+      .enable_i       (active_q & frag_started & frag_preempt & ~frag_express),
       .request_i      (yield),
       .cut_o          (cut),
       .cut_words_o    (cut_words),
       .cut_rest_o     (cut_rest),
-      .cut_units_o    (cut_units)
+      .freed_o        (freed)
   );
 
   // PREEMPTED FRAME
   logic preempt_done;
 
-  assign preempt_done = frag_done & (frag_chan == ChanPreemptable) & ~frag_express;
+  assign preempt_done = frag_done & frag_preempt & ~frag_express;
 
   tul_pc_frag #(
       .Classes(Classes)

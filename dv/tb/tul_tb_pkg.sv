@@ -56,6 +56,8 @@ package tul_tb_pkg;
   localparam logic [15:0] RegDropNocell  = 16'h0028;
   localparam logic [15:0] RegDropAborted = 16'h002C;
   localparam logic [15:0] RegCqfOverrun  = 16'h0030;
+  localparam logic [15:0] RegDropNowindow  = 16'h0034;
+  localparam logic [15:0] RegDropRemainder = 16'h0038;
 
   localparam logic [15:0] AdminWindowBase = 16'h4000;
   localparam logic [15:0] OperWindowBase  = 16'h6000;
@@ -85,6 +87,7 @@ package tul_tb_pkg;
   localparam int FateDropNocell  = 7;
   localparam int FateDropAborted = 8;
   localparam int FateFlushed     = 9;  // lost to a reset
+  localparam int FateDiscarded   = 10; // preempted remainder discarded
 
   // READY MODES
   localparam int ReadyAlways = 0;
@@ -251,6 +254,7 @@ package tul_tb_pkg;
   longint          ev_tx_wire;
   bit              ev_tx_start;  // a fragment started in this cycle
   bit              ev_tx_refused;
+  bit              ev_tx_express;
 
   // TRANSMIT PORT STATE
   bit              mac_in_fragment;
@@ -260,7 +264,32 @@ package tul_tb_pkg;
   longint          mac_last_rate_change = -1000;
   logic [1:0]      mac_rate_now = 2'd3;
   bit              mac_verified_now;
+  int              mac_open_class = -1;  // class of the preempted frame awaiting its remainder
+  longint          mac_remainder_end = -1000;  // cycle of the last word of the last remainder
+  bit              hold_possible;  // a hold may be in force within a lead of this cycle
   bit              dut_in_reset = 1'b1;
   longint          last_reset_release = 0;
+
+  // SHAPER AND CQF STATE
+  // Kept by tul_tb_cbs. The queue choice for a start word in the current cycle is settled just
+  // after the negedge before it, so the monitors and the model read the same value.
+  localparam int CbsHistoryDepth = 8192;
+
+  bit              cbs_model_active = 1'b0;
+  bit              cbs_ready_history [ClassCount][CbsHistoryDepth];
+  bit              cqf_member [ClassCount];
+  int              cqf_choice_now = -1;
+
+  function automatic int fabric_queue(input int user_class);
+    if (cqf_member[user_class] && cqf_choice_now >= 0) return cqf_choice_now;
+    return user_class;
+  endfunction
+
+  // The shaper certainly allows a start of the class in cycle `at`, which is never taken for
+  // granted within a few dozen cycles of a mode or slope change
+  function automatic bit cbs_allows(input int cls, input longint at);
+    if (!cbs_model_active || at < 0) return 1'b0;
+    return cbs_ready_history[cls][at % CbsHistoryDepth];
+  endfunction
 
 endpackage
