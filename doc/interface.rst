@@ -766,9 +766,11 @@ each unit at its own frame boundary:
      - takes the new value
    * - shaper
      - at the end of the first cycle b >= a + 1 (a + 9 for ``IDLE_SLOPE``) in which no fragment of
-       the class is being charged or starting. Between two fragments of a preempted frame is such
-       a cycle, because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when
-       the class enters or leaves a CBS mode.
+       the class is being charged, or in which the shaper sees a fragment of the class start. A
+       class that sends back to back therefore changes at its next fragment start, and that
+       fragment is charged under the new mode. The start of a remainder is such a cycle too,
+       because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when the class
+       enters or leaves a CBS mode.
    * - gate control engine
      - ``MODE`` from cycle a + 1, with no boundary. A class that leaves a gated mode sees its gate
        open at once.

@@ -100,6 +100,10 @@ module tul_shaper_credit
   assign debiting = count_q != '0 || tail_q != '0;
   assign transmitting = debiting || frag_start_i;
 
+  // A class that sends back to back is never idle, so the start of a fragment is a boundary too.
+  logic at_boundary;
+  assign at_boundary = !debiting || frag_start_i;
+
   always_comb begin
     debit = tail_q;
     if (count_q != '0) begin
@@ -179,7 +183,7 @@ module tul_shaper_credit
       for (int r = 0; r < 4; r++) begin
         incr_q[r] <= '0;
       end
-    end else if (!transmitting) begin
+    end else if (at_boundary) begin
       mode_q <= cfg_i.mode;
       incr_q[Rate1G] <= cfg_i.incr_1g;
       incr_q[Rate2G5] <= cfg_i.incr_2g5;
@@ -189,7 +193,7 @@ module tul_shaper_credit
   end
 
   assign cbs_q = is_cbs(mode_q);
-  assign cbs_next = transmitting ? cbs_q : is_cbs(cfg_i.mode);
+  assign cbs_next = at_boundary ? is_cbs(cfg_i.mode) : cbs_q;
   assign incr_now = incr_q[link_rate_i];
 
   // CREDIT
@@ -276,52 +280,60 @@ module tul_shaper_credit
 
   // DEBIT STILL OWED
   // The debit left in the sequence is worked out from the cycle count again, for the invariants
-  // only. The division by 5 counts the cycles that carry the extra unit at 1 Gb/s.
+  // only. At 1 Gb/s the count of cycles that carry the extra unit, n, is checked through
+  // 5n <= count + m < 5n + 5 rather than by a division, which the solvers handle poorly.
 `ifdef FORMAL
   `define TUL_SHAPER_OWED
 `elsif TUL_SVA
   `define TUL_SHAPER_OWED
 `endif
 `ifdef TUL_SHAPER_OWED
-  // Wide enough that the product never wraps, so the equality also bounds the count.
+  // Wide enough that the product never wraps, so the checks also bound the count.
   localparam int unsigned OwedWidth = RemWidth + CountWidth;
 
-  logic [ OwedWidth-1:0] owed;
-  logic [CountWidth-1:0] first_offset;
-  logic [CountWidth-1:0] first_cycles;
-  logic                  tail_legal;
+  logic [OwedWidth-1:0] rem_wide;
+  logic [OwedWidth-1:0] full_cycles;  // debit of the full cycles without the extra units
+  logic [OwedWidth-1:0] extra;
+  logic [OwedWidth-1:0] reach;  // count + m, m = 4 at phase 0, else phase - 1
+  logic                 owed_ok;
+  logic                 tail_legal;
 
   always_comb begin
-    first_offset = (phase_q == 3'd0) ? '0 : CountWidth'(3'd5 - phase_q);
-    first_cycles = (count_q > first_offset) ?
-        (count_q - first_offset - 1'b1) / CountWidth'(5) + 1'b1 : '0;
+    rem_wide = OwedWidth'(rem_q);
+    reach = OwedWidth'(count_q) + ((phase_q == 3'd0) ? OwedWidth'(4) : OwedWidth'(phase_q - 3'd1));
     case (rate_q)
       Rate10G: begin
-        owed = OwedWidth'(count_q) * OwedWidth'(Debit10G) + OwedWidth'(tail_q);
-        tail_legal = tail_q[ByteShift-1:0] == '0 && tail_q <= (debit_t'(3) << ByteShift);
+        full_cycles = OwedWidth'(count_q) * OwedWidth'(Debit10G);
+        tail_legal  = tail_q[ByteShift-1:0] == '0 && tail_q <= (debit_t'(3) << ByteShift);
       end
       Rate5G: begin
-        owed = OwedWidth'(count_q) * OwedWidth'(Debit5G) + OwedWidth'(tail_q);
-        tail_legal = tail_q == '0 || tail_q == (debit_t'(1) << ByteShift);
+        full_cycles = OwedWidth'(count_q) * OwedWidth'(Debit5G);
+        tail_legal  = tail_q == '0 || tail_q == (debit_t'(1) << ByteShift);
       end
       Rate2G5: begin
-        owed = OwedWidth'(count_q) * OwedWidth'(Debit2G5) + OwedWidth'(tail_q);
-        tail_legal = tail_q == '0;
+        full_cycles = OwedWidth'(count_q) * OwedWidth'(Debit2G5);
+        tail_legal  = tail_q == '0;
       end
       default: begin
-        owed = OwedWidth'(count_q) * OwedWidth'(Debit1GOther) + OwedWidth'(first_cycles)
-            + OwedWidth'(tail_q);
-        tail_legal = tail_q == '0 || tail_q == Debit1GTail;
+        full_cycles = OwedWidth'(count_q) * OwedWidth'(Debit1GOther);
+        tail_legal  = tail_q == '0 || tail_q == Debit1GTail;
       end
     endcase
+    extra = rem_wide - full_cycles - OwedWidth'(tail_q);
+    if (rate_q == Rate1G) begin
+      owed_ok = rem_wide >= full_cycles + OwedWidth'(tail_q) && extra * 5 <= reach
+          && reach < extra * 5 + 5;
+    end else begin
+      owed_ok = rem_wide == full_cycles + OwedWidth'(tail_q);
+    end
   end
 
-  `TUL_ASSERT(RemainingDebit, OwedWidth'(rem_q) == owed, clk_i, rst_ni)
+  `TUL_ASSERT(RemainingDebit, owed_ok, clk_i, rst_ni)
   `TUL_ASSERT(DebitTailLegal, tail_legal && phase_q <= 3'd4, clk_i, rst_ni)
 
   always_comb begin
     if (rst_ni) begin
-      `TUL_PROVE(OwedWidth'(rem_q) == owed)
+      `TUL_PROVE(owed_ok)
       `TUL_PROVE(tail_legal && phase_q <= 3'd4)
     end
   end

@@ -14,6 +14,7 @@ module fv_credit_bounds
     input logic                      start_i,
     input class_t                    start_class_i,
     input len_t                      frame_bytes_i,           // data bytes of a new frame
+    input len_t                      frame_frags_i,           // fragments of a new frame
     input len_t                      frag_bytes_i             // data bytes of this fragment
 );
 
@@ -35,15 +36,18 @@ module fv_credit_bounds
   assign rst_n = reset_q[1];
 
   // CONFIGURATION
-  // Slopes and the largest frame are picked once by the solver and then hold.
-  logic  [IdleSlopeWidth-1:0] slope_q    [Classes];
-  incr_t                      incr_1g_q  [Classes];
+  // Slopes, the largest frame and its largest number of fragments are picked once by the solver
+  // and then hold.
+  logic  [IdleSlopeWidth-1:0] slope_q     [Classes];
+  incr_t                      incr_1g_q   [Classes];
   len_t                       max_data_q;
+  len_t                       max_frags_q;
 
   always_ff @(posedge clk_i) begin
-    slope_q    <= slope_q;
-    incr_1g_q  <= incr_1g_q;
-    max_data_q <= max_data_q;
+    slope_q     <= slope_q;
+    incr_1g_q   <= incr_1g_q;
+    max_data_q  <= max_data_q;
+    max_frags_q <= max_frags_q;
   end
 
   class_cfg_t  class_cfg  [Classes];
@@ -110,12 +114,14 @@ module fv_credit_bounds
   // and its start event reaches the shaper then or one cycle later. No other fragment of the
   // class can start in between, because every fragment holds the wire for at least 21 cycles. A
   // preempted frame's remainder needs no credit. Every fragment but the last carries at least
-  // 60 data bytes, and so does what is left after it.
+  // 60 data bytes. The fragment count of a frame is chosen at its start, which keeps divisions
+  // out of the proof.
   logic [Classes-1:0] clean_q[History];  // eligible i + 1 cycles ago, no start of the class since
   logic [Classes-1:0] start_vec;
   logic [Classes-1:0] start_prev_q;
   logic [Classes-1:0] pending_q;
-  len_t remaining_q[Classes];
+  len_t remaining_q[Classes];  // data bytes after the fragment on the wire
+  len_t frags_left_q[Classes];  // fragments after the one on the wire
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
@@ -123,50 +129,53 @@ module fv_credit_bounds
     end
   end
 
+  logic start_pending;
+  len_t start_left;
+  len_t start_frags;
+
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       for (int i = 0; i < History; i++) clean_q[i] <= '0;
       start_prev_q <= '0;
       pending_q <= '0;
       for (int c = 0; c < Classes; c++) remaining_q[c] <= '0;
+      for (int c = 0; c < Classes; c++) frags_left_q[c] <= '0;
     end else begin
       clean_q[0] <= eligible & ~start_vec & ~start_prev_q;
       for (int i = 1; i < History; i++) clean_q[i] <= clean_q[i-1] & ~start_vec;
       start_prev_q <= start_vec;
       if (start_i) begin
-        remaining_q[start_class_i] <= (pending_q[start_class_i] ? remaining_q[start_class_i]
-                                                                : frame_bytes_i) - frag_bytes_i;
-        pending_q[start_class_i] <= (pending_q[start_class_i] ? remaining_q[start_class_i]
-                                                              : frame_bytes_i) != frag_bytes_i;
+        remaining_q[start_class_i]  <= start_left - frag_bytes_i;
+        frags_left_q[start_class_i] <= start_frags - 1'b1;
+        pending_q[start_class_i]    <= start_frags != len_t'(1);
       end
     end
   end
 
-  logic  start_pending;
-  len_t  start_left;
   wide_t charge_max;
-  wide_t lead_gain_max [Classes];
-  wide_t future        [Classes];
+  wide_t lead_gain_max[Classes];
+  wide_t future       [Classes];
 
   assign start_pending = pending_q[start_class_i];
   assign start_left = start_pending ? remaining_q[start_class_i] : frame_bytes_i;
+  assign start_frags = start_pending ? frags_left_q[start_class_i] : frame_frags_i;
 
   // Worst charge of one frame: its data and the overhead of every fragment it can be cut into
-  assign charge_max = wide_t'(32'(max_data_q) + FragOverhead * (32'(max_data_q) / MinFragDataBytes))
-      <<< BitShift;
+  assign charge_max = wide_t'(32'(max_data_q) + FragOverhead * 32'(max_frags_q)) <<< BitShift;
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
       lead_gain_max[c] = wide_t'(Lead + 1) * wide_t'(class_cfg[c].incr_10g);
-      future[c] = pending_q[c] ? wide_t'(32'(remaining_q[c]) + FragOverhead
-                                         * (32'(remaining_q[c]) / MinFragDataBytes)) <<< BitShift
-                               : '0;
+      future[c] = pending_q[c] ?
+          wide_t'(32'(remaining_q[c]) + FragOverhead * 32'(frags_left_q[c])) <<< BitShift : '0;
     end
   end
 
   always_comb begin
     if (rst_n) begin
       `TUL_ASSUME(max_data_q >= len_t'(MinFabricBytes) && max_data_q <= len_t'(MaxData))
+      `TUL_ASSUME(
+          32'(max_frags_q) * MinFragDataBytes <= 32'(max_data_q) && 32'(max_data_q) < 32'(max_frags_q) * MinFragDataBytes + MinFragDataBytes)
       for (int c = 0; c < Classes; c++) begin
         `TUL_ASSUME(mode_i[c] <= ModeGatedCbs)
         `TUL_ASSUME(
@@ -177,10 +186,11 @@ module fv_credit_bounds
         `TUL_ASSUME(32'(start_class_i) < Classes)
         `TUL_ASSUME(start_pending || clean_q[Lead-1][start_class_i] || clean_q[Lead][start_class_i])
         `TUL_ASSUME(
-            start_pending || (frame_bytes_i >= len_t'(MinFabricBytes) && frame_bytes_i <= max_data_q))
+            start_pending || (frame_bytes_i >= len_t'(MinFabricBytes) && frame_bytes_i <= max_data_q && frame_frags_i != '0 && 32'(frame_frags_i) * MinFragDataBytes <= 32'(frame_bytes_i)))
+        `TUL_ASSUME(start_frags != '0)
+        `TUL_ASSUME(start_frags != len_t'(1) || frag_bytes_i == start_left)
         `TUL_ASSUME(
-            frag_bytes_i == start_left || (frag_bytes_i >= len_t'(MinFragDataBytes) && start_left - frag_bytes_i >= len_t'(MinFabricBytes)))
-        `TUL_ASSUME(frag_bytes_i <= start_left)
+            start_frags == len_t'(1) || (frag_bytes_i >= len_t'(MinFragDataBytes) && frag_bytes_i < start_left && 32'(start_left - frag_bytes_i) >= 32'(start_frags - 1'b1) * MinFragDataBytes))
       end
     end
   end
@@ -206,7 +216,7 @@ module fv_credit_bounds
           `TUL_ASSUME(debit_done)
         end
         `TUL_PROVE(
-            !pending_q[c] || (remaining_q[c] >= len_t'(MinFabricBytes) && remaining_q[c] <= max_data_q))
+            !pending_q[c] || (frags_left_q[c] != '0 && remaining_q[c] <= max_data_q && 32'(frags_left_q[c]) * MinFragDataBytes <= 32'(remaining_q[c])))
         for (int r = 0; r < 4; r++) begin
           `TUL_PROVE(u_dut.gen_class[c].u_credit.incr_q[r] <= class_cfg[c].incr_10g)
         end

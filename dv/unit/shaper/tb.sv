@@ -191,7 +191,7 @@ module tb;
         total_charged[c] += debit;
 
         cbs = is_cbs(held.mode);
-        cbs_next = sending ? cbs : is_cbs(cf.mode);
+        cbs_next = (!model_on[c] || start) ? is_cbs(cf.mode) : cbs;
         now_incr = incr_of(held, link_rate);
         gaining = gate_now[c] && (hd.valid || sending || model_credit[c] < 0);
 
@@ -206,7 +206,8 @@ module tb;
         model_lead[c] = LeadFactor * now_incr;
         model_credit[c] = sum;
 
-        if (!sending) begin
+        // A frame boundary is a cycle with no fragment being charged, or a fragment start
+        if (!model_on[c] || start) begin
           model_cfg[c] = cf;
         end
 
