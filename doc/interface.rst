@@ -730,7 +730,8 @@ The lower bound is the subject of a proof for four classes by k-induction at dep
 (``formal/credit_bounds``), for every rate, mode, gate and head sequence and any mix of fragments
 that follows the selection contract: a new frame starts 12 or 13 cycles after a sample in which its
 class was eligible, and every fragment but the last carries at least 60 data bytes. The README
-gives the outcome of the last run. The upper bound is not proved.
+gives the outcome of the last run. The upper bound is not proved, and the proof treats a cut
+fragment as one started with its cut length, which the shaper unit testbench checks.
 
 CQF
 ~~~

@@ -51,7 +51,8 @@ Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet a
   time left and longest window per class, hold and release, step resync.
 - Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
   closed, saturation, mode and slope changes at the class's frame boundary, and CQF overrun
-  events. The lower credit bound is proved (`make formal`).
+  events. A k-induction proof of the lower credit bound is set up (`make formal`), and its
+  induction step has not finished yet (see known issues).
 - CQF queue choice in enqueue, with the CQF phase kept in every cycle.
 - Preemption controller: cuts at the first legal boundary for an express frame, a hold or a step,
   resume before any other preemptable frame with a cut before the close, sideband counts, remainder
@@ -216,8 +217,12 @@ Deviations and weaknesses:
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
   with the class empty or the gate list disabled.
-- Only the lower credit bound is proved. The upper bound rests on the interference that the
-  specification assumes and is not proved or checked by a unit test.
+- The credit-bounds proof (`formal/credit_bounds`, 4 classes, k-induction at depth 6) passed
+  its base case in about 1 minute on two solvers, but neither induction step finished within
+  about 15 minutes on a loaded machine, so the lower bound is not proved. Its cover task was
+  still running as well. The lower bound is asserted in the shaper unit testbench instead.
+- The upper credit bound rests on the interference that the specification assumes and is not
+  proved or checked by a unit test.
 - `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it
   the Icarus run of the gate engine unit testbench. That run now uses a shorter sequence
   (`+short`, described in the design notes) and took 2 minutes with its build. `.ci/run` has not
