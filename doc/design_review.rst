@@ -64,10 +64,13 @@ Plan review
      - high
      - Credit is charged at the port rate as bytes are sent, fragment overhead included, and
        remainders need no credit. The controller reports every fragment's planned wire bytes at
-       its start and a cut fragment's final wire bytes when the cut is decided.
-     - Shaper unit testbench. The preemption unit testbench checks that the last report for every
-       fragment equals its wire bytes. The shaper does not take the cut report yet, so a cut
-       fragment is overcharged. Credit-bounds proof and CBS bandwidth test not written yet.
+       its start and a cut fragment's final wire bytes when the cut is decided, and the shaper
+       charges a cut fragment for its cut length.
+     - Shaper unit testbench: every cycle of every class against a credit model, with random
+       fragments, cuts, gates, modes and rates, and loCredit asserted in the phases that start
+       frames only on eligibility. The preemption unit testbench checks that the last report for
+       every fragment equals its wire bytes. A proof of loCredit at 4 classes
+       (``formal/credit_bounds``) is set up and its induction step has not finished.
    * - R6
      - An idleSlope in bits per second exceeds the port rate after a rate drop, and credit grows
        without bound.
