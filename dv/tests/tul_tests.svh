@@ -116,6 +116,7 @@ endfunction
 `include "test_gate_copyback.svh"
 `include "test_gate_last_entry_cut.svh"
 `include "test_gate_reset_mid.svh"
+`include "test_gate_cancel_boundary.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -157,6 +158,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_copyback)
 `TUL_TEST_PROCESS(gate_last_entry_cut)
 `TUL_TEST_PROCESS(gate_reset_mid)
+`TUL_TEST_PROCESS(gate_cancel_boundary)
 
 task automatic run_test(input string name);
   -> test_start;
