@@ -117,6 +117,7 @@ endfunction
 `include "test_gate_last_entry_cut.svh"
 `include "test_gate_reset_mid.svh"
 `include "test_gate_cancel_boundary.svh"
+`include "test_gate_change_on_wire.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -159,6 +160,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_last_entry_cut)
 `TUL_TEST_PROCESS(gate_reset_mid)
 `TUL_TEST_PROCESS(gate_cancel_boundary)
+`TUL_TEST_PROCESS(gate_change_on_wire)
 
 task automatic run_test(input string name);
   -> test_start;
