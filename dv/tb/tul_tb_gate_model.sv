@@ -326,6 +326,17 @@ package tul_tb_gate_model_pkg;
     return best;
   endfunction
 
+  // Head frame of `length` fabric bytes that the longest window of its class cannot hold
+  function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate);
+    longint window;
+    longint byte_ps;
+    if (!follows_list(cls) || !list_valid[SlotOper]) return 1'b0;
+    window = gm_longest_window(cls, SlotOper);
+    if (window == NeverPs) return 1'b0;
+    byte_ps = ClockPs * 10 / longint'(wire_units_per_cycle(rate));
+    return window < longint'(8 + length + FcsBytes) * byte_ps;
+  endfunction
+
   // CHANGE FLOW
   function automatic longint admin_base_ps();
     return (admin_base_sec * 64'd1000000000 + admin_base_nsec) * 1000;

@@ -223,6 +223,18 @@ package tul_tb_model_pkg;
     return close == NeverPs || close >= instant + need;
   endfunction
 
+  // A head frame that no window of its class can hold at the current rate leaves the queue
+  function automatic void drop_unfit_head(input int cls);
+    int frame;
+    if (queue_count[cls] == 0 || !gm_head_unfit(cls, fr_len[queue_at(cls, 0)], mac_rate_now)) return;
+    frame = queue_at(cls, 0);
+    queue_remove(cls, 0);
+    fr_fate[frame] = FateDropUnfit;
+    tb_note($sformatf("head tag 0x%08h of class %0d fits no window", fr_tag[frame], cls));
+    return_cells(frame);
+    last_activity = tb_now();
+  endfunction
+
   // CLASS QUEUES
   function automatic void queue_push(input int cls, input int frame);
     if (queue_count[cls] >= QueueDepth) begin
@@ -598,6 +610,7 @@ package tul_tb_model_pkg;
     end
 
     for (int c = 0; c < ClassCount; c++) if (queue_count[c] > 0) check_feature(c);
+    for (int c = 0; c < ClassCount; c++) drop_unfit_head(c);
 
     // Work conservation
     if (dut_in_reset || mac_in_fragment || ev_tx_start || ev_tx_refused) return;

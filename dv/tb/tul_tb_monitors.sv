@@ -1001,6 +1001,17 @@ module tul_tb_monitors (
       transmit_cycle();
       check_release();
 
+      // head frames that no window of their class can hold are dropped
+      for (int c = 0; c < NumClasses; c++) begin
+        if (stored_count[c] > 0 &&
+            gm_head_unfit(c, stored_length[c][stored_head[c]], mac_link_rate_i)) begin
+          returned[c] += stored_cells[c][stored_head[c]];
+          stored_head[c] = (stored_head[c] + 1) % RingDepth;
+          stored_count[c]--;
+          stored_waiting--;
+        end
+      end
+
       // returns become visible from the next cycle on
       for (int c = 0; c < NumClasses; c++) begin
         held[c] -= returned[c];

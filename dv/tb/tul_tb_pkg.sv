@@ -85,6 +85,7 @@ package tul_tb_pkg;
   localparam int FateDropNocell  = 7;
   localparam int FateDropAborted = 8;
   localparam int FateFlushed     = 9;  // lost to a reset
+  localparam int FateDropUnfit   = 10; // head frame longer than every window of its class
 
   // READY MODES
   localparam int ReadyAlways = 0;

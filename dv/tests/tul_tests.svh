@@ -118,6 +118,7 @@ endfunction
 `include "test_gate_reset_mid.svh"
 `include "test_gate_cancel_boundary.svh"
 `include "test_gate_change_on_wire.svh"
+`include "test_gate_head_drop.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -161,6 +162,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_reset_mid)
 `TUL_TEST_PROCESS(gate_cancel_boundary)
 `TUL_TEST_PROCESS(gate_change_on_wire)
+`TUL_TEST_PROCESS(gate_head_drop)
 
 task automatic run_test(input string name);
   -> test_start;
