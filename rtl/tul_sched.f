@@ -3,6 +3,7 @@ rtl/tul_pkg.sv
 rtl/tul_buf_pkg.sv
 rtl/tul_gate_pkg.sv
 rtl/tul_reset_sync.sv
+rtl/macros/fakeram7_model.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv
@@ -33,5 +34,7 @@ rtl/tul_tx_select.sv
 rtl/tul_pc_wire.sv
 rtl/tul_pc_chan.sv
 rtl/tul_pc_output.sv
+rtl/tul_pc_cut.sv
+rtl/tul_pc_frag.sv
 rtl/tul_preempt_ctrl.sv
 rtl/tul_sched_top.sv

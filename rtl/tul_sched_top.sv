@@ -109,6 +109,7 @@ module tul_sched_top
 
   // EVENTS
   frag_start_t  frag_start;
+  frag_start_t  frag_cut;
   class_event_t tx_frame;
   drop_event_t  drop_event;
   drop_event_t  tx_discard;
@@ -244,12 +245,14 @@ module tul_sched_top
   ) u_shaper_bank (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
+    .global_cfg_i (global_cfg),
     .class_cfg_i  (class_cfg),
     .link_rate_i  (link_rate),
     .gate_now_i   (gate_now),
     .gate_info_i  (gate_info),
     .head_i       (head),
     .frag_start_i (frag_start),
+    .frag_cut_i   (frag_cut),
     .credit_o     (credit),
     .eligible_o   (shaper_eligible),
     .cqf_overrun_o (cqf_overrun)
@@ -315,6 +318,7 @@ module tul_sched_top
     .remainder_class_o (remainder_class),
     .preempt_active_o  (preempt_active),
     .frag_start_o      (frag_start),
+    .frag_cut_o        (frag_cut),
     .tx_frame_o        (tx_frame),
     .tx_discard_o      (tx_discard),
     .hold_advance_o    (hold_advance),

@@ -172,11 +172,13 @@ package tul_tb_model_pkg;
   endfunction
 
   // FEATURE COVERAGE
-  // The model covers the gate list, strict and gated mode and inactive preemption. Anything else
-  // that reaches traffic is reported so that a test cannot pass on an unmodelled feature.
+  // The model covers the gate list, strict, gated and CBS modes, and the encoder model and the
+  // preemption monitor cover preemption. Anything else that reaches traffic is reported so that a
+  // test cannot pass on an unmodelled feature.
   function automatic string uncovered_feature(input int cls);
-    if (preempt_en && mac_verified_now) return "preemption active";
-    if (cqf_pair[0]) return "CQF pair enabled";
+    if (cqf_pair[0] && !cbs_model_active) return "CQF pair enabled";
+    if (cbs_model_active && (class_mode[cls][2:0] == 3'd1 || class_mode[cls][2:0] == 3'd2 ||
+                             class_mode[cls][2:0] == 3'd4)) return "";
     if (class_mode[cls][2:0] != 3'd0 && class_mode[cls][2:0] != 3'd3)
       return $sformatf("class %0d in mode %0d", cls, class_mode[cls][2:0]);
     return "";
@@ -197,8 +199,10 @@ package tul_tb_model_pkg;
     int frame;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
+    if (class_mode[cls][4] && preempt_en && mac_verified_now && hold_possible) return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
     if (!gate_certainly_open(cls, sample, fr_len[frame])) return 1'b0;
+    if (cbs_model_active && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
   endfunction
 
@@ -322,7 +326,7 @@ package tul_tb_model_pkg;
     if (user[3]) begin
       if (in_frame && !cur_dropped) abort_previous = 1'b1;
       if (cqf_pair[0]) check_feature(int'(user[2:0]));
-      start_frame(int'(user[2:0]), cycle);
+      start_frame(fabric_queue(int'(user[2:0])), cycle);
     end else if (!in_frame) begin
       orphan_words = orphan_words + 32'd1;
       return;
@@ -440,7 +444,7 @@ package tul_tb_model_pkg;
     cls = class_of(addr);
     if (cls >= 0) begin
       offset = class_offset(addr);
-      if (offset > RegCqfOverrun) return 1;
+      if (offset > RegDropRemainder) return 1;
       if (!write) return 0;
       if (strb != 4'hF) return 1;
       case (offset)
@@ -619,6 +623,9 @@ package tul_tb_model_pkg;
     // rate change can move up to the lead away from the change itself.
     if (longint'(cycle) < mac_last_refusal + CancelRestartCycles) return;
     if (longint'(cycle) <= mac_last_rate_change + TxLeadCycles + CancelRestartCycles) return;
+    // A cut may free the wire shortly before the express frame that caused it, and no other
+    // preemptable frame is sampled until the last word of a preempted frame has left
+    if (mac_open_class >= 0 || longint'(cycle) <= mac_remainder_end + TxLeadCycles) return;
     waiting = -1;
     for (int c = ClassCount - 1; c >= 0; c--) begin
       if (waiting < 0 && head_certainly_eligible(c, longint'(cycle) - TxLeadCycles)) waiting = c;
