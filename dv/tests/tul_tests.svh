@@ -139,6 +139,9 @@ endfunction
 `include "test_gate_copyback.svh"
 `include "test_gate_last_entry_cut.svh"
 `include "test_gate_reset_mid.svh"
+`include "test_gate_cancel_boundary.svh"
+`include "test_gate_change_on_wire.svh"
+`include "test_gate_head_drop.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -203,6 +206,9 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_copyback)
 `TUL_TEST_PROCESS(gate_last_entry_cut)
 `TUL_TEST_PROCESS(gate_reset_mid)
+`TUL_TEST_PROCESS(gate_cancel_boundary)
+`TUL_TEST_PROCESS(gate_change_on_wire)
+`TUL_TEST_PROCESS(gate_head_drop)
 
 task automatic run_test(input string name);
   -> test_start;
