@@ -334,6 +334,12 @@ so the bandwidth test runs 10,000 frames.
      - DROP_NOWINDOW counts each frame that cannot fit, the frames behind it leave, and
        DROP_REMAINDER stays 0.
      - Gate control list, Registers
+   * - ``config_list_locked``
+     - A 1,024-entry list is installed. While LIST_LOCKED is set during its copy-back, writes of
+       ADMIN_GATE_STATES, ADMIN_CYCLE_TIME, admin entry 5 and CONFIG_CHANGE.
+     - Each write refused with CONFIG_ERROR and ERROR_ADDR and no change, LIST_DONE after the
+       lock, and the same kind of write taken afterwards.
+     - Gate list registers
    * - ``reset_cbs_traffic``
      - Reset while a class 6 CBS frame is on the wire and class 5 is in debt, with an IDLE_SLOPE
        write and a start word waiting through the reset.
