@@ -3,6 +3,7 @@
 module tul_tb_cbs
   import tul_tb_pkg::*;
   import tul_tb_model_pkg::*;
+  import tul_tb_gate_model_pkg::gm_open;
 (
   input  logic        clk_i,
   input  logic        rst_ni,
@@ -45,7 +46,6 @@ module tul_tb_cbs
   localparam longint FinePerBit    = 10 * FracOne;
   localparam longint FinePerUnit   = 8 * FracOne;
   localparam int     OverheadUnits = WireExtraBytes * 10;
-  localparam int     ListDepth     = 1024;
   localparam int     TagDepth      = 1 << 17;
   localparam int     SettleCycles  = 64;   // after a mode, slope or rate change
   localparam real    SlackBits     = 256.0;
@@ -53,13 +53,9 @@ module tul_tb_cbs
   localparam int     ChargeDelay   = 2;
   localparam int     SlopeDelay    = 9;
   localparam int     LeadBits      = 13 * 32;
-  localparam logic [15:0] RegChangeTimeLo = 16'h007C;
-  localparam logic [15:0] RegChangeTimeHi = 16'h0080;
 
   localparam int ModeStrict    = 0;
   localparam int ModeCbs       = 1;
-  localparam int ModeCqf       = 2;
-  localparam int ModeGated     = 3;
   localparam int ModeGatedCbs  = 4;
 
   // CONFIGURATION AS APPLIED
@@ -84,8 +80,6 @@ module tul_tb_cbs
   real    lo_bits [ClassCount];
   bit     bound_reported [ClassCount];
   int     zero_cycles [ClassCount];         // idle at zero credit
-  real    credit_low_seen [ClassCount];
-  real    credit_high_seen [ClassCount];
   int unsigned bound_checks;
   int unsigned start_checks;
   int unsigned credit_reads_checked;
@@ -114,28 +108,6 @@ module tul_tb_cbs
   logic [31:0] read_high;
   logic [31:0] read_low;
   longint      read_model;
-
-  // GATE LIST
-  logic [7:0] admin_gates [ListDepth];
-  longint     admin_interval [ListDepth];
-  int         admin_length;
-  longint     admin_cycle;
-  bit         list_enabled;
-  bit         oper_valid;
-  longint     oper_start_ns;
-  longint     oper_cycle_ns;
-  int         oper_length;
-  logic [7:0] oper_gates [ListDepth];
-  longint     oper_interval [ListDepth];
-  bit         pending_valid;
-  bit         pending_known;
-  longint     pending_ns;
-  longint     pending_cycle_ns;
-  int         pending_length;
-  logic [7:0] pending_gates [ListDepth];
-  longint     pending_interval [ListDepth];
-  logic [31:0] change_low;
-  bit         change_low_seen;
 
   // CQF
   bit         cqf_enabled;
@@ -190,65 +162,14 @@ module tul_tb_cbs
     return mode[class_index] == ModeCbs || mode[class_index] == ModeGatedCbs;
   endfunction
 
-  function automatic bit follows_list(input int class_index);
-    return mode[class_index] == ModeCqf || mode[class_index] == ModeGated ||
-           mode[class_index] == ModeGatedCbs;
-  endfunction
-
   function automatic real tolerance_bits(input int class_index);
     return SlackBits + real'(SlackCycles) * to_bits(increment(class_index, 3));
   endfunction
 
-  // GATE LIST
-  // Gate states at t_ns. Before the first list change the operational states are all open.
-  function automatic logic [7:0] list_gates(input longint t_ns);
-    bit          from_pending;
-    longint      start_ns;
-    longint      cycle_ns;
-    int          length;
-    longint      offset;
-    longint      entry_start;
-    longint      entry_end;
-    longint      interval;
-    logic [7:0]  gates;
-    if (!list_enabled) return 8'hFF;
-    from_pending = pending_valid && pending_known && t_ns >= pending_ns;
-    if (!from_pending && (!oper_valid || t_ns < oper_start_ns)) return 8'hFF;
-    start_ns = from_pending ? pending_ns : oper_start_ns;
-    cycle_ns = from_pending ? pending_cycle_ns : oper_cycle_ns;
-    length   = from_pending ? pending_length : oper_length;
-    if (cycle_ns <= 0 || length <= 0) return 8'hFF;
-    offset = (t_ns - start_ns) % cycle_ns;
-    entry_start = 0;
-    gates = 8'hFF;
-    for (int i = 0; i < length; i++) begin
-      gates    = from_pending ? pending_gates[i] : oper_gates[i];
-      interval = from_pending ? pending_interval[i] : oper_interval[i];
-      entry_end = (i == length - 1) ? cycle_ns : entry_start + interval;
-      if (offset < entry_end) return gates;
-      entry_start = entry_end;
-    end
-    return gates;
-  endfunction
-
+  // GATES
+  // The gate model of the testbench keeps the lists, their changes and the time steps.
   function automatic bit gate_open(input int class_index, input longint t_ns);
-    logic [7:0] gates;
-    if (!follows_list(class_index)) return 1'b1;
-    gates = list_gates(t_ns);
-    return gates[class_index];
-  endfunction
-
-  function automatic void promote_pending();
-    if (!(pending_valid && pending_known && now_ns >= pending_ns)) return;
-    oper_valid    = 1'b1;
-    oper_start_ns = pending_ns;
-    oper_cycle_ns = pending_cycle_ns;
-    oper_length   = pending_length;
-    for (int i = 0; i < ListDepth; i++) begin
-      oper_gates[i]    = pending_gates[i];
-      oper_interval[i] = pending_interval[i];
-    end
-    pending_valid = 1'b0;
+    return gm_open(class_index, t_ns * 1000);
   endfunction
 
   // BOUNDS
@@ -306,8 +227,6 @@ module tul_tb_cbs
       cqf_member[c]       = 1'b0;
       cqf_overrun_expected[c] = 0;
       zero_cycles[c]      = 0;
-      credit_low_seen[c]  = 0.0;
-      credit_high_seen[c] = 0.0;
     end
     max_frame       = MaxFrameDefault;
     frag_active     = 1'b0;
@@ -315,13 +234,6 @@ module tul_tb_cbs
     context_class[0] = -1;
     context_class[1] = -1;
     read_step       = 0;
-    admin_length    = 1;
-    admin_cycle     = 1000000;
-    list_enabled    = 1'b0;
-    oper_valid      = 1'b0;
-    pending_valid   = 1'b0;
-    pending_known   = 1'b0;
-    change_low_seen = 1'b0;
     cqf_enabled     = 1'b0;
     cqf_phase       = 0;
     cqf_index       = 0;
@@ -368,21 +280,8 @@ module tul_tb_cbs
     cqf_phase      = 0;
   endfunction
 
-  function automatic void list_change();
-    pending_valid    = 1'b1;
-    pending_known    = 1'b0;
-    change_low_seen  = 1'b0;
-    pending_length   = admin_length;
-    pending_cycle_ns = admin_cycle;
-    for (int i = 0; i < ListDepth; i++) begin
-      pending_gates[i]    = admin_gates[i];
-      pending_interval[i] = admin_interval[i];
-    end
-  endfunction
-
   function automatic void apb_write(input logic [15:0] address, input logic [31:0] data);
     int class_index;
-    int entry;
     if (address >= RegClassBase && address < RegClassBase + RegClassStride * ClassCount) begin
       class_index = int'((address - RegClassBase) / RegClassStride);
       case ((address - RegClassBase) % RegClassStride)
@@ -398,24 +297,12 @@ module tul_tb_cbs
       endcase
       return;
     end
-    if (address >= AdminWindowBase && address < OperWindowBase) begin
-      entry = int'((address - AdminWindowBase) >> 3);
-      if (address[2]) admin_interval[entry] = longint'(data);
-      else admin_gates[entry] = data[7:0];
-      return;
-    end
     case (address)
       RegMaxFrame: begin
         max_frame = int'(data[11:0]);
         update_bounds();
       end
       RegCqfPair: set_cqf_pair(data);
-      RegAdminListLen: admin_length = int'(data[10:0]);
-      RegAdminCycleTime: admin_cycle = longint'(data);
-      RegGateCtrl: begin
-        list_enabled = data[0];
-        if (data[1]) list_change();
-      end
       default: ;
     endcase
   endfunction
@@ -440,14 +327,6 @@ module tul_tb_cbs
   function automatic void apb_read(input logic [15:0] address, input logic [31:0] data);
     int class_index;
     logic [15:0] offset;
-    if (address == RegChangeTimeLo) begin
-      change_low = data;
-      change_low_seen = 1'b1;
-    end
-    if (address == RegChangeTimeHi && change_low_seen && pending_valid && !pending_known) begin
-      pending_known = 1'b1;
-      pending_ns = longint'({data, change_low});
-    end
     if (address < RegClassBase || address >= RegClassBase + RegClassStride * ClassCount) return;
     class_index = int'((address - RegClassBase) / RegClassStride);
     offset = (address - RegClassBase) % RegClassStride;
@@ -571,11 +450,13 @@ module tul_tb_cbs
   // CQF RECEPTION
   // The member closed at t_ns, else the one chosen in the last cycle with exactly one closed
   function automatic int cqf_queue_at(input longint t_ns);
-    logic [7:0] gates;
+    bit odd_open;
+    bit even_open;
     if (!cqf_enabled) return -1;
-    gates = list_gates(t_ns);
-    if (!gates[cqf_odd] && gates[cqf_even]) return cqf_odd;
-    if (!gates[cqf_even] && gates[cqf_odd]) return cqf_even;
+    odd_open  = gate_open(cqf_odd, t_ns);
+    even_open = gate_open(cqf_even, t_ns);
+    if (!odd_open && even_open) return cqf_odd;
+    if (!even_open && odd_open) return cqf_even;
     if (cqf_last_queue != cqf_odd && cqf_last_queue != cqf_even) return -1;
     return cqf_last_queue;
   endfunction
@@ -598,10 +479,10 @@ module tul_tb_cbs
   endfunction
 
   function automatic void cqf_track();
-    logic [7:0] gates;
+    logic [ClassCount-1:0] gates;
     int phase;
     if (!cqf_enabled) return;
-    gates = list_gates(now_ns);
+    for (int c = 0; c < ClassCount; c++) gates[c] = gate_open(c, now_ns);
     phase = 0;
     if (gates[cqf_odd] && !gates[cqf_even]) phase = 1;
     if (gates[cqf_even] && !gates[cqf_odd]) phase = 2;
@@ -667,8 +548,6 @@ module tul_tb_cbs
 
       zero_cycles[c] = (credit[c] == 0 && wire_left[c] == 0) ? zero_cycles[c] + 1 : 0;
       bits = to_bits(credit[c]);
-      if (bits < credit_low_seen[c]) credit_low_seen[c] = bits;
-      if (bits > credit_high_seen[c]) credit_high_seen[c] = bits;
       tolerance = tolerance_bits(c);
       cbs_ready_history[c][cycle % CbsHistoryDepth] =
           (bits >= tolerance || zero_cycles[c] > SlackCycles) && cycle > last_change[c] + SettleCycles &&
@@ -733,10 +612,6 @@ module tul_tb_cbs
     cqf_late_allowed = 1'b0;
     rate_previous = 2'd3;
     for (int i = 0; i < TagDepth; i++) cqf_tag_valid[i] = 1'b0;
-    for (int i = 0; i < ListDepth; i++) begin
-      admin_gates[i] = 8'h00;
-      admin_interval[i] = 0;
-    end
     cbs_model_active = 1'b1;
     reset_state();
   end
@@ -753,7 +628,6 @@ module tul_tb_cbs
     if (!rst_ni) begin
       reset_state();
     end else begin
-      promote_pending();
       // A fragment of the old rate is charged slower than the new increment rises, which the
       // interference behind hiCredit leaves out.
       if (mac_link_rate_i != rate_previous) begin

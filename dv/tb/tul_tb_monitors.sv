@@ -727,7 +727,7 @@ module tul_tb_monitors (
     if (config_stable_cycles < 2 * TxLeadCycles || preempt_enable || gate_enabled || config_change_seen) return;
     if (cycle < wire_free) return;
     for (int c = 0; c < NumClasses; c++) begin
-      if (class_mode[c] != 0) return;
+      if (class_mode[c] != 0 || !tul_tb_pkg::cbs_allows(c, cycle - 1)) return;
       if (stored_count[c] > 0 && (oldest < 0 || stored_tlast[c][stored_head[c]] < oldest))
         oldest = stored_tlast[c][stored_head[c]];
     end
