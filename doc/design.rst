@@ -117,8 +117,58 @@ returns to the free list when its final word is transferred. A cancelled reserva
 frame at the head. A channel may hold a started frame and one reserved frame behind it, because at
 10 Gb/s the next frame is reserved while the current one is still on the wire.
 
+The queue keeps the first cell, the last cell and the length of every frame (the descriptor of a
+frame holds these for the frame behind it), so a whole chain can go back to the free list in one
+step without walking its links. Besides the return after the final word, two paths use this:
+
+- Head drop. Selection's drop pulse marks the class, and ``head_o`` shows the class empty from the
+  next cycle. The frame leaves its queue as soon as the frame behind it is known, one class per
+  cycle, and only while the return queue of the free list has room for a return on every port. A
+  drop of all eight heads at once needs a cycle per class plus the second-frame refills in flight,
+  which the specification bounds at 32 cycles.
+- Channel discard. The started frame at the front of a read channel is closed. Its rows in the
+  FIFO are skipped at the read side, a row or link read still in flight for it is ignored when it
+  returns, and a frame reserved behind it becomes the front frame.
+
+The free list therefore takes up to four returns in a cycle: an abort, one from each read channel
+and a head drop. Its return queue holds 8 chains, and a head drop waits while more than 4 are
+queued.
+
 Cells are conserved: free cells plus the cells held by frames in reception, in the queues and on the
-wire always make 512. The buffer manager asserts this every cycle.
+wire always make 512. The buffer manager asserts this every cycle. It also asserts that the free
+pool (the cells the fill counter has not handed out, the prefetch, the linked list and the return
+queue) holds exactly the free count plus one cell for each allocation request still waiting.
+
+We prove two properties of the buffer manager at 4 classes with ``make formal``. The harness drives
+legal enqueue and transmit traffic from free inputs: one frame in reception at a time with 1 to 3
+cells, and any mix of commits, aborts, reservations, starts, cancels, word reads, discards and head
+drops. The data macros return free values, because no property depends on the data. Both proofs
+are bounded, and a 1-cell frame takes about 12 cycles from its first cell request to the return of
+its chain, so each depth covers several overlapping frame lifetimes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - proof
+     - property
+     - depth
+     - run time
+   * - cell conservation
+     - the counters sum to 512, the free pool holds the free count plus the waiting requests, and
+       each class's held count equals a count kept from the port traffic alone
+     - 14 cycles
+     - 15 minutes
+   * - class order
+     - of two consecutive frames of one class, picked at their commit, the second never leaves
+       its queue (start or head drop) before the first
+     - 20 cycles
+     - 11 minutes
+
+Run times are wall-clock times of the bounded task on a shared 8-core machine, and each proof also
+has a cover task that reaches an abort, a head drop, a done, a discard and a cancel within its
+depth. The same checks run as concurrent assertions in the unit testbench: ``Conservation`` and
+``FreePool`` in the buffer manager, and the order watch of the proof armed at random commits.
 
 Selection and the lead
 ----------------------
@@ -155,6 +205,24 @@ planned start and presents it at the port in exactly that cycle. The counted pat
 A frame that arrives early waits in the channel FIFO, so arbitration jitter never reaches the port.
 The reservation is cancelled, and the frame stays at its head, if ``tx_ready_i`` is low at the
 planned start, the link rate changes inside the lead, or a time step is seen inside the lead.
+
+Stage 1 also makes the head drop decision, with a second fit compare against the longest window of
+the class. A frame that may still become a reservation is left alone: a class eligible in the
+previous sample, or picked from the sample before that, is not dropped. A dropped class is masked
+for one sample, because ``head_o`` still shows the frame until the buffer manager has registered
+the drop. One drop is issued per cycle, the highest class first.
+
+The cycle model of the controller pipeline settled two rules that the plan left implicit:
+
+- A class stays masked from selection after its start or cancel until its new head is shown at the
+  selection input. The controller holds the class busy for 3 cycles against 2 cycles from the start
+  to ``head_o``. The model reserves a frame that has already left when the mask is shorter than
+  that latency minus one.
+- After a cut, only the remainder may be reserved on the preemptable side, and this is checked at
+  the reservation as well as at the sample. A candidate of another preemptable class sampled before
+  the cut reaches the controller up to two cycles after it and would otherwise start ahead of the
+  remainder. The controller refuses a new preemptable frame while a remainder is pending or a cut
+  is decided in the same cycle.
 
 Wire tracking
 -------------
@@ -240,6 +308,105 @@ Hold advance
 ``HOLD_ADVANCE`` comes from a 16-entry constant table built at elaboration from the blocking bound,
 indexed by the link rate and ``ADD_FRAG_SIZE`` and registered.
 
+Gate control engine
+-------------------
+
+The engine is split into a time base, the list RAM port, the change flow, the compiler and the
+executor, with a two-stage time-left calculation and an output stage behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - module
+     - job
+   * - ``tul_gate_timebase``
+     - 1588 time to a 64-bit ns count plus the lead, per-cycle delta, step detection
+   * - ``tul_gate_ram_arb``
+     - list windows and the one port of the list RAM (executor, then window, then compiler, except
+       that the copy-back goes ahead of the window while the list is locked)
+   * - ``tul_gate_change``
+     - admin snapshot, change time by modular reduction, pending state, swap, lock release count
+   * - ``tul_gate_compiler``
+     - forward pass (start offsets, cut at the cycle time, hold carried), two backward passes (close
+       times, open runs, longest window), copy-back
+   * - ``tul_gate_executor``
+     - entry in force, next entry prefetch, cycle planner, arming of a change, swap, resync after a
+       step
+   * - ``tul_gate_timeleft``, ``tul_gate_output``
+     - time left with the change applied, class modes, registered outputs
+
+The compiler makes three passes over the admin bank. The forward pass writes each entry's start and
+end offset and its effective hold. The backward passes walk the list from its last entry and derive,
+per class, the close time of each entry (counted from the entry's end, saturated at 65,535 ns) from
+its successor. The second pass starts with the successor of the last entry already known, so a
+window that is open across the end of the cycle is joined. Next to the close time it keeps an open
+run saturated only at ``TimeLeftMax``, and the longest window of a class is the largest entry
+duration plus open run over the entries where the class is open. It is held with the pending change
+and switches with the gates at the change time.
+
+The executor keeps every time relative to the current instant and moves it by the delta each cycle,
+so a boundary is crossed when a remaining time drops to the delta or below. A planner computes the
+length of the current cycle (cut or extended by an armed change) and the plan of the next cycle.
+When a cycle starts from a plan that saw the current arming state, we only plan the cycle after it,
+which takes three cycles. After an arm or a disarm the whole plan is made again in six cycles. A
+disarm by a cancel drops an extension of the running cycle and the cut of the next cycle at once,
+because the boundary can fall inside the replanning. The prefetched next entry is kept when a plan
+does not move the end of the cycle.
+
+The lock after a swap is released by a count rather than by the end of the copy-back. The count is
+4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
+three port cycles per entry, and the executor reads at most once per entry of at least 10 cycles,
+so the copy-back always ends first unless a time step makes the executor read the list.
+
+Tests and proofs
+~~~~~~~~~~~~~~~~
+
+The unit testbench (``make unit UNIT=gate_engine``) compiles every list it writes in its own model
+and checks the gate state, time left, longest window and hold of every class in every cycle, and the
+delayed gate state one lead later. Icarus runs a shorter sequence (``+short``) that leaves out the
+long entries, the list of 1,024 entries, the compile boundary, two of the three cut entries, the
+cancel and replace sequence and six of the eight cancel distances, because it simulates about 1,500
+cycles a second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - test
+     - covers
+   * - list of one entry, four entries with hold and release
+     - change from no list, hold carried, gate and time left every cycle
+   * - base time 100 cycles in the past, change in the extension
+     - modular reduction, ``CHANGE_ERRORS``, an extended cycle
+   * - base time just inside and outside the compile time
+     - the change time margin
+   * - last entry cut to 4, 7 and 10 ns
+     - a cut entry followed by the cached entry 0
+   * - cancel and replace, same-value rewrite
+     - cancel by a window write and by the register strobe, replacement
+   * - lock release cycle
+     - entry 0 of 32 ns right after the swap, a write refused in R - 1 and accepted in R
+   * - changes and cancels near a boundary
+     - a change that extends a cycle and one that truncates a cycle at an entry boundary, and a
+       cancel 1 to 8 cycles before the boundary of a truncated cycle
+   * - change just after a long frame could start, hold across a change and a step, replacement
+       after a step back
+     - the second-reading cases on change margin, hold and cancellation
+   * - entries of 100 us to 1 ms, steps into long entries, steps while a list runs
+     - saturation of close times, resync
+   * - list of 1,024 entries (Verilator only)
+     - compile and copy-back time, writes and ``CONFIG_CHANGE`` during the copy-back
+   * - ``cancel_in_extension`` (known to fail)
+     - a cancel 1 to 8 cycles before the end of a cycle that the change extends
+
+The mutant rows of the engine run in ``make mutants``. m027, m028 and m029 are killed by the unit
+testbench. m025, m026 and m030 are proved equivalent by the scripts in ``mutants/equiv``. m025 and
+m026 use a miter over the change flow, the compiler and one shared time base, with the RAM grant
+and read data left free. For m026 a PDR proof first shows that the change time calculation never
+starts before the time base and the base time are ready, and the miter then holds by one-step
+induction. Each takes well under a minute.
+
 Invariants
 ----------
 
@@ -267,3 +434,40 @@ Invariants
      - controller assertion, preemption unit testbench
 
 The credit bounds belong to the shaper and are listed in the test plan.
+
+Protocol models
+---------------
+
+``make model`` runs two Murphi models with Rumur's own deadlock check. In each, a finished round
+starts a fresh one, so the only legitimate end state has a successor and any other state without
+one is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - model
+     - scope
+     - states
+     - run time
+   * - ``preempt_stream``
+     - fragments between the controller and the encoder: five preemptable frames, two express
+       frames, two hold windows and a loss of verification
+     - 107,222
+     - under 1 s
+   * - ``preempt_pipeline``
+     - the controller cycle by cycle: both selection stages, the reservation, the lead countdown,
+       the start, the cut decision at every word, resume, hold, and cancels for ``tx_ready_i`` low,
+       a rate change and a step, with one express and two preemptable classes
+     - 457,137
+     - 14 s
+
+The pipeline model checks that only one channel is booked for the wire, that a start always finds
+the wire free and takes the frame at the head of its class, that no preemptable frame starts while
+a remainder is pending, the frame and fragment counts, the minimum fragment, per-class order and
+reassembled length at the encoder, and the express wait against its bound while no cancel, step,
+rate change or hold occurs. It found the stale preemptable candidate above, which the controller
+already refuses. It is scaled down: a lead of 4 cycles, fragments of at least 2 words, a gap of 1
+cycle and one word per cycle. It leaves out gates and time left, the fit rule, the shapers, the
+lower rates' slot spacing, a loss of verification, status changes and the remainder discard. Hold
+is taken as the value for the transmit instant, so the model checks no timing of hold itself.

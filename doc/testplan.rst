@@ -502,6 +502,12 @@ These tests wait for their features and are kept out of the regression until the
   fragment counts, resumption before any other preemptable frame, and express frames blocking
   preemptable ones under hold
 - time steps inside the lead, which cancel a planned start
+- a preemptable frame of class 1 sampled one or two cycles before class 2's frame is cut for an
+  express frame: class 2's remainder leaves before any class 1 frame
+- a frame of one class starting or cancelled (``tx_ready_i`` low) while the next frame of that class
+  waits: each reservation takes the frame then at the head, and no frame leaves twice
+- head drop: a frame longer than every window of its class at the current rate is counted as
+  ``DropNoWindow`` and never leaves, and the frames behind it leave; the same after a rate drop
 
 Readings of the specification
 -----------------------------
@@ -545,3 +551,16 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - Test frames that must fit a window keep a few cycles of margin, because the window opens between
   two clock edges and the first word may follow it by up to 2 cycles.
 - Unaligned APB addresses are not checked.
+- An express frame is taken as certainly eligible in the sample of its ``tlast`` cycle plus
+  ``StoreLatencyMax``, so the yield check allows the block the rest of that window.
+- A cut is made only for an express frame or a hold. After a refused first word the order of the
+  next fragments is free.
+- The idle-port check of the reference model is suspended while a remainder is pending. A preempted
+  class is masked until the last word of its frame, so a waiting preemptable frame starts 13 cycles
+  after that word at the latest when the wire is free by then.
+- The operational list is kept while ``GATE_ENABLED`` is 0 and its hold applies again when the list
+  is enabled, until a new list takes over.
+- An instant within 4 ns of an entry edge is not judged for the hold. A hold release lets a waiting
+  preemptable frame start 0 to 2 cycles after the instant, as a gate opening does.
+- A preemptable start fragment or a cut is accepted if preemption was active in any cycle from 14
+  cycles before it, because the encoder model sees ``PREEMPT_EN`` only when its APB write completes.

@@ -14,6 +14,7 @@ module tb;
       longint'(TxLeadCycles + GateLatency) * 3200 * 65536 / 1000;
   localparam longint unsigned StepUnits = longint'(3200 + 8000) * 65536 / 1000;
   localparam longint unsigned Watchdog = 4_000_000;
+  localparam int unsigned ReleaseSlack = 64;  // lock release after the first new-list cycle
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -332,6 +333,9 @@ module tb;
     return value > LeftMax ? LeftMax : value;
   endfunction
 
+  // Icarus runs a shorter sequence, see the test list at the end
+  bit short_run = 1'b0;
+
   // CHECKS ON EVERY CYCLE
   // A cancel in cycle x reaches the outputs in cycle x + CancelLatency, like a swap.
   localparam longint unsigned CancelLatency = 5;
@@ -638,6 +642,7 @@ module tb;
   int            expected_errors = 0;
   longint signed compile_cycles = 0;
   longint signed copy_cycles = 0;
+  longint unsigned release_seen = 0;
 
   function automatic longint signed now_instant();
     return longint'(instant_of(cycle, GateLatency));
@@ -732,6 +737,8 @@ module tb;
   task automatic wait_change_done(input int readback);
     int waited;
     longint unsigned swap_cycle;
+    longint unsigned first_new;
+    bit timed;
     waited = 0;
     while (!gate_status.list_locked) begin
       @(negedge clk);
@@ -742,16 +749,25 @@ module tb;
     end
     if (waited > 0 && now_instant() > m_change) fail("swap began after the change time");
     swap_cycle = cycle;
+    // The release cycle is checked when the first cycle of the new list is seen here
+    timed = now_instant() < m_change;
+    first_new = 0;
     waited = 0;
     while (!list_change_done) begin
       @(posedge clk);
       #1;
+      if (first_new == 0 && now_instant() >= m_change) first_new = cycle;
       if (++waited > 2_000_000) begin
         fail("copy-back never finished");
         $fatal(1);
       end
     end
     copy_cycles = longint'(cycle - swap_cycle);
+    release_seen = cycle;
+    if (timed && cycle != first_new + 4 * m_len[1] + ReleaseSlack) begin
+      fail($sformatf("lock released in cycle %0d, expected %0d", cycle,
+                     first_new + 4 * m_len[1] + ReleaseSlack));
+    end
     @(negedge clk);
     check_after_change(readback);
   endtask
@@ -942,6 +958,7 @@ module tb;
 
   task automatic test_full_list();
     longint signed total;
+    longint unsigned first_new;
     bit error;
     logic [31:0] rdata;
     $display("test: list of 1024 entries, writes during the copy-back");
@@ -955,6 +972,8 @@ module tb;
     request_change(1'b0);
     while (!gate_status.list_locked) @(negedge clk);
     if (now_instant() > m_change) fail("swap began after the change time");
+    while (now_instant() < m_change) @(negedge clk);
+    first_new = cycle;
     repeat (100) @(negedge clk);
     list_access(1'b1, 1'b0, 5, 1'b1, 32'd100, error, rdata);
     if (!error) fail("admin write during the copy-back accepted");
@@ -963,6 +982,10 @@ module tb;
     @(negedge clk);
     config_change = 1'b0;
     wait_change_done(40);
+    if (release_seen != first_new + 4 * Entries + ReleaseSlack) begin
+      fail($sformatf("lock of the full list released in cycle %0d, expected %0d", release_seen,
+                     first_new + 4 * Entries + ReleaseSlack));
+    end
     repeat (20) @(negedge clk);
     if (gate_status.config_pending) fail("CONFIG_CHANGE during the copy-back was taken");
     $display("  compile and publish %0d cycles, swap to copy-back end %0d cycles", compile_cycles,
@@ -1002,8 +1025,6 @@ module tb;
   // LOCK RELEASE
   // The lock clears, and the completion pulse comes, in cycle S + 4 x L + 64, where S is the first
   // cycle whose gate outputs describe an instant at or after the change time.
-  localparam int unsigned ReleaseSlack = 64;
-
   task automatic window_write_in(input longint unsigned at, input int unsigned index,
                                  input logic [31:0] interval, output bit error);
     while (cycle < at) @(negedge clk);
@@ -1170,6 +1191,73 @@ module tb;
     for (int k = 1; k <= 8; k++) change_near_boundary(1'b1, k);
   endtask
 
+  // SECOND READING CASES
+  // A change requested 2 us before a boundary of a 10 us list with a past base time lands on the
+  // first boundary that leaves a frame of the largest size room to finish.
+  task automatic test_change_after_long_frame();
+    longint signed base;
+    $display("test: change requested just after a long frame could have started");
+    set_entry(0, 8'h0E, 2'd0, 2500);
+    set_entry(1, 8'hF1, 2'd0, 2500);
+    set_entry(2, 8'h0F, 2'd0, 2500);
+    set_entry(3, 8'hF0, 2'd0, 2500);
+    write_list(4);
+    base = now_instant() + 2_000 - 10_000 * 50;
+    set_admin(4, 10_000, 0, base);
+    request_change(1'b1);
+    if (m_change < now_instant() + 16_544 - 30 * 4) fail("change time inside the frame margin");
+    wait_change_done(4);
+    run_ns(12_000);
+  endtask
+
+  // The hold of entry 0 must not outlive its list, and a step onto a plain entry after a hold
+  // entry must find the hold in force.
+  task automatic test_hold_across_change_and_step();
+    longint signed start;
+    $display("test: hold across a list change and a time step");
+    set_entry(0, 8'hFF, 2'd1, 4000);
+    set_entry(1, 8'h0F, 2'd0, 4000);
+    set_entry(2, 8'hF0, 2'd2, 4000);
+    set_entry(3, 8'h3C, 2'd0, 4000);
+    write_list(4);
+    set_admin(4, 16_000, 0, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(4);
+    run_ns(20_000);
+    jump(3_000);
+    run_ns(10_000);
+    loose_until = 0;
+    start = boundary_after(30_000);
+    set_entry(0, 8'h55, 2'd0, 3000);
+    set_entry(1, 8'hAA, 2'd0, 5000);
+    write_list(2);
+    set_admin(2, 8000, 0, start + 1_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(20_000);
+  endtask
+
+  // A change set a day ahead by a time step can be replaced before its swap.
+  task automatic test_replace_after_step_back();
+    $display("test: pending change a day away after a step back, replaced");
+    set_entry(0, 8'h96, 2'd0, 3000);
+    set_entry(1, 8'h69, 2'd0, 3000);
+    write_list(2);
+    set_admin(2, 6000, 0, now_instant() + 1_000_000_000);
+    request_change(1'b0);
+    m_pend = 3;
+    jump(-64'sd86_400_000_000_000);
+    repeat (20) @(negedge clk);
+    loose_until = now_instant() + 1_500;
+    run_ns(5_000);
+    loose_until = 0;
+    if (!gate_status.config_pending || gate_status.list_locked) fail("change not pending and open");
+    set_admin(2, 6000, 0, now_instant() + 30_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(15_000);
+  endtask
+
   task automatic test_reset_mid_schedule();
     $display("test: reset in the middle of a schedule");
     check_gates = 1'b0;
@@ -1197,7 +1285,6 @@ module tb;
   endtask
 
   string only;
-  bit short_run = 1'b0;
 
   initial begin
     gate_cfg = '0;
@@ -1244,6 +1331,9 @@ module tb;
     test_same_value_cancel();
     test_release_cycle();
     test_boundary_changes();
+    test_change_after_long_frame();
+    test_hold_across_change_and_step();
+    test_replace_after_step_back();
     if (!short_run) test_long_entries();
     test_steps_long_entries();
     if (!short_run) test_full_list();
