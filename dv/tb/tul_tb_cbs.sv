@@ -146,7 +146,7 @@ module tul_tb_cbs
 
   // 32f, 16f and 8f bits exactly, 3.2f rounded to the nearest 2^-20 bit
   function automatic longint increment(input int class_index, input int rate);
-    if (rate == 0) return ((longint'(slope[class_index]) * 16 + 2) / 5) * 10;
+    if (rate == 0) return ((longint'(slope[class_index]) * 32 + 5) / 10) * 10;
     return longint'(slope[class_index]) * longint'(units_per_cycle(rate)) * 8;
   endfunction
 
