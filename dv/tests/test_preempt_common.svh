@@ -134,6 +134,7 @@ int unsigned list_ctrl [16];
 int unsigned list_interval [16];
 int          list_length;
 longint      preempt_change_ns;
+longint      preempt_request_ns;
 
 function automatic void list_entry(input int index, input int operation, input int gates,
                                    input int unsigned interval_ns);
@@ -155,6 +156,7 @@ task automatic list_install(input int unsigned cycle_ns);
   apb_write(RegAdminBaseNsec, 32'd0);
   apb_write(RegAdminBaseSecLo, 32'd0);
   apb_write(RegAdminBaseSecHi, 32'd0);
+  preempt_request_ns = longint'(ptp_ns_now());
   apb_write(RegGateCtrl, 32'd3);
 
   // The change time is final once compilation is done, well inside 2,000 cycles for a short list
@@ -176,6 +178,19 @@ task automatic wait_until_ns_bounded(input longint at_ns, input int timeout_cycl
     waited++;
   end
   if (waited >= timeout_cycles) tb_error($sformatf("time %0d ns not reached", at_ns));
+endtask
+
+// The gate model takes the change time only from a read made after the longest compilation
+// (66 us), so the tests read it once more when that has passed.
+task automatic list_confirm();
+  logic [31:0] low;
+  logic [31:0] high;
+  wait_until_ns_bounded(preempt_request_ns + 67000, 100000);
+  read_register(16'h007C, low);
+  read_register(16'h0080, high);
+  if (longint'({high, low}) != preempt_change_ns)
+    tb_error($sformatf("CHANGE_TIME reads %0d ns, earlier %0d ns", longint'({high, low}),
+                       preempt_change_ns));
 endtask
 
 // Time of day at a past or present cycle; the tests that use it never step the time

@@ -16,6 +16,7 @@ task automatic test_preempt_gate_never_reopens();
   list_entry(0, OpSetGates, 8'hFF, CycleNs);
   list_install(CycleNs);
   wait_until_ns_bounded(preempt_change_ns + 1000, 100000);
+  list_confirm();
 
   // Class 1 is cut by a short express frame, and four long ones keep its remainder waiting
   // while the new list, which closes class 1 in every entry, is requested and takes over.
@@ -39,6 +40,10 @@ task automatic test_preempt_gate_never_reopens();
     wait_fate(tag, FateLeft, 100000);
   end
   expect_equal("remainders abandoned at the encoder", u_mac.abandoned_count - abandoned, 1);
+  list_confirm();
+  wait_settled();
+  expect_read(class_register(PreemptClass, RegDropRemainder), 32'd1, "DROP_REMAINDER of class 1");
+  expect_read(class_register(0, RegDropRemainder), 32'd0, "DROP_REMAINDER of class 0");
   if (fragment_index(long_tag, 0, from) < 0) tb_error("the class 1 frame never started");
   apb_write(RegGateCtrl, 32'd0);
   finish_test();

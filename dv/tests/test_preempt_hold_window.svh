@@ -62,6 +62,7 @@ task automatic hold_window_at(input int rate);
     end
   end
 
+  list_confirm();
   apb_write(RegGateCtrl, 32'd0);
   wait_drain(200000);
 endtask
