@@ -136,28 +136,19 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Features not built yet:
 
-- Preemption is tested only in its unit testbench, with stand-ins for selection inputs, the gate
-  engine and the read channels. No top-level preemption test exists yet, and the encoder model
-  still expects `tx_final_o` to be held through a fragment, while the specification now gives it
-  on the last word only. The Murphi model of the fragment stream exists, and the model of the
-  controller pipeline does not.
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
   bytes it was planned with.
-- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
-  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
-  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
-  fragment stream exists, and the model of the controller pipeline does not.
-- Eight of the ten top-level preemption tests (`preempt_*`) fail and are listed in
+- Six of the ten top-level preemption tests (`preempt_*`) fail and are listed in
   `dv/tests/known_failing.list`. The shaper assertion `FragmentAfterWire` stops every run in which a
-  remainder starts after an express frame, a preemptable frame starts one cycle later than the
-  specification allows after a remainder, and the reference model does not cover the gate list,
-  which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
+  long remainder starts after an express frame (the cut fragment is still charged for the bytes
+  it was planned with), and after the last word of a preempted frame the
+  next preemptable frame is sampled one cycle later than the specification allows, so the port
+  idles for a cycle and a lower class can go first.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
 - A head frame that cannot fit the longest window of its class is not dropped, because the
   compiler does not record the longest window yet, so one such frame still blocks its class.
-- The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
   through `tul_enqueue` and back has 75 ps of slack there and is likely to fail once wires are
