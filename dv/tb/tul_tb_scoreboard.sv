@@ -45,7 +45,7 @@ package tul_tb_scoreboard_pkg;
   // An express frame may pass a preemptable class, and any class with a preempted frame pending
   function automatic bit express_passes(input int waiting);
     return ev_tx_express && preempt_en && mac_verified_now &&
-           (class_mode[waiting][4] || waiting == mac_open_class);
+           (tul_tb_model_pkg::class_mode[waiting][4] || waiting == mac_open_class);
   endfunction
 
   // A whole frame whose final word was transferred in this cycle

@@ -139,11 +139,11 @@ Features not built yet:
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
   bytes it was planned with.
 - Six of the ten top-level preemption tests (`preempt_*`) fail and are listed in
-  `dv/tests/known_failing.list`. The shaper assertion `FragmentAfterWire` stops every run in which a
-  long remainder starts after an express frame (the cut fragment is still charged for the bytes
-  it was planned with), and after the last word of a preempted frame the
-  next preemptable frame is sampled one cycle later than the specification allows, so the port
-  idles for a cycle and a lower class can go first.
+  `dv/tests/known_failing.list`. The shaper assertion `FragmentAfterWire` stops every run in which
+  a long remainder starts after an express frame, because the cut fragment is still charged for
+  the bytes it was planned with. After the last word of a preempted frame, the next preemptable
+  frame is sampled one cycle later than the specification allows, so the port idles for a cycle
+  and a lower class can go first.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
