@@ -346,7 +346,9 @@ Preemption tests
 
 These tests run with ``PREEMPT_EN`` set and ``mac_verified_i`` high unless a row says otherwise.
 Class 1 is the preemptable class and class 6 the express class. A test that uses the gate list
-installs it with a base time of 0 and reads the change time back.
+installs it with a base time of 0 and reads the change time back, once to plan its traffic and
+once more after 66 us, because the gate model only takes a change time read after the longest
+compilation.
 
 .. list-table::
    :header-rows: 1
@@ -407,8 +409,8 @@ installs it with a base time of 0 and reads the change time back.
      - At 1 Gb/s, gated class 1 is preempted just before a list change that closes it in every
        entry, while express frames hold the wire across the change. Gated classes 0 and 2 then
        send six frames.
-     - The remainder is abandoned once, its frame is discarded and its cells return, and every
-       class 0 and 2 frame leaves.
+     - The remainder is abandoned once, its frame is discarded, its cells return and
+       ``DROP_REMAINDER`` of class 1 reads 1, and every class 0 and 2 frame leaves.
      - Preemption
    * - ``preempt_express_blocking``
      - At every rate and ``ADD_FRAG_SIZE``, a backlog of uncuttable frames of 119 + 64 x
