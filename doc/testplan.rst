@@ -273,7 +273,7 @@ so the bandwidth test runs 10,000 frames.
      - rule
    * - ``cbs_bandwidth``
      - Classes 6, 5 and 4 in CBS at 0.25, 0.15 and 0.10, strict classes 1 and 0 below them, all
-       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (1,000 on Icarus).
+       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (2,500 on Icarus).
      - The share of each CBS class within 0.1% of its idle slope, no class starved in the window,
        the credit monitor active throughout.
      - Credit-based shaper and CQF
@@ -498,6 +498,12 @@ These tests wait for their features and are kept out of the regression until the
   fragment counts, resumption before any other preemptable frame, and express frames blocking
   preemptable ones under hold
 - time steps inside the lead, which cancel a planned start
+- a preemptable frame of class 1 sampled one or two cycles before class 2's frame is cut for an
+  express frame: class 2's remainder leaves before any class 1 frame
+- a frame of one class starting or cancelled (``tx_ready_i`` low) while the next frame of that class
+  waits: each reservation takes the frame then at the head, and no frame leaves twice
+- head drop: a frame longer than every window of its class at the current rate is counted as
+  ``DropNoWindow`` and never leaves, and the frames behind it leave; the same after a rate drop
 
 Readings of the specification
 -----------------------------
@@ -525,8 +531,9 @@ Where the specification leaves a detail open, the monitors and tests take this r
   within 12 cycles of that word.
 - The credit monitor checks hiCredit only where the interference that the specification assumes
   holds. A class in strict, gated or CQF mode above a CBS class that has sent a frame since the
-  last reset leaves hiCredit of that class unchecked, and so do refused first words at the
-  transmit port until the credit of the class falls back to 0.
+  last reset leaves hiCredit of that class unchecked. So do refused first words at the transmit
+  port, and a rate change while a fragment of the class is still charged at the old rate, until
+  the credit of the class falls back to 0.
 - A CLASS_MODE or IDLE_SLOPE write takes effect in the shaper in the first cycle with no fragment
   of the class starting or owing charge. A frame that starts within 64 cycles of the change is not
   judged by the start check, and the credit bounds are not judged in that time.

@@ -123,6 +123,7 @@ endfunction
 `include "test_config_errors.svh"
 `include "test_reset_cbs_traffic.svh"
 `include "test_config_drop_nowindow.svh"
+`include "test_config_list_locked.svh"
 `include "test_preempt_common.svh"
 `include "test_preempt_cut_sizes.svh"
 `include "test_preempt_verified_drop.svh"
@@ -134,6 +135,10 @@ endfunction
 `include "test_preempt_gate_never_reopens.svh"
 `include "test_preempt_express_blocking.svh"
 `include "test_preempt_random.svh"
+`include "test_gate_base_past.svh"
+`include "test_gate_copyback.svh"
+`include "test_gate_last_entry_cut.svh"
+`include "test_gate_reset_mid.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -183,6 +188,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(config_errors)
 `TUL_TEST_PROCESS(reset_cbs_traffic)
 `TUL_TEST_PROCESS(config_drop_nowindow)
+`TUL_TEST_PROCESS(config_list_locked)
 `TUL_TEST_PROCESS(preempt_cut_sizes)
 `TUL_TEST_PROCESS(preempt_verified_drop)
 `TUL_TEST_PROCESS(preempt_status_change)
@@ -193,6 +199,10 @@ bit   test_done;
 `TUL_TEST_PROCESS(preempt_gate_never_reopens)
 `TUL_TEST_PROCESS(preempt_express_blocking)
 `TUL_TEST_PROCESS(preempt_random)
+`TUL_TEST_PROCESS(gate_base_past)
+`TUL_TEST_PROCESS(gate_copyback)
+`TUL_TEST_PROCESS(gate_last_entry_cut)
+`TUL_TEST_PROCESS(gate_reset_mid)
 
 task automatic run_test(input string name);
   -> test_start;
