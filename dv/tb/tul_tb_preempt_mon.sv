@@ -48,7 +48,7 @@ module tul_tb_preempt_mon
   int unsigned express_cuts;     // cuts followed by their express frame
   int unsigned hold_cuts;
   int unsigned start_checks;     // preemptable starts judged for hold and express precedence
-  int unsigned hold_blocked;     // preemptable starts judged while a hold was known
+  int unsigned hold_blocked;     // preemptable starts whose hold state was known
 
   // CONFIGURATION SEEN AT APB
   bit          preempt_enable;
