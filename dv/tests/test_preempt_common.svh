@@ -55,9 +55,11 @@ endfunction
 function automatic string fragment_sizes(input int unsigned tag, input int from);
   string sizes;
   sizes = "";
+  // Icarus loses the string in a conditional expression, so this is an if
   for (int k = from; k < frag_total(); k++) begin
-    if (frag_tag(k) == tag) sizes = (sizes == "") ? $sformatf("%0d", frag_bytes(k))
-                                                  : $sformatf("%s %0d", sizes, frag_bytes(k));
+    if (frag_tag(k) != tag) continue;
+    if (sizes == "") sizes = $sformatf("%0d", frag_bytes(k));
+    else sizes = {sizes, $sformatf(" %0d", frag_bytes(k))};
   end
   return sizes;
 endfunction
