@@ -415,7 +415,7 @@ compilation.
    * - ``preempt_express_blocking``
      - At every rate and ``ADD_FRAG_SIZE``, a backlog of uncuttable frames of 119 + 64 x
        ``ADD_FRAG_SIZE`` bytes and then of 1000-byte frames, with 60-byte express frames placed at
-       chosen phases of a preemptable start.
+       chosen phases of a preemptable start. Icarus runs 10 and 5 Gb/s only.
      - The worst wait behind uncuttable frames equals the bound and the worst wait behind
        cuttable frames does not exceed it. Prints ``MEASURED express_blocking`` per rate and
        ``ADD_FRAG_SIZE``.

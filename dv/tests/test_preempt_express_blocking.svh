@@ -121,9 +121,11 @@ task automatic blocking_at(input int rate, input int add_frag);
 endtask
 
 task automatic test_preempt_express_blocking();
+  int lowest_rate;
   tb_set_budget(4000000);
+  if (!$value$plusargs("lowest_rate=%d", lowest_rate)) lowest_rate = 0;
   set_mode_preemptable(PreemptClass, ModeStrict, 1'b1);
-  for (int rate = 3; rate >= 0; rate--)
+  for (int rate = 3; rate >= lowest_rate; rate--)
     for (int add_frag = 0; add_frag < 4; add_frag++) blocking_at(rate, add_frag);
   finish_test();
 endtask
