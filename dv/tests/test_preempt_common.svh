@@ -87,6 +87,7 @@ task automatic expect_sizes(input string what, input int unsigned tag, input int
                             input string expected);
   string seen;
   seen = fragment_sizes(tag, from);
+  if (expected == "") tb_error($sformatf("%s: no fragment sizes expected", what));
   if (seen != expected)
     tb_error($sformatf("%s: fragments \"%s\", expected \"%s\"", what, seen, expected));
 endtask

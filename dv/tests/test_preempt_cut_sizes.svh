@@ -37,8 +37,8 @@ task automatic test_preempt_cut_sizes();
         preempt_tag = fabric_frame(PreemptClass, length, $urandom);
         express_tag = fabric_frame(ExpressClass, 60, $urandom);
         wait_drain(200000);
-        expected = (k == 0) ? $sformatf("%0d", length)
-                            : $sformatf("%0d %0d", first, length - first);
+        if (k == 0) expected = $sformatf("%0d", length);
+        else expected = $sformatf("%0d %0d", first, length - first);
         expect_sizes($sformatf("rate %0d ADD_FRAG_SIZE %0d length %0d", rate, add_frag, length),
                      preempt_tag, from, expected);
 
