@@ -54,7 +54,7 @@ module tul_tb_preempt_sva
     logic [BytesWidth+2:0] wire_bytes;
     wire_bytes = (BytesWidth + 3)'(bytes) + (BytesWidth + 3)'(OverheadBytes);
     case (rate)
-      Rate10G: return count_t'((wire_bytes + 2'd3) >> 2);
+      Rate10G: return count_t'((wire_bytes + (BytesWidth + 3)'(3)) >> 2);
       Rate5G:  return count_t'((wire_bytes + 1'b1) >> 1);
       Rate2G5: return count_t'(wire_bytes);
       default: return count_t'(((wire_bytes << 2) + wire_bytes + 1'b1) >> 1);

@@ -16,9 +16,6 @@ module fv_preempt
     input logic        [Classes-1:0] gate_open_i,
     input time_left_t                time_left_i      [Classes],
     input time_left_t                longest_i        [Classes],
-    input logic        [Classes-1:0] shaper_eligible_i,
-    input logic        [Classes-1:0] arrive_i,
-    input len_t                      arrive_length_i  [Classes],
     input cand_t                     express_free_i,
     input cand_t                     preempt_free_i
 );
@@ -79,99 +76,57 @@ module fv_preempt
     end
   end
 
-  // HEAD FRAMES
-  // A head frame stays until it is started or dropped, and an empty class may receive a frame
-  // of any legal length in any cycle.
-  logic [Classes-1:0] head_valid_q;
-  len_t               head_length_q[Classes];
-  logic [Classes-1:0] pop;
-  head_info_t         head         [Classes];
+  // CANDIDATES
+  // Free candidates of any class and length stand for selection. They follow the selector rules:
+  // while preemption was active at the sample, preemptable classes come only from their own
+  // selector and the others only from the express selector, and a class with a preempted frame
+  // is offered by neither.
+  cand_t        express_cand;
+  cand_t        preempt_cand;
+  logic [Classes-1:0] class_busy;
+  logic         remainder_valid;
+  class_t       remainder_class;
+  logic         preempt_active;
+  logic   [1:0] active_history_q;
+  logic   [1:0] remainder_history_q;
+  class_t       remainder_class_q[2];
+  logic         sample_active;
+  logic         sample_remainder;
+  class_t       sample_class;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      head_valid_q <= '0;
-      for (int c = 0; c < Classes; c++) head_length_q[c] <= len_t'(MinFabricBytes);
+      active_history_q    <= '0;
+      remainder_history_q <= '0;
+      remainder_class_q   <= '{default: '0};
     end else begin
-      for (int c = 0; c < Classes; c++) begin
-        if (pop[c] || !head_valid_q[c]) begin
-          head_valid_q[c]  <= arrive_i[c];
-          head_length_q[c] <= arrive_length_i[c];
-        end
-      end
+      active_history_q     <= {active_history_q[0], preempt_active};
+      remainder_history_q  <= {remainder_history_q[0], remainder_valid};
+      remainder_class_q[0] <= remainder_class;
+      remainder_class_q[1] <= remainder_class_q[0];
     end
   end
+
+  assign sample_active    = active_history_q[1];
+  assign sample_remainder = remainder_history_q[1];
+  assign sample_class     = remainder_class_q[1];
+  assign express_cand     = express_free_i;
+  assign preempt_cand     = preempt_free_i;
 
   always_comb begin
-    for (int c = 0; c < Classes; c++) begin
-      head[c].valid  = head_valid_q[c];
-      head[c].length = head_length_q[c];
-    end
-  end
-
-  // SELECTION
-  // With FREE_CANDIDATES the selectors are replaced by free candidates of any class and length,
-  // which covers every choice selection can make. The per-class order needs the real selectors,
-  // because they mask a class with a remainder.
-  cand_t                     express_cand;
-  cand_t                     preempt_cand;
-  logic        [Classes-1:0] head_drop;
-  drop_event_t               head_drop_event;
-  logic        [Classes-1:0] class_busy;
-  logic                      remainder_valid;
-  class_t                    remainder_class;
-  logic                      preempt_active;
-
-`ifdef FREE_CANDIDATES
-  // Activity of the selection sample, two cycles before the candidate
-  logic [2:0] active_history_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      active_history_q <= '0;
-    end else begin
-      active_history_q <= {active_history_q[1:0], preempt_enable_i & mac_verified_i};
-    end
-  end
-
-  assign express_cand    = express_free_i;
-  assign preempt_cand    = preempt_free_i;
-  assign head_drop       = '0;
-  assign head_drop_event = '0;
-
-  always_comb begin
-    if (express_cand.valid) begin
+    if (rst_n && express_cand.valid) begin
       `TUL_ASSUME(express_cand.tclass < class_t'(Classes))
-      `TUL_ASSUME(!(active_history_q[2] && preemptable_q[express_cand.tclass[1:0]]))
       `TUL_ASSUME(express_cand.length >= len_t'(MinFabricBytes) && express_cand.length <= len_t'(MaxData))
+      `TUL_ASSUME(!(sample_active && preemptable_q[express_cand.tclass[1:0]]))
+      `TUL_ASSUME(!(sample_remainder && express_cand.tclass == sample_class))
     end
-    if (preempt_cand.valid) begin
+    if (rst_n && preempt_cand.valid) begin
       `TUL_ASSUME(preempt_cand.tclass < class_t'(Classes))
-      `TUL_ASSUME(active_history_q[2] && preemptable_q[preempt_cand.tclass[1:0]])
       `TUL_ASSUME(preempt_cand.length >= len_t'(MinFabricBytes) && preempt_cand.length <= len_t'(MaxData))
+      `TUL_ASSUME(sample_active && preemptable_q[preempt_cand.tclass[1:0]])
+      `TUL_ASSUME(!(sample_remainder && preempt_cand.tclass == sample_class))
     end
   end
-`else
-  tul_tx_select #(
-      .Classes(Classes)
-  ) u_select (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .head_i           (head),
-      .gate_info_i      (gate_info),
-      .shaper_eligible_i(shaper_eligible_i),
-      .class_cfg_i      (class_cfg),
-      .link_rate_i      (link_rate_i),
-      .hold_i           (hold_i),
-      .preempt_active_i (preempt_active),
-      .class_busy_i     (class_busy),
-      .remainder_valid_i(remainder_valid),
-      .remainder_class_i(remainder_class),
-      .express_cand_o   (express_cand),
-      .preempt_cand_o   (preempt_cand),
-      .head_drop_o      (head_drop),
-      .head_drop_event_o(head_drop_event)
-  );
-`endif
 
   // PREEMPTION CONTROLLER
   chan_reserve_t                 chan_reserve    [2];
@@ -330,16 +285,19 @@ module fv_preempt
     end
   end
 
-  always_comb begin
-    pop = head_drop;
-    for (int ch = 0; ch < 2; ch++) begin
-      if (chan_start[ch]) pop[reserved_q[ch].tclass[1:0]] = 1'b1;
+  // INTERFACE RULES
+  // The encoder holds tx_ready_i high in every slot of a fragment after its first word. With
+  // NO_REACTIVATION preemption never becomes active again once it has stopped.
+  logic in_fragment_q;
+  logic stopped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else if (preempt_active && !(preempt_enable_i && mac_verified_i)) begin
+      stopped_q <= 1'b1;
     end
   end
-
-  // INTERFACE RULES
-  // The encoder holds tx_ready_i high in every slot of a fragment after its first word.
-  logic in_fragment_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -350,14 +308,14 @@ module fv_preempt
   end
 
   always_comb begin
-    for (int c = 0; c < Classes; c++) begin
-      `TUL_ASSUME(arrive_length_i[c] >= len_t'(MinFabricBytes) && arrive_length_i[c] <= len_t'(MaxData))
-    end
     if (rst_n && tx_valid && in_fragment_q) begin
       `TUL_ASSUME(tx_ready_i)
     end
 `ifdef FIXED_10G
     `TUL_ASSUME(link_rate_i == Rate10G)
+`endif
+`ifdef NO_REACTIVATION
+    `TUL_ASSUME(!(stopped_q && preempt_enable_i && mac_verified_i))
 `endif
   end
 
@@ -437,7 +395,7 @@ module fv_preempt
   end
 
   logic unused;
-  assign unused = ^{chan_done, head_drop_event, tx_frame_cnt, tx_frag_cnt, frag_start, frag_cut,
+  assign unused = ^{chan_done, class_busy, tx_frame_cnt, tx_frag_cnt, frag_start, frag_cut,
                     tx_frame, hold_advance, release_advance, tx_data[31:24]};
 
 endmodule

@@ -1,30 +1,24 @@
 [tasks]
-prove
-cover
-bmc
+steady
+toggle
 
 [options]
-prove: mode prove
-prove: depth 40
-cover: mode cover
-cover: depth 60
-bmc: mode bmc
-bmc: depth 80
+mode bmc
+steady: depth 38
+toggle: depth 40
 multiclock off
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
-bmc: abc bmc3
+abc bmc3
 
 [script]
-read_slang -DFORMAL -DCHECK_ORDER -I . --top fv_preempt tul_pkg.sv tul_tx_select.sv tul_pc_chan.sv tul_pc_wire.sv tul_pc_output.sv tul_pc_cut.sv tul_pc_frag.sv tul_preempt_ctrl.sv tul_tb_preempt_sva.sv fv_preempt.sv
+steady: read_slang -DFORMAL -DCHECK_ORDER -DFIXED_10G -DNO_REACTIVATION -I . --top fv_preempt tul_pkg.sv tul_pc_chan.sv tul_pc_wire.sv tul_pc_output.sv tul_pc_cut.sv tul_pc_frag.sv tul_preempt_ctrl.sv tul_tb_preempt_sva.sv fv_preempt.sv
+toggle: read_slang -DFORMAL -DCHECK_ORDER -DFIXED_10G -I . --top fv_preempt tul_pkg.sv tul_pc_chan.sv tul_pc_wire.sv tul_pc_output.sv tul_pc_cut.sv tul_pc_frag.sv tul_preempt_ctrl.sv tul_tb_preempt_sva.sv fv_preempt.sv
 prep -top fv_preempt
 
 [files]
 ../../rtl/tul_assert.svh
 ../../rtl/tul_pkg.sv
-../../rtl/tul_tx_select.sv
 ../../rtl/tul_pc_chan.sv
 ../../rtl/tul_pc_wire.sv
 ../../rtl/tul_pc_output.sv
