@@ -99,7 +99,7 @@ module tul_tb_preempt_sva
   logic       [1:0] add_frag_size;
   len_t             frame_length;
 
-  assign rate          = first_word ? link_rate_i : rate_q;
+  assign rate          = link_rate_e'(first_word ? link_rate_i : rate_q);
   assign add_frag_size = first_word ? add_frag_size_i : add_frag_size_q;
   assign frame_length  = (first_word && tx_start_i && !tx_express_i) ? frame_length_i :
       frame_length_q;

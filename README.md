@@ -193,6 +193,15 @@ Deviations and weaknesses:
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
   with the class empty or the gate list disabled.
+- The preemption proofs in `formal/preempt` (minimum fragment size, express progress and
+  per-class order) are bounded, at 10 Gb/s only, and cover the first frames after reset. The final
+  fragment of a cut frame lies beyond their depth and is checked only by the same properties bound
+  as assertions into the Verilator builds.
+- Per-class order can break when preemption stops and becomes active again while a preemptable
+  frame is on the wire. Selection offers the class's next frame as express in the inactive sample,
+  and when that candidate or another express frame cuts the frame on the wire, the next frame is
+  reserved on the freed wire and starts ahead of the remainder. The order proof finds this at step
+  36 and fails (`make formal`).
 - Only the lower credit bound is proved. The upper bound rests on the interference that the
   specification assumes and is not proved or checked by a unit test.
 - If a pending change is cancelled or disarmed within about 6 cycles before a cycle boundary that

@@ -1,0 +1,67 @@
+# Preemption proofs
+
+The harness `fv_preempt.sv` places `tul_preempt_ctrl` at four classes between free candidates and
+a model of the two read channels, and checks the transmit port with `tul_tb_preempt_sva`. The same
+checker is bound into every `tul_preempt_ctrl` of the Verilator builds, where its properties run as
+concurrent assertions. In the proofs every channel word carries its class, its index in the frame
+and the frame length, so the checks read them at the port rather than inside the controller.
+
+## Properties
+
+| proof | property | assertions |
+| --- | --- | --- |
+| `preempt_fragment_size` | A non-final preemptable fragment carries at least 60 + 64 x addFragSize data bytes, the final fragment of a cut frame at least 60, and a cut frame has at least 120 + 64 x addFragSize bytes. | `FragmentMinimum`, `FinalFragmentMinimum`, `ShortFrameUncut` |
+| `preempt_express_progress` | A preemptable fragment that is on the wire when an express frame becomes eligible leaves the wire within the express blocking bound. | `ExpressProgress`, `ExpressProgressLastWord` |
+| `preempt_order` | No frame of a class starts while an earlier frame of that class is preempted, every continuation belongs to an open frame of its class, and the words of a class leave in index order. | `ClassOvertake`, `ContinuationOrphan`, word index checks in the harness |
+
+The yield is armed in cycle c, the first cycle after the first word of a preemptable fragment in
+which the express candidate (from the sample of cycle c - 2) is valid and preemption is active. A
+fragment of D data bytes with port time S holds the wire until S + ceil((D + 24) x 10 / u). The
+proof requires this to be no later than c + B, where B = W - 1 is the express blocking bound of the
+interface specification and W = ceil((143 + 64 x addFragSize) x 10 / u). At 10 Gb/s B is 35, 51,
+67 and 83 cycles for addFragSize 0 to 3. The specification counts B from the release instant,
+which is 10 cycles after c, so for a fragment already on the wire this check is the stricter one.
+The last word must also come no later than c + B - 1, which turns a fragment that never ends into
+a failure within the depth.
+
+## Assumptions
+
+- Reset is held for two cycles. Every other input is free in every cycle unless listed here.
+- The encoder holds `tx_ready_i` high in every slot of a fragment after its first word.
+- Candidates stand for both selectors and may carry any class and any length from 60 to 2,044
+  bytes. While preemption was active at the sample, a preemptable class comes only as a
+  preemptable candidate and any other class only as an express candidate. A class with a
+  preempted frame at the sample is offered by neither.
+- addFragSize and the `PREEMPTABLE` bits are picked by the solver and then held. A status change
+  is therefore not covered.
+- The link rate is fixed at 10 Gb/s in all three proofs. At the lower rates a minimum fragment
+  takes 30 to 150 cycles, which the depths below do not reach.
+- A channel presents the words of a reserved frame from the cycle after its reservation pulse.
+  The slower delivery that the buffer manager may take is not covered.
+
+## Results
+
+All runs use `abc bmc3`. The times were measured on a shared machine with about 20 processes
+competing for 8 cores.
+
+| proof | task | depth | result | time |
+| --- | --- | ---: | --- | ---: |
+| `preempt_fragment_size` | | 50 | pass | |
+| `preempt_express_progress` | | 50 | pass | |
+| `preempt_order` | `steady` | 38 | pass | |
+| `preempt_order` | `toggle` | 40 | fails at step 36 | 6 min |
+
+The proofs are bounded and cover only the first frames after reset. The earliest preemptable first
+word is presented at step 15, so a depth of 50 covers the first cut (the cut fragment ends at step
+29 at the earliest) and a yield armed up to about step 15 before the end of the run. The final
+fragment of a cut frame ends at step 57 at the earliest, so `FinalFragmentMinimum` is checked in
+simulation only. `abc pdr` ran for about ten minutes on the fragment size proof without a result,
+and k-induction was not tried.
+
+The `toggle` task of the order proof finds a real case. A preemptable frame of class 0 is on the
+wire when preemption stops and then becomes active again (in the trace `CTRL.PREEMPT_EN` is low in
+one cycle). Selection sampled class 0 while preemption was inactive, so its next frame arrives at
+the controller as an express candidate two cycles later. By then preemption is active again, an
+express frame of class 1 cuts the class 0 frame, and the class 0 candidate is reserved on the wire
+that the cut frees. It starts at step 36 while the class 0 remainder is still waiting. The `steady`
+task excludes only this pattern, by keeping preemption inactive once it has stopped.
