@@ -205,6 +205,17 @@ Deviations and weaknesses:
   still running as well. The lower bound is asserted in the shaper unit testbench instead.
 - The upper credit bound rests on the interference that the specification assumes and is not
   proved or checked by a unit test.
+- The preemption proofs in `formal/preempt` (minimum fragment size, express progress and
+  per-class order) are bounded, at 10 Gb/s only, and cover the first frames after reset. The final
+  fragment of a cut frame lies beyond their depth and is checked only by the same properties bound
+  as assertions into the Verilator builds.
+- Per-class order can break when preemption stops and becomes active again while a preemptable
+  frame is on the wire. Selection offers the class's next frame as express in the inactive sample,
+  and when that candidate or another express frame cuts the frame on the wire, the next frame is
+  reserved on the freed wire and starts ahead of the remainder. The order proof finds this at step
+  36 and fails (`make formal`).
+- Only the lower credit bound is proved. The upper bound rests on the interference that the
+  specification assumes and is not proved or checked by a unit test.
 - `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it
   the Icarus run of the gate engine unit testbench. That run now uses a shorter sequence
   (`+short`, described in the design notes) and took between 2 and 4 minutes with its build,
