@@ -158,12 +158,12 @@ its chain, so each depth covers several overlapping frame lifetimes.
      - the counters sum to 512, the free pool holds the free count plus the waiting requests, and
        each class's held count equals a count kept from the port traffic alone
      - 14 cycles
-     - 15 minutes
+     - 15 to 18 minutes
    * - class order
      - of two consecutive frames of one class, picked at their commit, the second never leaves
        its queue (start or head drop) before the first
      - 20 cycles
-     - 11 minutes
+     - 11 to 20 minutes
 
 Run times are wall-clock times of the bounded task on a shared 8-core machine, and each proof also
 has a cover task that reaches an abort, a head drop, a done, a discard and a cancel within its
