@@ -325,9 +325,9 @@ cycles a second.
    * - lock release cycle
      - entry 0 of 32 ns right after the swap, a write refused in R - 1 and accepted in R
    * - changes and cancels near a boundary
-     - a change that extends a cycle and one that truncates a cycle at an entry boundary, a cancel
-       1 to 8 cycles before the start of a truncated cycle (taken), a cancel early in an extended
-       cycle (taken) and 1 to 8 cycles before its own end (refused)
+     - a change that extends a cycle, changes that truncate a cycle at the end of entry 0 and
+       inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a
+       cancel early in an extended cycle (taken) and 1 to 8 cycles before its own end (refused)
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation
@@ -341,7 +341,7 @@ testbench. m025, m026 and m030 are proved equivalent by the scripts in ``mutants
 m026 use a miter over the change flow, the compiler and one shared time base, with the RAM grant
 and read data left free. For m026 a PDR proof first shows that the change time calculation never
 starts before the time base and the base time are ready, and the miter then holds by one-step
-induction. Each takes well under a minute.
+induction. On a loaded machine m025 took 35 s, m026 46 s and m030 90 s.
 
 Invariants
 ----------

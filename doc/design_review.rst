@@ -212,9 +212,9 @@ Review of the landed design
        force, and time left was too small for about 4 cycles.
      - high
      - A cancel drops the cut of the next cycle and an extension of the running cycle at once.
-     - Gate engine unit testbench (cancel 1 to 8 cycles before the boundary of a truncated cycle,
-       gates and time left checked every cycle). The top-level gate accuracy check is not written
-       yet.
+     - Gate engine unit testbench (cancel 1 to 8 cycles before a cycle that the change cuts inside
+       entry 0, gates and time left checked every cycle). With the old next-cycle plan the time left
+       of entry 0 is 1,000 ns short. No top-level gate accuracy check of this case is written yet.
    * - L3
      - Rewriting an admin register with its own value did not cancel a pending change.
      - medium
