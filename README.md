@@ -145,12 +145,6 @@ Features not built yet:
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
   bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
   remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
-- Four of the ten top-level preemption tests (`preempt_ready_low`, `preempt_hold_window`,
-  `preempt_express_blocking` and `preempt_random`) fail and are listed in
-  `dv/tests/known_failing.list`. After the last word of a preempted frame its class is sampled
-  again one cycle later than the test plan reads the specification, so the port idles for a cycle
-  and a lower preemptable class can go first. The express blocking figures above come from the
-  same run and meet the target.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
   and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
   targets are not measured, and no top-level test exists for the review cases that need them.
