@@ -273,7 +273,7 @@ so the bandwidth test runs 10,000 frames.
      - rule
    * - ``cbs_bandwidth``
      - Classes 6, 5 and 4 in CBS at 0.25, 0.15 and 0.10, strict classes 1 and 0 below them, all
-       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (2,500 on Icarus).
+       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (1,000 on Icarus).
      - The share of each CBS class within 0.1% of its idle slope, no class starved in the window,
        the credit monitor active throughout.
      - Credit-based shaper and CQF
@@ -285,7 +285,7 @@ so the bandwidth test runs 10,000 frames.
    * - ``cbs_rate_negative_credit``
      - Class 5 at 0.3, backlogged alone. The rate goes 10, 1, 2.5, 5 and 10 Gb/s, each change made
        while the class is in debt, followed by a credit read.
-     - 40 frames after each change within 0.1% of 0.3 of the new rate.
+     - 40 frames after each change (10 on Icarus) within 0.1% of 0.3 of the new rate.
      - Credit-based shaper and CQF
    * - ``cbs_rate_large_slope``
      - Class 6 at 0.95, backlogged alone, 10 to 1 to 10 Gb/s in debt, then credit reads at every

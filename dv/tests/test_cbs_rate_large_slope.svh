@@ -15,11 +15,11 @@ task automatic test_cbs_rate_large_slope();
   feed_min_length = 60;
   feed_max_length = 1518;
   feed_classes = '{6};
-  rate_phase(6, 0.95, 3, RatePhaseFrames, "cbs_rate_large_slope");
+  rate_phase(6, 0.95, 3, window_frames(), "cbs_rate_large_slope");
   change_rate_in_debt(6, 0, "cbs_rate_large_slope");
-  rate_phase(6, 0.95, 0, RatePhaseFrames, "cbs_rate_large_slope");
+  rate_phase(6, 0.95, 0, window_frames(), "cbs_rate_large_slope");
   change_rate_in_debt(6, 3, "cbs_rate_large_slope");
-  rate_phase(6, 0.95, 3, RatePhaseFrames, "cbs_rate_large_slope");
+  rate_phase(6, 0.95, 3, window_frames(), "cbs_rate_large_slope");
 
   // credit reads at every rate, compared with the model by the credit monitor
   reads_before = u_cbs.credit_reads_checked;

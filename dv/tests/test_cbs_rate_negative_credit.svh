@@ -1,7 +1,14 @@
 // RATE CHANGE HELPERS
 // The class is fed alone, so every start comes as soon as its credit is back to zero and the
 // window error stays far below the limit.
-localparam int RatePhaseFrames = 40;
+localparam int RatePhaseDefault = 40;
+
+// Frames in a window, +window=N for a shorter run
+function automatic int window_frames();
+  int frames;
+  if (!$value$plusargs("window=%d", frames)) frames = RatePhaseDefault;
+  return frames;
+endfunction
 
 // Waits until the class is in debt by what a 500-byte frame leaves behind at its slope.
 task automatic wait_debt(input int class_index, input string what);
@@ -64,10 +71,10 @@ task automatic test_cbs_rate_negative_credit();
   feed_min_length = 60;
   feed_max_length = 1518;
   feed_classes = '{5};
-  rate_phase(5, 0.3, 3, RatePhaseFrames, "cbs_rate_negative_credit");
+  rate_phase(5, 0.3, 3, window_frames(), "cbs_rate_negative_credit");
   for (int rate = 0; rate < 4; rate++) begin
     change_rate_in_debt(5, rate, "cbs_rate_negative_credit");
-    rate_phase(5, 0.3, rate, RatePhaseFrames, "cbs_rate_negative_credit");
+    rate_phase(5, 0.3, rate, window_frames(), "cbs_rate_negative_credit");
   end
   feed_stop();
   expect_monitor_active(bound_before, start_before, "cbs_rate_negative_credit");

@@ -20,7 +20,7 @@ task automatic test_config_errors();
     expect_refused(1'b1, class_register(5, RegClassMode), 32'(mode), 4'b1111, 1'b1);
   expect_refused(1'b1, class_register(5, RegClassMode), 32'h0, 4'b0001, 1'b1);
   expect_refused(1'b1, class_register(5, RegIdleSlope), 32'h8_0000, 4'b0111, 1'b1);
-  rate_phase(5, 0.2, 3, RatePhaseFrames, "config_errors CBS after refused writes");
+  rate_phase(5, 0.2, 3, window_frames(), "config_errors CBS after refused writes");
   feed_stop();
   wait_drain(DrainTimeoutCycles);
 

@@ -15,17 +15,17 @@ task automatic test_mode_change_negative_credit();
   feed_classes = '{4};
   set_idle_slope(4, 0.25);
   write_class_mode(4, 1);
-  rate_phase(4, 0.25, 3, RatePhaseFrames, "mode_change_negative_credit CBS");
+  rate_phase(4, 0.25, 3, window_frames(), "mode_change_negative_credit CBS");
 
   // slope raised in debt
   wait_debt(4, "slope change");
   set_idle_slope(4, 0.4);
-  rate_phase(4, 0.4, 3, RatePhaseFrames, "mode_change_negative_credit slope 0.4");
+  rate_phase(4, 0.4, 3, window_frames(), "mode_change_negative_credit slope 0.4");
 
   // gated with CBS in debt keeps the credit
   wait_debt(4, "to gated with CBS");
   write_class_mode(4, 4);
-  rate_phase(4, 0.4, 3, RatePhaseFrames, "mode_change_negative_credit gated with CBS");
+  rate_phase(4, 0.4, 3, window_frames(), "mode_change_negative_credit gated with CBS");
 
   // strict in debt
   wait_debt(4, "to strict");

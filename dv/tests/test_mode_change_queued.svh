@@ -46,7 +46,7 @@ task automatic test_mode_change_queued();
   if (queue_count[4] < 2) tb_error("mode_change_queued: fewer than two frames queued at the change to CBS");
   write_class_mode(4, 1);
   expect_credit_zero(4, "entering CBS");
-  rate_phase(4, 0.25, 3, RatePhaseFrames, "mode_change_queued CBS");
+  rate_phase(4, 0.25, 3, window_frames(), "mode_change_queued CBS");
 
   // CBS to strict
   if (queue_count[4] < 2) tb_error("mode_change_queued: fewer than two frames queued at the change to strict");

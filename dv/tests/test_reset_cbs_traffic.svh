@@ -53,7 +53,7 @@ task automatic test_reset_cbs_traffic();
   // the slope written in the first cycle paces class 6
   write_class_mode(6, 1);
   feed_classes = '{6};
-  rate_phase(6, 0.4, 3, RatePhaseFrames, "reset_cbs_traffic");
+  rate_phase(6, 0.4, 3, window_frames(), "reset_cbs_traffic");
   feed_stop();
   write_class_mode(6, 0);
   finish_test();

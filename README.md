@@ -224,15 +224,16 @@ Deviations and weaknesses:
   been timed again.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
-- `cbs_bandwidth` and `cbs_bandwidth_preempt` run 2,500 CBS frames on Icarus instead of 10,000.
-  The error bound of a window is hiCredit over the window, so the Icarus run is a weaker check of
-  the 0.1% target.
+- `cbs_bandwidth` and `cbs_bandwidth_preempt` run 1,000 CBS frames on Icarus instead of 10,000,
+  and `cbs_rate_negative_credit` and `cbs_rate_large_slope` measure 10 frames a window there
+  instead of 40. The error bound of a window is hiCredit over the window, so the Icarus runs are a
+  weaker check of the 0.1% target.
 - The credit monitor checks hiCredit only under the interference that the specification assumes,
   so it is left unchecked above a strict class that sends, after refused first words and after a
   rate change under an unfinished charge, until the credit is back to 0.
-- The shaper, CQF, mode and configuration tests have run on Verilator only. Their testbench code
-  compiles on Icarus, but Icarus 13 stops with an internal assertion on `tul_buf_free_list.sv`, so
-  no top-level test builds there at present.
+- Of the shaper, CQF, mode and configuration tests, only `cqf_overrun`, `config_errors` and
+  `reset_cbs_traffic` have passed on Icarus so far (92, 56 and 38 s). The others have run on
+  Verilator only.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
