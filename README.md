@@ -231,9 +231,10 @@ Deviations and weaknesses:
 - The credit monitor checks hiCredit only under the interference that the specification assumes,
   so it is left unchecked above a strict class that sends, after refused first words and after a
   rate change under an unfinished charge, until the credit is back to 0.
-- Of the shaper, CQF, mode and configuration tests, only `cqf_overrun`, `config_errors` and
-  `reset_cbs_traffic` have passed on Icarus so far (92, 56 and 38 s). The others have run on
-  Verilator only.
+- Of the shaper, CQF, mode and configuration tests, `cqf_overrun`, `config_errors`,
+  `reset_cbs_traffic`, `cbs_rate_large_slope` and `cbs_bandwidth` have passed on Icarus (92, 56,
+  38, 343 and 1,043 s). The others have run on Verilator only. `cbs_bandwidth` on 1,000 frames is
+  the longest Icarus run of the list.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
