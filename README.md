@@ -218,9 +218,10 @@ Deviations and weaknesses:
   class that is reserved or on the wire. The specification tells software to make that change
   with the class empty or the gate list disabled.
 - The credit-bounds proof (`formal/credit_bounds`, 4 classes, k-induction at depth 6) passed
-  its base case in about 1 minute on two solvers, but neither induction step finished within
-  about 15 minutes on a loaded machine, so the lower bound is not proved. Its cover task was
-  still running as well. The lower bound is asserted in the shaper unit testbench instead.
+  its base case in about 1 minute on bitwuzla and on yices, but the induction step had not
+  finished after 30 minutes (bitwuzla) and 20 minutes (yices) on a loaded machine, so the lower
+  bound is not proved. Its cover task had not reached its covers after 35 minutes at depth 40
+  either. The lower bound is asserted in the shaper unit testbench instead.
 - The upper credit bound rests on the interference that the specification assumes and is not
   proved or checked by a unit test.
 - `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it
