@@ -145,9 +145,6 @@ Features not built yet:
 - Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
   channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
   through a fragment, while the specification gives it on the last word only.
-- The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
-  bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
-  remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
 - The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
   in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
   `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
@@ -159,8 +156,7 @@ Features not built yet:
   frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
   fragment stream exists, and the model of the controller pipeline does not.
 - Eight of the ten top-level preemption tests (`preempt_*`) fail and are listed in
-  `dv/tests/known_failing.list`. The shaper assertion `FragmentAfterWire` stops every run in which a
-  remainder starts after an express frame, a preemptable frame starts one cycle later than the
+  `dv/tests/known_failing.list`. A preemptable frame starts one cycle later than the
   specification allows after a remainder, and the reference model does not cover the gate list,
   which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
 - The gate engine and the shaper bank are not exercised at the top level. The reference model
@@ -170,11 +166,14 @@ Features not built yet:
   but no top-level test makes a frame longer than every window of its class. The bound of 32
   cycles from a head drop to the return of its cells is argued from the design. The unit
   testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
-- `mode_change_queued` fails: a strict class that sends back to back has no cycle without a
-  charge or a start, so the shaper never reaches the frame boundary at which it would take a
-  change to CBS. The test expects the change at the next frame, as a user would.
-- `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
-  cut CBS frames, so the bandwidth target with preemption cuts is not measured.
+- `mode_change_queued` stays listed as failing. The shaper now also takes a change at the start
+  of a fragment, so a class that sends back to back changes at its next frame, but the test has
+  not been rerun since.
+- `cbs_bandwidth_preempt` fails on the reference model's work-conservation check: at cycle
+  35,204 the port stays idle while the strict preemptable class 1 is eligible. The CBS classes
+  reach their idle slopes within 0.1% in that run (errors of -0.0033%, 0.0053% and 0.0056% for
+  classes 6, 5 and 4, `make test TEST=cbs_bandwidth_preempt SIM=verilator`), with the shaper
+  taking the cut reports.
 - The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
