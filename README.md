@@ -166,9 +166,12 @@ Features not built yet:
   but no top-level test makes a frame longer than every window of its class. The bound of 32
   cycles from a head drop to the return of its cells is argued from the design. The unit
   testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
-- `mode_change_queued` stays listed as failing. The shaper now also takes a change at the start
-  of a fragment, so a class that sends back to back changes at its next frame, but the test has
-  not been rerun since.
+- `mode_change_queued` still fails. The shaper now also takes a change at the start of a
+  fragment, so a strict class that sends back to back enters CBS at its next frame, and that
+  frame is charged under CBS. The test expects 0 credit on entry and reads -96 bits, and its
+  model later finds class 4 eligible while the port stays idle and its credit 3,608 bits above
+  the hiCredit of 3,188 bits it works out. Which frame a change applies to must be settled
+  between the specification and the test.
 - `cbs_bandwidth_preempt` fails on the reference model's work-conservation check: at cycle
   35,204 the port stays idle while the strict preemptable class 1 is eligible. The CBS classes
   reach their idle slopes within 0.1% in that run (errors of -0.0033%, 0.0053% and 0.0056% for
