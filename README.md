@@ -157,6 +157,42 @@ Features not built yet:
   change to CBS. The test expects the change at the next frame, as a user would.
 - `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
   cut CBS frames, so the bandwidth target with preemption cuts is not measured.
+- Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
+  channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
+  through a fragment, while the specification gives it on the last word only.
+- The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
+  in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
+  `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
+  The express blocking bound they measure against is the test plan's reading, because the
+  specification does not give it in cycles yet.
+  bytes it was planned with.
+- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
+  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
+  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
+  fragment stream exists, and the model of the controller pipeline does not.
+- Eight of the ten top-level preemption tests (`preempt_*`) fail and are listed in
+  `dv/tests/known_failing.list`. A preemptable frame starts one cycle later than the
+  specification allows after a remainder, and the reference model does not cover the gate list,
+  which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
+- The gate engine and the shaper bank are not exercised at the top level. The reference model
+  and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
+  targets are not measured, and no top-level test exists for the review cases that need them.
+- Head drop is built in selection and the buffer manager and tested in their unit testbenches,
+  but no top-level test makes a frame longer than every window of its class. The bound of 32
+  cycles from a head drop to the return of its cells is argued from the design. The unit
+  testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
+- `mode_change_queued` still fails. The shaper now also takes a change at the start of a
+  fragment, so a strict class that sends back to back enters CBS at its next frame, and that
+  frame is charged under CBS. The test expects 0 credit on entry and reads -96 bits, and its
+  model later finds class 4 eligible while the port stays idle and its credit 3,608 bits above
+  the hiCredit of 3,188 bits it works out. Which frame a change applies to must be settled
+  between the specification and the test.
+- `cbs_bandwidth_preempt` fails on the reference model's work-conservation check: at cycle
+  35,204 the port stays idle while the strict preemptable class 1 is eligible. The CBS classes
+  reach their idle slopes within 0.1% in that run (errors of -0.0033%, 0.0053% and 0.0056% for
+  classes 6, 5 and 4, `make test TEST=cbs_bandwidth_preempt SIM=verilator`), with the shaper
+  taking the cut reports.
+- The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
   through `tul_enqueue` and back has 75 ps of slack there and is likely to fail once wires are
@@ -194,9 +230,10 @@ Deviations and weaknesses:
   class that is reserved or on the wire. The specification tells software to make that change
   with the class empty or the gate list disabled.
 - The credit-bounds proof (`formal/credit_bounds`, 4 classes, k-induction at depth 6) passed
-  its base case in about 1 minute on two solvers, but neither induction step finished within
-  about 15 minutes on a loaded machine, so the lower bound is not proved. Its cover task was
-  still running as well. The lower bound is asserted in the shaper unit testbench instead.
+  its base case in about 1 minute on bitwuzla and on yices, but the induction step had not
+  finished after 30 minutes (bitwuzla) and 20 minutes (yices) on a loaded machine, so the lower
+  bound is not proved. Its cover task had not reached its covers after 35 minutes at depth 40
+  either. The lower bound is asserted in the shaper unit testbench instead.
 - The upper credit bound rests on the interference that the specification assumes and is not
   proved or checked by a unit test.
 - The preemption proofs in `formal/preempt` (minimum fragment size, express progress and
