@@ -46,11 +46,24 @@ id in their first word, which the fabric model makes unique in a run.
        class. Length, data and the class and length fields of the tag are compared.
      - Store and forward
    * - gate
-     - At the instant the selection used (the time of day 12 cycles before the port time plus
-       12 x 3.2 ns), the gate of the class is open and (8 + D + 4) byte times fit before it
-       closes. With the list disabled every gate is open. The check follows the operational
-       list once a list change has been written and its change time read back.
-     - Gate control list, Eligibility
+     - Every fragment of a class that follows the list has all its bytes, the FCS included, on the
+       wire while its gate is open, counted from its port time. A whole express frame is open at
+       the instant the selection used (the time of day 12 cycles before the port time plus
+       12 x 3.2 ns) and (8 + D + 4) byte times fit before its gate closes. The gate list model
+       ``tul_tb_gate_model`` holds the admin, operational and pending lists, the change time read
+       back from CHANGE_TIME, the extension or cut of the last old cycle, cancels and time steps.
+       Fragments that may fall after a change time not yet read back are checked once it is read
+       or the change is cancelled, and any left unchecked at the end are an error.
+     - Gate control list, Time of day
+   * - gate timing
+     - A head frame whose gate has been open for 3 cycles before its sample instant and which fits
+       with a cycle to spare is certainly eligible, so the port may not stay idle and no lower
+       class may go first. This applies the gate accuracy target in every test. A head frame
+       longer than the longest window of its class is dropped from the model queue. CHANGE_TIME
+       must be the base time plus whole cycles, no earlier than 18,592 ns after CONFIG_CHANGE and
+       not a whole cycle later than needed. STATUS shows the pending change and no lock while no
+       swap can be under way.
+     - Eligibility, List change
    * - cells
      - The admission model predicts FREE_CELLS and every CELLS_HELD. A read of either after 32
        cycles without a transfer must match it exactly. FREE_CELLS plus the eight CELLS_HELD read
@@ -429,6 +442,99 @@ The express blocking wait of a frame is its port time less the port time it gets
 both counted from its ``tlast`` word. The idle figure is measured twice at the start of each case
 and must not change.
 
+Gate list tests
+~~~~~~~~~~~~~~~
+
+These tests put classes into gated mode, set the time of day to 1,000 s and read CHANGE_TIME back
+66 us after each CONFIG_CHANGE. An opening is met when a frame that waited on it sends its first
+word 0 to 2 cycles after the first cycle whose time of day reaches the opening. Every gated class is
+set back to strict before the final drain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 32 18
+
+   * - test
+     - stimulus
+     - checks
+     - rule
+   * - ``gate_accuracy``
+     - Classes 1 and 5 take turns in a 40 us cycle at each of the four rates. Class 1 frames are
+       written into the buffer in the 40 to 80 cycles before class 5 opens. Five openings per
+       class and rate (two on Icarus).
+     - Every opening is met. Prints ``MEASURED gate_accuracy`` per rate and overall against the
+       2-cycle target.
+     - Gate accuracy target
+   * - ``gate_fit_64``
+     - At each rate, class 3 opens for exactly the time a 64-byte frame needs from the first
+       selection instant in the window, and later in the cycle for 5 us.
+     - A 60-byte fabric frame leaves in the first cycle of the exact window, a 61-byte one waits
+       for the wide window.
+     - Eligibility
+   * - ``gate_long_entries``
+     - Class 4 backlogged through windows of 100 us, 1 ms and 250 us, at 10 and then 1 Gb/s
+       (a tenth of that on Icarus).
+     - No byte past a close, and the frame after the last one in each window did not fit. Prints
+       the unused tail of each window.
+     - Eligibility
+   * - ``gate_ext_change``
+     - A change time 3 us after a nominal cycle start of a list with a 5 us extension, then a change
+       time 4 us into a cycle of a list with a 1 us extension.
+     - The stretched cycle keeps class 2 closed until the change time and lets a class 6 frame use
+       the extension. A class 2 frame that only fits the uncut cycle waits for the new list.
+     - List change
+   * - ``gate_time_step``
+     - A backward step of 3 us in mid-cycle, a forward step of 6 us with class 2 backlogged, and
+       steps of 4.5 us in both directions 10 cycles before a planned start.
+     - The reopened window is used, nothing starts in the skipped closed time, the next opening is
+       met, and the planned starts are cancelled.
+     - Time of day
+   * - ``gate_base_past``
+     - A base time 10 s in the past with a 12,345 ns cycle, then a list of 1,024 entries with base
+       times 1 us outside and 6 us inside the compile bound plus the change margin.
+     - CHANGE_TIME against the base time, an opening three cycles after the change, and frames
+       in 100 ns windows of the long list.
+     - List change
+   * - ``gate_copyback``
+     - A 1,024-entry list whose entry 0 lasts 32 ns. Admin, window and CONFIG_CHANGE writes 1 us
+       after the change time, then the list twice more with an admin write in cycle R - 1 and R.
+     - The writes are refused, the list and the operational registers read back, irq_o rises in
+       R or R + 1, the write in R - 1 is refused and the one in R accepted.
+     - List change
+   * - ``gate_last_entry_cut``
+     - The last entry cut by the cycle time to 3, 6 and 10 ns, then a list of one 1 us entry.
+     - Class 2 opening in the cut entry and class 3 opening at the next cycle start are met, and a
+       1,500-byte frame leaves under the single entry.
+     - Gate control list
+   * - ``gate_reset_mid``
+     - Reset while class 2 frames wait on a running list, with two reads and a start word in the
+       first cycle after it, then a new list.
+     - The first accesses complete at once, the list is disabled and its registers are reset, and
+       the new list's opening is met.
+     - Reset
+   * - ``gate_cancel_boundary``
+     - A pending change that would cut the next cycle is cancelled 1 to 8 cycles before its start
+       (1 and 8 on Icarus), while a frame waits that fits exactly from the first instant.
+     - The cancel is accepted and the frame leaves in exactly that cycle.
+     - List change
+   * - ``gate_change_on_wire``
+     - At 1 Gb/s a 1,500-byte class 0 frame starts, and a change to a list that closes class 0 is
+       written right after, with its base time in the past.
+     - The change time falls after the frame's wire time. Prints the margin.
+     - List change
+   * - ``gate_head_drop``
+     - Class 5 opens for 1 us per 10 us. A 1,500-byte frame with short frames behind it, then a
+       1,000-byte frame that stops fitting when the rate drops to 1 Gb/s.
+     - Both long frames are dropped and counted in DROP_NOWINDOW, and the short frames meet their
+       openings.
+     - Eligibility
+   * - ``gate_pending_replace``
+     - A change one second ahead, then the time set back a day. A new CONFIG_CHANGE, then two
+       pending changes cancelled by an admin write of a new value and of the same value.
+     - The replacing list takes over, and after each cancel STATUS shows nothing pending and the
+       running list keeps its openings.
+     - List change
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -488,14 +594,11 @@ Not yet written
 
 These tests wait for their features and are kept out of the regression until then:
 
-- gate list: list change with a base time in the past and in the future, a change written while one
-  is pending, a frame that does not fit before its gate closes, cycle time extension, time steps,
-  and hold and release entries
+- gate list: hold and release entries at the top level
 - a preempted remainder discarded for lack of a window, counted in DROP_REMAINDER
 - preemption: fragment sizes with every ADD_FRAG_SIZE, yield at the first legal boundary, frame and
   fragment counts, resumption before any other preemptable frame, and express frames blocking
   preemptable ones under hold
-- time steps inside the lead, which cancel a planned start
 - a preemptable frame of class 1 sampled one or two cycles before class 2's frame is cut for an
   express frame: class 2's remainder leaves before any class 1 frame
 - a frame of one class starting or cancelled (``tx_ready_i`` low) while the next frame of that class
@@ -558,3 +661,15 @@ Where the specification leaves a detail open, the monitors and tests take this r
   preemptable frame start 0 to 2 cycles after the instant, as a gate opening does.
 - A preemptable start fragment or a cut is accepted if preemption was active in any cycle from 14
   cycles before it, because the encoder model sees ``PREEMPT_EN`` only when its APB write completes.
+- The gate checks compare instants in picoseconds and accept an overrun of less than 1 ns, because
+  the block counts time in whole nanoseconds.
+- The swap may begin up to 1 us before the change time, so the response to an admin write in that
+  last microsecond is not predicted unless a test sets it.
+- CHANGE_TIME is compared from 66 us after CONFIG_CHANGE on. An earlier read is not judged.
+- irq_o may rise in the release cycle R or one cycle later, since LIST_DONE is set in R and the
+  delay from IRQ_STATUS to ``irq_o`` is not given.
+- The reference model drops a head frame that fits no window as soon as it is at the head. The
+  exact cycle of the drop is not compared, only the fate, the counter and the cells after a quiet
+  time.
+- The old list is cut or stretched by the change time alone, whichever cycle the CONFIG_CHANGE fell
+  in. The tests write the change well before the cycle that ends at the change time.

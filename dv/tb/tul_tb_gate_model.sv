@@ -9,7 +9,7 @@ package tul_tb_gate_model_pkg;
   localparam longint CompileBoundNs  = 66000;
   localparam longint StepThresholdPs = 8000;
   localparam longint LeadPs          = TxLeadCycles * ClockPs;
-  localparam longint LargestFrame    = 2048;
+  localparam longint ChangeMarginNs  = 18592;  // 2,048 bytes at 1 Gb/s plus the list load
   localparam longint TolerancePs      = 999;  // below the nanosecond count of the time base
   localparam longint SwapMarginPs    = 1000000;  // the swap may begin this long before the change time
   localparam int     SegmentDepth    = 4096;
@@ -50,6 +50,8 @@ package tul_tb_gate_model_pkg;
 
   // CONFIGURATION
   bit          gate_enabled;
+  logic [7:0]  admin_gates;
+  logic [7:0]  early_gates;  // held from enabling until the first list
   int          class_mode [ClassCount];
 
   // TIME SEGMENTS
@@ -90,6 +92,8 @@ package tul_tb_gate_model_pkg;
     pending_known   = 1'b0;
     lock_free       = 1'b1;
     gate_enabled    = 1'b0;
+    admin_gates     = 8'hFF;
+    early_gates     = 8'hFF;
     for (int c = 0; c < ClassCount; c++) class_mode[c] = 0;
     defer_count = 0;
   endfunction
@@ -224,10 +228,10 @@ package tul_tb_gate_model_pkg;
     if (!follows_list(cls)) return 1'b1;
     slot = slot_at(t);
     if (slot < 0) begin
-      // before the first list the operational gate states are all open
+      // before the first list the classes keep ADMIN_GATE_STATES of the moment of enabling
       if (list_valid[SlotPending] && pending_known) found_boundary = list_start[SlotPending];
       else if (list_valid[SlotOper]) found_boundary = list_start[SlotOper];
-      return 1'b1;
+      return early_gates[cls];
     end
     cycle_at(slot, t);
     entry = entry_at(slot, t - found_start, found_length);
@@ -390,17 +394,15 @@ package tul_tb_gate_model_pkg;
     pending_max_frame   = max_frame;
   endfunction
 
-  // Earliest change time the rules allow: the lead plus one frame at 1 Gb/s after the write
+  // Earliest change time the rules allow: the margin after the end of the calculation
   function automatic longint earliest_change();
-    return pending_write_ps + LeadPs + pending_max_frame * 8000;
+    return pending_write_ps + ChangeMarginNs * 1000;
   endfunction
 
-  // Latest instant by which compilation and the frame margin are both over
+  // Latest instant the change time must not lie a whole cycle beyond: the margin after the
+  // sample instant of the latest end of the calculation
   function automatic longint latest_threshold();
-    longint margin;
-    margin = LeadPs + (LargestFrame + WireExtraBytes) * 8000;
-    if (margin < CompileBoundNs * 1000) margin = CompileBoundNs * 1000;
-    return pending_write_ps + margin;
+    return pending_write_ps + (CompileBoundNs + ChangeMarginNs) * 1000 + LeadPs;
   endfunction
 
   function automatic void gm_take_change_time(input longint change_ns, input longint now_ps);
@@ -413,7 +415,7 @@ package tul_tb_gate_model_pkg;
     base   = list_base[SlotPending];
     period = list_cycle[SlotPending];
     if (change < earliest_change())
-      tb_error($sformatf("gate model: CHANGE_TIME %0d ns is earlier than the lead and one frame after CONFIG_CHANGE (%0d ns)",
+      tb_error($sformatf("gate model: CHANGE_TIME %0d ns is earlier than the change margin after CONFIG_CHANGE (%0d ns)",
                          change_ns, earliest_change() / 1000));
     if (change < base || (change - base) % period != 0)
       tb_error($sformatf("gate model: CHANGE_TIME %0d ns is not the base time %0d ns plus whole cycles",
@@ -489,7 +491,11 @@ package tul_tb_gate_model_pkg;
       return;
     end
     case (addr)
-      16'h0040: gate_enabled = data[0];
+      16'h0040: begin
+        if (data[0] && !gate_enabled && !list_valid[SlotOper]) early_gates = admin_gates;
+        gate_enabled = data[0];
+      end
+      16'h0044: admin_gates = data[7:0];
       16'h0048: admin_length = int'(data[10:0]);
       16'h004C: admin_cycle_ns = longint'(data);
       16'h0050: admin_ext_ns = longint'(data);

@@ -209,7 +209,7 @@ package tul_tb_model_pkg;
   // The gate was open GateSettleCycles before the sample instant and the frame fits with a cycle
   // to spare. The margin is the gate accuracy target, so an opening later than that is an error.
   localparam longint GateSettleCycles = 3;
-  localparam longint GateResyncCycles = 320;  // gated classes may stay closed this long after a step
+  localparam longint GateResyncCycles = 480;  // gated classes read closed up to 1.5 us after a step
 
   function automatic bit gate_certainly_open(input int cls, input longint sample, input int len);
     longint instant;

@@ -36,8 +36,8 @@ task automatic test_gate_base_past();
   for (int i = 0; i < 1024; i++) gate_entry(i, i % 2 == 0 ? 8'hFF : 8'hFB, 100);
 
   // JUST OUTSIDE THE COMPILE BOUND
-  // The base time lies 1 us past the bound, so it is the change time itself
-  base_ns = gate_now_ns() + tul_tb_gate_model_pkg::CompileBoundNs + 1000;
+  // The base time lies 1 us past the bound and the change margin, so it is the change time itself
+  base_ns = gate_now_ns() + tul_tb_gate_model_pkg::CompileBoundNs + tul_tb_gate_model_pkg::ChangeMarginNs + 1000;
   gate_list(1024, 102400, 0, base_ns);
   gate_change(change_ns);
   expect_equal("change time of a base time just outside the compile bound", change_ns, base_ns);
@@ -48,7 +48,7 @@ task automatic test_gate_base_past();
   // JUST INSIDE THE COMPILE BOUND
   // 6 us inside the bound: the change time is the base time or whole cycles later, and the
   // monitors check that no earlier cycle was possible
-  base_ns = gate_now_ns() + tul_tb_gate_model_pkg::CompileBoundNs - 6000;
+  base_ns = gate_now_ns() + tul_tb_gate_model_pkg::CompileBoundNs + tul_tb_gate_model_pkg::ChangeMarginNs - 6000;
   apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
   apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
   gate_change(change_ns);

@@ -1,6 +1,5 @@
 // Writes refused during the copy-back of a 1,024-entry list, the list read back after LIST_DONE,
 // and an admin write in the cycle before the lock is released and in the cycle it is released.
-// We take the first cycle with irq_o high (LIST_DONE enabled) as the cycle the lock is released.
 function automatic logic [9:0] gate_copyback_ctrl(input int index);
   if (index == 0) return 10'h000;
   return {2'(index % 3), 8'(index) | 8'h04};
@@ -21,12 +20,19 @@ task automatic gate_copyback_wait_done(input longint change, output longint done
   if (waited >= 20000) tb_error("LIST_DONE never raised irq_o");
 endtask
 
+// Release cycle R = S + 4 x L + 64, S being the first cycle whose sample instant is at or after the
+// change time
+function automatic longint gate_release_cycle(input longint change, input int length);
+  return gate_cycle_of(change - tul_tb_gate_model_pkg::LeadPs) + 4 * length + 64;
+endfunction
+
 task automatic test_gate_copyback();
   localparam longint CycleNs = 200000;
   longint base_ns;
   longint change;
   longint done_cycle;
   longint release_delay;
+  longint first_base;
   longint index;
   int unsigned tag;
   longint write_cycle;
@@ -41,10 +47,12 @@ task automatic test_gate_copyback();
   gate_set_mode(2, GateModeGated);
   apb_write(RegIrqEnable, 32'h1);
 
-  // class 2 closed until the long list takes over
+  // class 2 open only in the first microsecond of each cycle until the long list takes over
   base_ns = gate_round_us(gate_now_ns() + 100000);
-  gate_list(1, CycleNs, 0, base_ns);
-  gate_entry(0, 8'hFB, CycleNs);
+  first_base = base_ns;
+  gate_list(2, CycleNs, 0, base_ns);
+  gate_entry(0, 8'hFF, 1000);
+  gate_entry(1, 8'hFB, CycleNs - 1000);
   gate_change_at(base_ns, "class 2 closed");
   gate_wait_until(base_ns * 1000 + 1000000);
   gate_wait_unlocked("class 2 closed");
@@ -56,7 +64,8 @@ task automatic test_gate_copyback();
   end
 
   // WRITES DURING THE COPY-BACK
-  base_ns = gate_round_us(gate_now_ns() + 100000);
+  // halfway through a cycle of the first list, where class 2 is closed
+  base_ns = first_base + ((gate_now_ns() + 100000 - first_base) / CycleNs + 1) * CycleNs + CycleNs / 2;
   gate_list(1024, CycleNs, 0, base_ns);
   gate_change_at(base_ns, "1,024 entries");
   change = base_ns * 1000;
@@ -67,10 +76,10 @@ task automatic test_gate_copyback();
   apb_write(AdminWindowBase + 16'd8, 32'h0FF, 1'b1);
   apb_write(RegGateCtrl, 32'h3, 1'b1);
   gate_copyback_wait_done(change, done_cycle);
-  release_delay = done_cycle - gate_cycle_of(change);
-  $display("MEASURED gate_copyback: lock released %0d cycles after the change time (copy-back bound 3,200)",
-           release_delay);
-  if (release_delay > 3200) tb_error($sformatf("copy-back took %0d cycles", release_delay));
+  release_delay = done_cycle - gate_release_cycle(change, 1024);
+  $display("MEASURED gate_copyback: irq_o rose %0d cycles after the release cycle S + 4 x 1024 + 64", release_delay);
+  if (release_delay < 0 || release_delay > 1)
+    tb_error($sformatf("LIST_DONE raised irq_o %0d cycles from the release cycle", release_delay));
   gate_expect_opening(tag, change + 32000, "class 2 after an entry 0 of 32 ns");
 
   // READ BACK
@@ -97,28 +106,21 @@ task automatic test_gate_copyback();
   apb_write(RegIrqStatus, 32'h3);
 
   // THE CYCLE BEFORE AND THE CYCLE OF THE RELEASE
-  // The same list three more times. The first run sets the release cycle, the second writes in
-  // the cycle before it (refused) and the third in the cycle itself (accepted). A write must not
-  // move the release.
-  for (int attempt = 0; attempt < 3; attempt++) begin
-    base_ns = base_ns + ((gate_now_ns() + 100000 - base_ns) / CycleNs + 1) * CycleNs;
+  // The same list twice more, with an admin write in cycle R - 1 (refused) and in R (accepted)
+  for (int attempt = 0; attempt < 2; attempt++) begin
+    base_ns = base_ns + ((gate_now_ns() + 110000 - base_ns) / CycleNs + 1) * CycleNs;
     apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
     apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
     gate_change_at(base_ns, $sformatf("repeat %0d", attempt));
     change = base_ns * 1000;
-    if (attempt > 0) begin
-      write_cycle = gate_cycle_of(change) + release_delay + attempt - 2;
-      apb_wait_idle();
-      gate_wait_cycle(write_cycle - 2);
-      apb_access(1'b1, RegAdminCycleExt, 32'd0, 4'hF, rdata, refused, waits);
-      expect_equal("admin write completion cycle", u_monitors.last_apb_cycle, write_cycle);
-      expect_equal($sformatf("PSLVERR of an admin write %0d cycles from the lock release", attempt - 2),
-                   refused, attempt == 1);
-    end
+    write_cycle = gate_release_cycle(change, 1024) - 1 + attempt;
+    apb_wait_idle();
+    gate_wait_cycle(write_cycle - 2);
+    apb_access(1'b1, RegAdminCycleExt, 32'd0, 4'hF, rdata, refused, waits);
+    expect_equal("admin write completion cycle", u_monitors.last_apb_cycle, write_cycle);
+    expect_equal($sformatf("PSLVERR of an admin write %0d cycles from the release cycle R", attempt - 1),
+                 refused, attempt == 0);
     gate_copyback_wait_done(change, done_cycle);
-    if (attempt == 0) release_delay = done_cycle - gate_cycle_of(change);
-    else expect_equal($sformatf("lock release after the change time, write %0d cycles from it", attempt - 2),
-                      done_cycle - gate_cycle_of(change), release_delay);
     apb_write(RegIrqStatus, 32'h3);
   end
 

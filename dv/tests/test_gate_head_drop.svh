@@ -28,6 +28,7 @@ task automatic test_gate_head_drop();
   if (gate_port_of(long_tag) >= 0) tb_error("the 1,500-byte frame left");
   gate_expect_opening(tags[0], start + (CycleNs - 1000) * 1000, "first short frame behind the dropped one");
   foreach (tags[i]) if (gate_port_of(tags[i]) < 0) tb_error($sformatf("short frame %0d never left", i));
+  expect_read(class_register(5, RegDropNowindow), 32'd1, "DROP_NOWINDOW of class 5 after the long frame");
 
   // RATE DROP
   start = start + 3 * CycleNs * 1000;
@@ -39,6 +40,7 @@ task automatic test_gate_head_drop();
   gate_wait_until(start + CycleNs * 1000 + 1000000);
   expect_equal("1,000-byte frame after the rate drop, fate", model_fate(long_tag), FateDropUnfit);
   gate_expect_opening(tags[0], start + (CycleNs - 1000) * 1000, "60-byte frame after the rate drop");
+  expect_read(class_register(5, RegDropNowindow), 32'd2, "DROP_NOWINDOW of class 5 after the rate drop");
 
   mac_set_rate(3);
   gate_release_all();

@@ -142,6 +142,7 @@ endfunction
 `include "test_gate_cancel_boundary.svh"
 `include "test_gate_change_on_wire.svh"
 `include "test_gate_head_drop.svh"
+`include "test_gate_pending_replace.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -209,6 +210,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_cancel_boundary)
 `TUL_TEST_PROCESS(gate_change_on_wire)
 `TUL_TEST_PROCESS(gate_head_drop)
+`TUL_TEST_PROCESS(gate_pending_replace)
 
 task automatic run_test(input string name);
   -> test_start;

@@ -162,9 +162,16 @@ Features not built yet:
   remainder starts after an express frame, a preemptable frame starts one cycle later than the
   specification allows after a remainder, and the reference model does not cover the gate list,
   which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
-- The gate engine and the shaper bank are not exercised at the top level. The reference model
-  and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
-  targets are not measured, and no top-level test exists for the review cases that need them.
+- The gate list runs at the top level, and the monitors check every fragment of a gated class
+  against the gate list model `dv/tb/tul_tb_gate_model.sv` in every test. The gate tests that fail
+  are listed in `dv/tests/known_failing.list` with their reasons. On Icarus, `gate_accuracy`
+  measures two openings per class and rate instead of five, `gate_long_entries` runs its windows
+  at a tenth of their length (10 us to 100 us), and `gate_cancel_boundary` cancels only 1 and 8
+  cycles before the boundary.
+- A window that fits a frame exactly from a selection instant whose time of day has a fraction of
+  a nanosecond (for example 10 Gb/s, a window starting on an instant 12 cycles after a time of day
+  of x.6 ns) was seen to be missed in every cycle, so such a frame never leaves. It was found by a
+  probe while writing `gate_cancel_boundary`, and no regression test holds it yet.
 - Head drop is built in selection and the buffer manager and tested in their unit testbenches,
   but no top-level test makes a frame longer than every window of its class. The bound of 32
   cycles from a head drop to the return of its cells is argued from the design. The unit
