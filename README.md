@@ -78,7 +78,7 @@ The design builds and tests from this repository alone.
 | --- | --- | --- | --- |
 | 64-byte line rate at 10 Gb/s | one frame every 21 cycles | 1,200 frames, every gap 21 cycles | `make test TEST=line_rate_64` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
-| gate accuracy | first word within 2 cycles | not measured | none yet |
+| gate accuracy | first word within 2 cycles | 0 cycles worst over 40 openings at four rates | `make test TEST=gate_accuracy` |
 | express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
 | list compile, 1,024 entries | 66 us at most (specification) | 10,244 cycles to publish | `make unit UNIT=gate_engine` |
