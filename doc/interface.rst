@@ -487,7 +487,7 @@ block then compiles the admin list and computes the change time:
   times to the first instant that is not earlier. ``CHANGE_ERRORS`` counts the change when the base
   time was in the past while a list was running. A frame admitted under the old list can therefore
   never run through a gate that the new list closes.
-- ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the swap.
+- ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the change time.
 
 The old list runs its cycles as usual until the first cycle, starting at s, for which the change
 time c satisfies c - s <= ``OPER_CYCLE_TIME`` + ``OPER_CYCLE_EXT``. That cycle ends at c, so the
@@ -496,11 +496,14 @@ within ``OPER_CYCLE_EXT`` of that cycle's end. The new list starts its first cyc
 cycles after ``CHANGE_TIME`` is published, the time left of a class whose close falls at or after c
 is the time to c plus the time the class stays open in entry 0 of the new list.
 
-The swap begins about 256 ns before the change time, and ``LIST_LOCKED`` is set from then until
-the release cycle. The new operational list is copied back into the admin bank in that time, so
-that the admin list reads back what software wrote. Let S be the first cycle whose sample instant
-is at or after the change time, and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is
-exactly R = S + 4 x L + 64:
+The swap begins, and ``LIST_LOCKED`` is set, at the first sample instant that lies 16,800 ns or
+less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus 256 ns). It begins
+earlier, at the start of the last entry, in a cycle that the change extends. From then on the
+change can no longer be cancelled, because a frame that was found to fit on the strength of the
+change could still be on the wire. ``LIST_LOCKED`` stays set until the release cycle, and in that
+time the new operational list is copied back into the admin bank, so that the admin list reads back
+what software wrote. Let S be the first cycle whose sample instant is at or after the change time,
+and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is exactly R = S + 4 x L + 64:
 
 - ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R.
 - Writes to 0x0044 to 0x005C, to the admin list window and of ``CONFIG_CHANGE`` are refused
@@ -565,8 +568,10 @@ express frame always goes ahead of a remainder and of a new preemptable frame.
 Resume
 ~~~~~~
 
-From the cycle after a cut until the last word of its frame has been transferred, the frame's class
-is masked from both selectors and no other preemptable frame is reserved. The rest of the frame
+The frame's class is masked from both selectors in every sample from the cycle after a cut to the
+cycle of the frame's last word (X), and no other preemptable frame is reserved from those samples.
+A new preemptable frame therefore comes from the sample of cycle X + 1 or later and leaves no
+earlier than X + 13, so it never passes the next frame of the remainder's class. The rest of the frame
 (the remainder, R bytes) waits off the wire from the second cycle after the last word of the cut
 fragment. In every sample t while it waits it is a candidate when, at the instant t + 12:
 
@@ -730,7 +735,8 @@ The lower bound is the subject of a proof for four classes by k-induction at dep
 (``formal/credit_bounds``), for every rate, mode, gate and head sequence and any mix of fragments
 that follows the selection contract: a new frame starts 12 or 13 cycles after a sample in which its
 class was eligible, and every fragment but the last carries at least 60 data bytes. The README
-gives the outcome of the last run. The upper bound is not proved.
+gives the outcome of the last run. The upper bound is not proved, and the proof treats a cut
+fragment as one started with its cut length, which the shaper unit testbench checks.
 
 CQF
 ~~~
@@ -766,9 +772,11 @@ each unit at its own frame boundary:
      - takes the new value
    * - shaper
      - at the end of the first cycle b >= a + 1 (a + 9 for ``IDLE_SLOPE``) in which no fragment of
-       the class is being charged or starting. Between two fragments of a preempted frame is such
-       a cycle, because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when
-       the class enters or leaves a CBS mode.
+       the class is being charged, or in which the shaper sees a fragment of the class start. A
+       class that sends back to back therefore changes at its next fragment start, and that
+       fragment is charged under the new mode. The start of a remainder is such a cycle too,
+       because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when the class
+       enters or leaves a CBS mode.
    * - gate control engine
      - ``MODE`` from cycle a + 1, with no boundary. A class that leaves a gated mode sees its gate
        open at once.

@@ -211,7 +211,8 @@ module tul_pc_frag
     end
   end
 
-  assign remainder_valid_o = remainder_q;
+  // The mask ends in the cycle after the frame's last word, ahead of the registered state.
+  assign remainder_valid_o = remainder_q & ~(frag_done_i & frame_end_i);
   assign remainder_class_o = class_q;
   assign left_bytes_o      = left_q;
   assign resume_valid_o    = resume_q & waiting_q;
@@ -228,5 +229,12 @@ module tul_pc_frag
   `TUL_ASSERT_NEVER(BeginWithRemainder, frame_begin_i && remainder_q, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(ShortRemainder, waiting_q && left_q < len_t'(MinFragDataBytes), clk_i, rst_ni)
   `TUL_ASSERT(ResumeBookedOnce, resume_book_i |=> !resume_valid_o, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(ShortPlannedCut,
+                    resume_book_i && !resume_final_o && room_t'(resume_bytes_o) < minimum && $stable
+                    (add_frag_size_i), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(
+      PlannedCutLeavesShortRest,
+      resume_book_i && !resume_final_o && left_q - resume_bytes_o < len_t'(MinFragDataBytes),
+      clk_i, rst_ni)
 
 endmodule

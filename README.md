@@ -51,7 +51,8 @@ Built and tested in their own unit testbenches (`make unit UNIT=...`), not yet a
   time left and longest window per class, hold and release, step resync.
 - Shaper bank: eight credit machines with per-rate increments, per-byte charging, freeze while
   closed, saturation, mode and slope changes at the class's frame boundary, and CQF overrun
-  events. The lower credit bound is proved (`make formal`).
+  events. A k-induction proof of the lower credit bound is set up (`make formal`), and its
+  induction step has not finished yet (see known issues).
 - CQF queue choice in enqueue, with the CQF phase kept in every cycle.
 - Preemption controller: cuts at the first legal boundary for an express frame, a hold or a step,
   resume before any other preemptable frame with a cut before the close, sideband counts, remainder
@@ -80,6 +81,7 @@ The design builds and tests from this repository alone.
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | gate accuracy | first word within 2 cycles | 0 cycles worst over 40 openings at four rates | `make test TEST=gate_accuracy` |
 | express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
+| express blocking, top level | bound plus one gap | equal to the bound (35 to 837 cycles) at all four rates and `ADD_FRAG_SIZE` 0 to 3, behind cuttable frames at most 689 of 837 | `make test TEST=preempt_express_blocking` |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
 | list compile, 1,024 entries | 66 us at most (specification) | 10,244 cycles to publish | `make unit UNIT=gate_engine` |
 | list lock release after a change | exactly 4 x length + 64 cycles after the first sample at the change time | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
@@ -141,27 +143,9 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Features not built yet:
 
-- Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
-  channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
-  through a fragment, while the specification gives it on the last word only.
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
   bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
   remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
-- The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
-  in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
-  `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
-  The express blocking bound they measure against is the test plan's reading, because the
-  specification does not give it in cycles yet.
-  bytes it was planned with.
-- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
-  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
-  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
-  fragment stream exists, and the model of the controller pipeline does not.
-- Eight of the ten top-level preemption tests (`preempt_*`) fail and are listed in
-  `dv/tests/known_failing.list`. The shaper assertion `FragmentAfterWire` stops every run in which a
-  remainder starts after an express frame, a preemptable frame starts one cycle later than the
-  specification allows after a remainder, and the reference model does not cover the gate list,
-  which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
 - The gate list runs at the top level, and the monitors check every fragment of a gated class
   against the gate list model `dv/tb/tul_tb_gate_model.sv` in every test. The gate tests that fail
   are listed in `dv/tests/known_failing.list` with their reasons. On Icarus, `gate_accuracy`
@@ -172,16 +156,14 @@ Features not built yet:
   a nanosecond (for example 10 Gb/s, a window starting on an instant 12 cycles after a time of day
   of x.6 ns) was seen to be missed in every cycle, so such a frame never leaves. It was found by a
   probe while writing `gate_cancel_boundary`, and no regression test holds it yet.
-- Head drop is built in selection and the buffer manager and tested in their unit testbenches,
-  but no top-level test makes a frame longer than every window of its class. The bound of 32
-  cycles from a head drop to the return of its cells is argued from the design. The unit
-  testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
+- The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
+  The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
+  heads at once.
 - `mode_change_queued` fails: a strict class that sends back to back has no cycle without a
   charge or a start, so the shaper never reaches the frame boundary at which it would take a
   change to CBS. The test expects the change at the next frame, as a user would.
 - `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
   cut CBS frames, so the bandwidth target with preemption cuts is not measured.
-- The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
   through `tul_enqueue` and back has 75 ps of slack there and is likely to fail once wires are
@@ -212,23 +194,33 @@ Deviations and weaknesses:
 - The six gate engine rows run in `make mutants`: m027, m028 and m029 are killed by the unit
   testbench, and m025, m026 and m030 are proved equivalent by the scripts in `mutants/equiv/`
   (m025 and m026 by SymbiYosys miter proofs over the change flow).
-- A cancel within a few cycles of the end of a cycle that the pending change extends ends that
-  cycle at its own end, although the time left already reported counted on the extension, so a
-  frame started on it could run through the closed gate. The unit test
-  `unit:gate_engine/cancel_in_extension` shows it (gate exclusion assertion) and is listed as known
-  to fail. A cancel before a truncated cycle is correct.
 - The top-level testbench does not build on Icarus, because `rtl/tul_regfile.sv` uses an `inside`
   expression that Icarus 13 does not support.
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
   with the class empty or the gate list disabled.
+- The credit-bounds proof (`formal/credit_bounds`, 4 classes, k-induction at depth 6) passed
+  its base case in about 1 minute on two solvers, but neither induction step finished within
+  about 15 minutes on a loaded machine, so the lower bound is not proved. Its cover task was
+  still running as well. The lower bound is asserted in the shaper unit testbench instead.
+- The upper credit bound rests on the interference that the specification assumes and is not
+  proved or checked by a unit test.
+- The preemption proofs in `formal/preempt` (minimum fragment size, express progress and
+  per-class order) are bounded, at 10 Gb/s only, and cover the first frames after reset. The final
+  fragment of a cut frame lies beyond their depth and is checked only by the same properties bound
+  as assertions into the Verilator builds.
+- Per-class order can break when preemption stops and becomes active again while a preemptable
+  frame is on the wire. Selection offers the class's next frame as express in the inactive sample,
+  and when that candidate or another express frame cuts the frame on the wire, the next frame is
+  reserved on the freed wire and starts ahead of the remainder. The order proof finds this at step
+  36 and fails (`make formal`).
 - Only the lower credit bound is proved. The upper bound rests on the interference that the
   specification assumes and is not proved or checked by a unit test.
 - `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it
   the Icarus run of the gate engine unit testbench. That run now uses a shorter sequence
-  (`+short`, described in the design notes) and took 2 minutes with its build. `.ci/run` has not
-  been timed again.
+  (`+short`, described in the design notes) and took between 2 and 4 minutes with its build,
+  depending on the load of the machine. `.ci/run` has not been timed again.
 - `random_traffic` runs 1,500 frames per phase on Verilator and 300 on Icarus, because the full
   load takes about 22 minutes on Icarus.
 - `cbs_bandwidth` and `cbs_bandwidth_preempt` run 2,500 CBS frames on Icarus instead of 10,000.
