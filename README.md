@@ -79,7 +79,7 @@ The design builds and tests from this repository alone.
 | --- | --- | --- | --- |
 | 64-byte line rate at 10 Gb/s | one frame every 21 cycles | 1,200 frames, every gap 21 cycles | `make test TEST=line_rate_64` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
-| gate accuracy | first word within 2 cycles | not measured | none yet |
+| gate accuracy | first word within 2 cycles | 0 cycles worst over 40 openings at four rates | `make test TEST=gate_accuracy` |
 | express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3, unit testbench only | `make unit UNIT=preempt` |
 | express blocking, top level | bound plus one gap | equal to the bound (35 to 837 cycles) at all four rates and `ADD_FRAG_SIZE` 0 to 3, behind cuttable frames at most 689 of 837 | `make test TEST=preempt_express_blocking` |
 | CBS bandwidth | idleSlope within 0.1% | not measured | none yet |
@@ -146,9 +146,16 @@ Features not built yet:
 - The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
   bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
   remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
-- The gate engine and the shaper bank are not exercised at the top level. The reference model
-  and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
-  targets are not measured, and no top-level test exists for the review cases that need them.
+- The gate list runs at the top level, and the monitors check every fragment of a gated class
+  against the gate list model `dv/tb/tul_tb_gate_model.sv` in every test. The gate tests that fail
+  are listed in `dv/tests/known_failing.list` with their reasons. On Icarus, `gate_accuracy`
+  measures two openings per class and rate instead of five, `gate_long_entries` runs its windows
+  at a tenth of their length (10 us to 100 us), and `gate_cancel_boundary` cancels only 1 and 8
+  cycles before the boundary.
+- A window that fits a frame exactly from a selection instant whose time of day has a fraction of
+  a nanosecond (for example 10 Gb/s, a window starting on an instant 12 cycles after a time of day
+  of x.6 ns) was seen to be missed in every cycle, so such a frame never leaves. It was found by a
+  probe while writing `gate_cancel_boundary`, and no regression test holds it yet.
 - The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
   The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
   heads at once.
