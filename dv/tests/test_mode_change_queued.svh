@@ -42,7 +42,8 @@ task automatic test_mode_change_queued();
   expect_back_to_back(4, last_sent_of(4) - 2, 2, "strict before the change");
 
   // strict to CBS
-  feed_cycles(100);
+  // The fabric outruns the port by the 24 overhead bytes of each frame, so a backlog builds
+  for (int wait_round = 0; wait_round < 100 && queue_count[4] < 2; wait_round++) feed_cycles(100);
   if (queue_count[4] < 2) tb_error("mode_change_queued: fewer than two frames queued at the change to CBS");
   write_class_mode(4, 1);
   expect_credit_zero(4, "entering CBS");
