@@ -234,7 +234,10 @@ module tul_tb_preempt_sva
     end
   end
 
-  assign overtake = first_word & tx_start_i & open_q[frag_class_i];
+  // The discard event follows the cycle in which the discard takes effect, so a frame of the
+  // class may start in the cycle of the event.
+  assign overtake = first_word & tx_start_i & open_q[frag_class_i] &
+      ~(discard_valid_i & discard_class_i == frag_class_i);
   assign orphan   = first_word & ~tx_start_i & ~open_q[frag_class_i];
 
   if (CheckOrder) begin : g_order

@@ -41,27 +41,36 @@ a failure within the depth.
 
 ## Results
 
-All runs use `abc bmc3`. The times were measured on a shared machine with about 20 processes
-competing for 8 cores.
+All runs use `abc bmc3` and are started by `make formal`. The times were measured with `sby` on a
+shared machine with about 20 processes competing for 8 cores.
 
 | proof | task | depth | result | time |
 | --- | --- | ---: | --- | ---: |
-| `preempt_fragment_size` | | 50 | pass | |
-| `preempt_express_progress` | | 50 | pass | |
-| `preempt_order` | `steady` | 38 | pass | |
-| `preempt_order` | `toggle` | 40 | fails at step 36 | 6 min |
+| `preempt_fragment_size` | | 50 | pass | 5 min 56 s |
+| `preempt_express_progress` | | 50 | pass | 6 min 32 s |
+| `preempt_order` | `steady` | 38 | pass | 6 min 44 s |
+| `preempt_order` | `toggle` | 40 | fails at step 36 | 5 min 38 s |
 
 The proofs are bounded and cover only the first frames after reset. The earliest preemptable first
-word is presented at step 15, so a depth of 50 covers the first cut (the cut fragment ends at step
-29 at the earliest) and a yield armed up to about step 15 before the end of the run. The final
+word is presented at step 15 and the earliest cut fragment ends at step 29, so a depth of 50 covers
+the first cut and a yield armed on the first preemptable fragment. By the pipeline count the final
 fragment of a cut frame ends at step 57 at the earliest, so `FinalFragmentMinimum` is checked in
-simulation only. `abc pdr` ran for about ten minutes on the fragment size proof without a result,
-and k-induction was not tried.
+simulation only. The order proof at depth 38 covers frames that start while the first remainder
+waits, but no continuation fragment. An unbounded `abc pdr` run on an earlier version of this
+harness, with selection in place of the free candidates, gave no result in about 12 minutes, and
+k-induction was not tried.
+
+Each proof was shown to fail on a copy of the RTL with one line changed:
+
+| fault | proof | fails at |
+| --- | --- | ---: |
+| `tul_pc_cut` minimum fragment one word short | `preempt_fragment_size` | step 28 |
+| `tul_preempt_ctrl` yield without the express candidate | `preempt_express_progress` | |
+| `tul_pc_output` start flag only on express fragments | `preempt_order`, `steady` | step 15 |
 
 The `toggle` task of the order proof finds a real case. A preemptable frame of class 0 is on the
-wire when preemption stops and then becomes active again (in the trace `CTRL.PREEMPT_EN` is low in
-one cycle). Selection sampled class 0 while preemption was inactive, so its next frame arrives at
-the controller as an express candidate two cycles later. By then preemption is active again, an
-express frame of class 1 cuts the class 0 frame, and the class 0 candidate is reserved on the wire
-that the cut frees. It starts at step 36 while the class 0 remainder is still waiting. The `steady`
-task excludes only this pattern, by keeping preemption inactive once it has stopped.
+wire when preemption stops for a cycle and becomes active again. Selection samples class 0 in the
+inactive cycle, so its next frame reaches the controller two cycles later as an express candidate.
+The frame on the wire is cut by a yield, the candidate is reserved on the wire that the cut frees,
+and it starts at step 36 while the class 0 remainder is still waiting. The `steady` task excludes
+only this pattern, by keeping preemption inactive once it has stopped.
