@@ -209,9 +209,9 @@ Deviations and weaknesses:
   as assertions into the Verilator builds.
 - Per-class order can break when preemption stops and becomes active again while a preemptable
   frame is on the wire. Selection offers the class's next frame as express in the inactive sample,
-  and when that candidate or another express frame cuts the frame on the wire, the next frame is
-  reserved on the freed wire and starts ahead of the remainder. The order proof finds this at step
-  36 and fails (`make formal`).
+  and when the frame on the wire is then cut by a yield, the next frame is reserved on the freed
+  wire and starts ahead of the remainder. The order proof finds this at step 36 and fails
+  (`make formal`).
 - Only the lower credit bound is proved. The upper bound rests on the interference that the
   specification assumes and is not proved or checked by a unit test.
 - `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it

@@ -65,8 +65,23 @@ Each proof was shown to fail on a copy of the RTL with one line changed:
 | fault | proof | fails at |
 | --- | --- | ---: |
 | `tul_pc_cut` minimum fragment one word short | `preempt_fragment_size` | step 28 |
-| `tul_preempt_ctrl` yield without the express candidate | `preempt_express_progress` | |
+| `tul_preempt_ctrl` yield without the express candidate | `preempt_express_progress` | step 45 |
 | `tul_pc_output` start flag only on express fragments | `preempt_order`, `steady` | step 15 |
+
+In simulation these faults and two more were run in the preemption unit testbench, built as
+`make unit UNIT=preempt` builds it but with `tul_tb_preempt_sva.sv` added to its file list. Every
+concurrent assertion fired under at least one of them:
+
+| fault | assertions that fired |
+| --- | --- |
+| `tul_pc_cut` minimum fragment one word short | `FragmentMinimum`, `ShortFrameUncut` |
+| `tul_pc_cut` cut legal with 52 bytes left | `FinalFragmentMinimum`, `ShortFrameUncut` |
+| `tul_preempt_ctrl` yield without the express candidate | `ExpressProgress`, `ExpressProgressLastWord` |
+| `tul_pc_output` start flag only on express fragments | `ContinuationOrphan` |
+| `tul_pc_output` start flag on every fragment | `ClassOvertake` |
+
+The unfaulted unit testbench passes with the checker in place, and so does `smoke_all_classes`,
+which sends no preemptable frame.
 
 The `toggle` task of the order proof finds a real case. A preemptable frame of class 0 is on the
 wire when preemption stops for a cycle and becomes active again. Selection samples class 0 in the
