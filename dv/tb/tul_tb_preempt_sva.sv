@@ -9,24 +9,24 @@ module tul_tb_preempt_sva
     parameter bit CheckProgress = 1'b1,
     parameter bit CheckOrder = 1'b1
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 preempt_enable_i,
-    input logic           [1:0] add_frag_size_i,
-    input logic                 mac_verified_i,
-    input link_rate_e           link_rate_i,
-    input logic                 express_eligible_i,  // express candidate, sample two cycles ago
-    input logic                 tx_valid_i,
-    input logic                 tx_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic preempt_enable_i,
+    input logic [1:0] add_frag_size_i,
+    input logic mac_verified_i,
+    input link_rate_e link_rate_i,
+    input logic express_eligible_i,  // express candidate, sample two cycles ago
+    input logic tx_valid_i,
+    input logic tx_ready_i,
     input logic [KeepWidth-1:0] tx_keep_i,
-    input logic                 tx_last_i,
-    input logic                 tx_express_i,
-    input logic                 tx_start_i,
-    input logic                 tx_final_i,
-    input class_t               frag_class_i,        // class of the fragment on the port
-    input len_t                 frame_length_i,      // fabric bytes, on the first word of a frame
-    input logic                 discard_valid_i,
-    input class_t               discard_class_i
+    input logic tx_last_i,
+    input logic tx_express_i,
+    input logic tx_start_i,
+    input logic tx_final_i,
+    input class_t frag_class_i,  // class of the fragment on the port
+    input len_t frame_length_i,  // fabric bytes, on the first word of a frame
+    input logic discard_valid_i,
+    input class_t discard_class_i
 );
 
   localparam int unsigned CountWidth = 13;
@@ -99,7 +99,7 @@ module tul_tb_preempt_sva
   logic       [1:0] add_frag_size;
   len_t             frame_length;
 
-  assign rate          = link_rate_e'(first_word ? link_rate_i : rate_q);
+  assign rate = link_rate_e'(first_word ? link_rate_i : rate_q);
   assign add_frag_size = first_word ? add_frag_size_i : add_frag_size_q;
   assign frame_length  = (first_word && tx_start_i && !tx_express_i) ? frame_length_i :
       frame_length_q;
@@ -138,16 +138,20 @@ module tul_tb_preempt_sva
           `TUL_PROVE(bytes_now >= bytes_t'(MinFragDataBytes))
         end
         if (cut_frame) begin
-          `TUL_PROVE(bytes_t'(frame_length) >= bytes_t'(MinFragDataBytes) + min_fragment(add_frag_size))
+          `TUL_PROVE(bytes_t'(frame_length) >= bytes_t'(MinFragDataBytes) + min_fragment(
+                         add_frag_size))
         end
       end
     end
 `endif
-    `TUL_ASSERT(FragmentMinimum, cut_end |-> bytes_now >= min_fragment(add_frag_size), clk_i, rst_ni)
+    `TUL_ASSERT(FragmentMinimum, cut_end |-> bytes_now >= min_fragment(add_frag_size), clk_i,
+                rst_ni)
     `TUL_ASSERT(FinalFragmentMinimum, rest_end |-> bytes_now >= bytes_t'(MinFragDataBytes), clk_i,
                 rst_ni)
     `TUL_ASSERT(ShortFrameUncut,
-                cut_frame |-> bytes_t'(frame_length) >= bytes_t'(MinFragDataBytes) + min_fragment(add_frag_size),
+                cut_frame |-> bytes_t'(frame_length) >= bytes_t'(MinFragDataBytes) + min_fragment(
+                    add_frag_size
+                ),
                 clk_i, rst_ni)
   end
 
@@ -166,10 +170,10 @@ module tul_tb_preempt_sva
   count_t waited;
   logic   armed;
 
-  assign yield = in_fragment_q & ~tx_express_i & express_eligible_i & active_q & ~armed_q;
-  assign armed = armed_q | yield;
+  assign yield   = in_fragment_q & ~tx_express_i & express_eligible_i & active_q & ~armed_q;
+  assign armed   = armed_q | yield;
   assign allowed = yield ? blocking_cycles(rate, add_frag_size) + elapsed_q : allowed_q;
-  assign waited = yield ? '0 : waited_q;
+  assign waited  = yield ? '0 : waited_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,8 +198,10 @@ module tul_tb_preempt_sva
   logic slow_end;
   logic late_word;
 
-  assign slow_end  = armed & fragment_end & (wire_cycles(bytes_now, rate) > allowed);
-  assign late_word = armed & ~fragment_end & (waited + count_t'(2) > blocking_cycles(rate, add_frag_size));
+  assign slow_end = armed & fragment_end & (wire_cycles(bytes_now, rate) > allowed);
+  assign late_word = armed & ~fragment_end & (waited + count_t'(2) > blocking_cycles(
+      rate, add_frag_size
+  ));
 
   if (CheckProgress) begin : g_progress
 `ifdef FORMAL
@@ -238,7 +244,7 @@ module tul_tb_preempt_sva
   // class may start in the cycle of the event.
   assign overtake = first_word & tx_start_i & open_q[frag_class_i] &
       ~(discard_valid_i & discard_class_i == frag_class_i);
-  assign orphan   = first_word & ~tx_start_i & ~open_q[frag_class_i];
+  assign orphan = first_word & ~tx_start_i & ~open_q[frag_class_i];
 
   if (CheckOrder) begin : g_order
 `ifdef FORMAL

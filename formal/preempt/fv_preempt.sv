@@ -7,17 +7,17 @@ module fv_preempt
     input logic clk_i,
 
     // FREE EACH CYCLE
-    input link_rate_e                link_rate_i,
-    input logic                      mac_verified_i,
-    input logic                      preempt_enable_i,
-    input logic                      hold_i,
-    input logic                      step_i,
-    input logic                      tx_ready_i,
-    input logic        [Classes-1:0] gate_open_i,
-    input time_left_t                time_left_i      [Classes],
-    input time_left_t                longest_i        [Classes],
-    input cand_t                     express_free_i,
-    input cand_t                     preempt_free_i
+    input link_rate_e               link_rate_i,
+    input logic                     mac_verified_i,
+    input logic                     preempt_enable_i,
+    input logic                     hold_i,
+    input logic                     step_i,
+    input logic                     tx_ready_i,
+    input logic       [Classes-1:0] gate_open_i,
+    input time_left_t               time_left_i     [Classes],
+    input time_left_t               longest_i       [Classes],
+    input cand_t                    express_free_i,
+    input cand_t                    preempt_free_i
 );
 
   `include "tul_assert.svh"
@@ -81,18 +81,18 @@ module fv_preempt
   // while preemption was active at the sample, preemptable classes come only from their own
   // selector and the others only from the express selector, and a class with a preempted frame
   // is offered by neither.
-  cand_t        express_cand;
-  cand_t        preempt_cand;
-  logic [Classes-1:0] class_busy;
-  logic         remainder_valid;
-  class_t       remainder_class;
-  logic         preempt_active;
-  logic   [1:0] active_history_q;
-  logic   [1:0] remainder_history_q;
-  class_t       remainder_class_q[2];
-  logic         sample_active;
-  logic         sample_remainder;
-  class_t       sample_class;
+  cand_t                express_cand;
+  cand_t                preempt_cand;
+  logic   [Classes-1:0] class_busy;
+  logic                 remainder_valid;
+  class_t               remainder_class;
+  logic                 preempt_active;
+  logic   [        1:0] active_history_q;
+  logic   [        1:0] remainder_history_q;
+  class_t               remainder_class_q   [2];
+  logic                 sample_active;
+  logic                 sample_remainder;
+  class_t               sample_class;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -116,13 +116,15 @@ module fv_preempt
   always_comb begin
     if (rst_n && express_cand.valid) begin
       `TUL_ASSUME(express_cand.tclass < class_t'(Classes))
-      `TUL_ASSUME(express_cand.length >= len_t'(MinFabricBytes) && express_cand.length <= len_t'(MaxData))
+      `TUL_ASSUME(
+          express_cand.length >= len_t'(MinFabricBytes) && express_cand.length <= len_t'(MaxData))
       `TUL_ASSUME(!(sample_active && preemptable_q[express_cand.tclass[1:0]]))
       `TUL_ASSUME(!(sample_remainder && express_cand.tclass == sample_class))
     end
     if (rst_n && preempt_cand.valid) begin
       `TUL_ASSUME(preempt_cand.tclass < class_t'(Classes))
-      `TUL_ASSUME(preempt_cand.length >= len_t'(MinFabricBytes) && preempt_cand.length <= len_t'(MaxData))
+      `TUL_ASSUME(
+          preempt_cand.length >= len_t'(MinFabricBytes) && preempt_cand.length <= len_t'(MaxData))
       `TUL_ASSUME(sample_active && preemptable_q[preempt_cand.tclass[1:0]])
       `TUL_ASSUME(!(sample_remainder && preempt_cand.tclass == sample_class))
     end
@@ -206,7 +208,7 @@ module fv_preempt
     logic   valid;
     class_t tclass;
     len_t   length;
-    len_t   index;  // words popped
+    len_t   index;   // words popped
   } chan_frame_t;
 
   function automatic len_t words_of(len_t length);
@@ -247,9 +249,12 @@ module fv_preempt
     chan_frame_t current;
     chan_frame_t reserved;
 
-    assign current_more = current_q[ch].valid && current_q[ch].index != words_of(current_q[ch].length);
-    assign reserved_more = reserved_q[ch].valid &&
-        reserved_q[ch].index != words_of(reserved_q[ch].length);
+    assign current_more = current_q[ch].valid && current_q[ch].index != words_of(
+        current_q[ch].length
+    );
+    assign reserved_more = reserved_q[ch].valid && reserved_q[ch].index != words_of(
+        reserved_q[ch].length
+    );
     assign chan_word[ch] = current_more ? make_word(current_q[ch]) : make_word(reserved_q[ch]);
     assign chan_word_valid[ch] = current_more | reserved_more;
 
