@@ -42,14 +42,14 @@ a failure within the depth.
 ## Results
 
 All runs use `abc bmc3` and are started by `make formal`. The times were measured with `sby` on a
-shared machine with about 20 processes competing for 8 cores.
+shared machine with 15 to 20 processes competing for 8 cores.
 
 | proof | task | depth | result | time |
 | --- | --- | ---: | --- | ---: |
 | `preempt_fragment_size` | | 50 | pass | 5 min 56 s |
 | `preempt_express_progress` | | 50 | pass | 6 min 32 s |
-| `preempt_order` | `steady` | 38 | pass | 6 min 44 s |
-| `preempt_order` | `toggle` | 40 | fails at step 36 | 5 min 38 s |
+| `preempt_order` | `steady` | 38 | pass | 3 min 54 s |
+| `preempt_order` | `toggle` | 40 | fails at step 36 | 4 min 12 s |
 
 The proofs are bounded and cover only the first frames after reset. The earliest preemptable first
 word is presented at step 15 and the earliest cut fragment ends at step 29, so a depth of 50 covers
