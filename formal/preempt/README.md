@@ -41,8 +41,8 @@ a failure within the depth.
 
 ## Results
 
-All runs use `abc bmc3` and are started by `make formal`. The times were measured with `sby` on a
-shared machine with 15 to 20 processes competing for 8 cores.
+All runs use `abc bmc3`. Each was run with the `sby` command that `make formal` uses, on a shared
+machine with 15 to 20 processes competing for 8 cores.
 
 | proof | task | depth | result | time |
 | --- | --- | ---: | --- | ---: |
