@@ -158,12 +158,12 @@ its chain, so each depth covers several overlapping frame lifetimes.
      - the counters sum to 512, the free pool holds the free count plus the waiting requests, and
        each class's held count equals a count kept from the port traffic alone
      - 14 cycles
-     - 15 minutes
+     - 15 to 18 minutes
    * - class order
      - of two consecutive frames of one class, picked at their commit, the second never leaves
        its queue (start or head drop) before the first
      - 20 cycles
-     - 11 minutes
+     - 11 to 20 minutes
 
 Run times are wall-clock times of the bounded task on a shared 8-core machine, and each proof also
 has a cover task that reaches an abort, a head drop, a done, a discard and a cancel within its
@@ -354,6 +354,11 @@ disarm by a cancel drops an extension of the running cycle and the cut of the ne
 because the boundary can fall inside the replanning. The prefetched next entry is kept when a plan
 does not move the end of the cycle.
 
+The change flow moves to the swap state, which refuses every cancel, once the executor reports the
+change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
+counted on the change can still be on the wire when a cancel takes it back, or from the start of
+the last entry of a cycle that the change extends, whose time left already counts on the extension.
+
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
 three port cycles per entry, and the executor reads at most once per entry of at least 10 cycles,
@@ -388,8 +393,9 @@ cycles a second.
    * - lock release cycle
      - entry 0 of 32 ns right after the swap, a write refused in R - 1 and accepted in R
    * - changes and cancels near a boundary
-     - a change that extends a cycle and one that truncates a cycle at an entry boundary, and a
-       cancel 1 to 8 cycles before the boundary of a truncated cycle
+     - a change that extends a cycle, changes that truncate a cycle at the end of entry 0 and
+       inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a
+       cancel early in an extended cycle (taken) and 1 to 8 cycles before its own end (refused)
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation
@@ -397,15 +403,13 @@ cycles a second.
      - saturation of close times, resync
    * - list of 1,024 entries (Verilator only)
      - compile and copy-back time, writes and ``CONFIG_CHANGE`` during the copy-back
-   * - ``cancel_in_extension`` (known to fail)
-     - a cancel 1 to 8 cycles before the end of a cycle that the change extends
 
 The mutant rows of the engine run in ``make mutants``. m027, m028 and m029 are killed by the unit
 testbench. m025, m026 and m030 are proved equivalent by the scripts in ``mutants/equiv``. m025 and
 m026 use a miter over the change flow, the compiler and one shared time base, with the RAM grant
 and read data left free. For m026 a PDR proof first shows that the change time calculation never
 starts before the time base and the base time are ready, and the miter then holds by one-step
-induction. Each takes well under a minute.
+induction. On a loaded machine m025 took 35 s, m026 46 s and m030 90 s.
 
 Invariants
 ----------

@@ -64,10 +64,13 @@ Plan review
      - high
      - Credit is charged at the port rate as bytes are sent, fragment overhead included, and
        remainders need no credit. The controller reports every fragment's planned wire bytes at
-       its start and a cut fragment's final wire bytes when the cut is decided.
-     - Shaper unit testbench. The preemption unit testbench checks that the last report for every
-       fragment equals its wire bytes. The shaper does not take the cut report yet, so a cut
-       fragment is overcharged. Credit-bounds proof and CBS bandwidth test not written yet.
+       its start and a cut fragment's final wire bytes when the cut is decided, and the shaper
+       charges a cut fragment for its cut length.
+     - Shaper unit testbench: every cycle of every class against a credit model, with random
+       fragments, cuts, gates, modes and rates, and loCredit asserted in the phases that start
+       frames only on eligibility. The preemption unit testbench checks that the last report for
+       every fragment equals its wire bytes. A proof of loCredit at 4 classes
+       (``formal/credit_bounds``) is set up and its induction step has not finished.
    * - R6
      - An idleSlope in bits per second exceeds the port rate after a rate drop, and credit grows
        without bound.
@@ -216,9 +219,9 @@ Review of the landed design
        force, and time left was too small for about 4 cycles.
      - high
      - A cancel drops the cut of the next cycle and an extension of the running cycle at once.
-     - Gate engine unit testbench (cancel 1 to 8 cycles before the boundary of a truncated cycle,
-       gates and time left checked every cycle). The top-level gate accuracy check is not written
-       yet.
+     - Gate engine unit testbench (cancel 1 to 8 cycles before a cycle that the change cuts inside
+       entry 0, gates and time left checked every cycle). With the old next-cycle plan the time left
+       of entry 0 is 1,000 ns short. No top-level gate accuracy check of this case is written yet.
    * - L3
      - Rewriting an admin register with its own value did not cancel a pending change.
      - medium
@@ -237,10 +240,12 @@ Review of the landed design
      - One parameterized model behind four wrappers, and a shorter Icarus sequence.
      - ``make unit UNIT=gate_engine`` on both simulators
    * - L6
-     - A cancel a few cycles before the end of a cycle that the pending change extends ends the
+     - A cancel a few cycles before the end of a cycle that the pending change extends ended the
        cycle at its own end, although a time left that counted on the extension was already
-       reported. A frame started on it would run through the closed gate.
+       reported. A frame started on it would run through the closed gate. The same holds for any
+       time left that reaches past the change time.
      - high
-     - Still open. The change would have to become final once an extension is reported, or the
-       time left would have to allow for both outcomes until then.
-     - ``unit:gate_engine/cancel_in_extension`` (known to fail)
+     - The change becomes final, and the list is locked, 16,800 ns before the change time and from
+       the start of the last entry of a cycle that the change extends.
+     - Gate engine unit testbench (cancels before an extended cycle's end refused, gate exclusion
+       assertion on)

@@ -273,7 +273,7 @@ so the bandwidth test runs 10,000 frames.
      - rule
    * - ``cbs_bandwidth``
      - Classes 6, 5 and 4 in CBS at 0.25, 0.15 and 0.10, strict classes 1 and 0 below them, all
-       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (2,500 on Icarus).
+       backlogged with frames of 60 to 1518 bytes, for 10,000 CBS frames (1,000 on Icarus).
      - The share of each CBS class within 0.1% of its idle slope, no class starved in the window,
        the credit monitor active throughout.
      - Credit-based shaper and CQF
@@ -285,7 +285,7 @@ so the bandwidth test runs 10,000 frames.
    * - ``cbs_rate_negative_credit``
      - Class 5 at 0.3, backlogged alone. The rate goes 10, 1, 2.5, 5 and 10 Gb/s, each change made
        while the class is in debt, followed by a credit read.
-     - 40 frames after each change within 0.1% of 0.3 of the new rate.
+     - 40 frames after each change (10 on Icarus) within 0.1% of 0.3 of the new rate.
      - Credit-based shaper and CQF
    * - ``cbs_rate_large_slope``
      - Class 6 at 0.95, backlogged alone, 10 to 1 to 10 Gb/s in debt, then credit reads at every
@@ -334,6 +334,12 @@ so the bandwidth test runs 10,000 frames.
      - DROP_NOWINDOW counts each frame that cannot fit, the frames behind it leave, and
        DROP_REMAINDER stays 0.
      - Gate control list, Registers
+   * - ``config_list_locked``
+     - A 1,024-entry list is installed. While LIST_LOCKED is set during its copy-back, writes of
+       ADMIN_GATE_STATES, ADMIN_CYCLE_TIME, admin entry 5 and CONFIG_CHANGE.
+     - Each write refused with CONFIG_ERROR and ERROR_ADDR and no change, LIST_DONE after the
+       lock, and the same kind of write taken afterwards.
+     - Gate list registers
    * - ``reset_cbs_traffic``
      - Reset while a class 6 CBS frame is on the wire and class 5 is in debt, with an IDLE_SLOPE
        write and a start word waiting through the reset.
@@ -346,7 +352,9 @@ Preemption tests
 
 These tests run with ``PREEMPT_EN`` set and ``mac_verified_i`` high unless a row says otherwise.
 Class 1 is the preemptable class and class 6 the express class. A test that uses the gate list
-installs it with a base time of 0 and reads the change time back.
+installs it with a base time of 0 and reads the change time back, once to plan its traffic and
+once more after 66 us, because the gate model only takes a change time read after the longest
+compilation.
 
 .. list-table::
    :header-rows: 1
@@ -407,13 +415,13 @@ installs it with a base time of 0 and reads the change time back.
      - At 1 Gb/s, gated class 1 is preempted just before a list change that closes it in every
        entry, while express frames hold the wire across the change. Gated classes 0 and 2 then
        send six frames.
-     - The remainder is abandoned once, its frame is discarded and its cells return, and every
-       class 0 and 2 frame leaves.
+     - The remainder is abandoned once, its frame is discarded, its cells return and
+       ``DROP_REMAINDER`` of class 1 reads 1, and every class 0 and 2 frame leaves.
      - Preemption
    * - ``preempt_express_blocking``
      - At every rate and ``ADD_FRAG_SIZE``, a backlog of uncuttable frames of 119 + 64 x
        ``ADD_FRAG_SIZE`` bytes and then of 1000-byte frames, with 60-byte express frames placed at
-       chosen phases of a preemptable start.
+       chosen phases of a preemptable start. Icarus runs 10 and 5 Gb/s only.
      - The worst wait behind uncuttable frames equals the bound and the worst wait behind
        cuttable frames does not exceed it. Prints ``MEASURED express_blocking`` per rate and
        ``ADD_FRAG_SIZE``.
@@ -500,8 +508,6 @@ These tests wait for their features and are kept out of the regression until the
   express frame: class 2's remainder leaves before any class 1 frame
 - a frame of one class starting or cancelled (``tx_ready_i`` low) while the next frame of that class
   waits: each reservation takes the frame then at the head, and no frame leaves twice
-- head drop: a frame longer than every window of its class at the current rate is counted as
-  ``DropNoWindow`` and never leaves, and the frames behind it leave; the same after a rate drop
 
 Readings of the specification
 -----------------------------

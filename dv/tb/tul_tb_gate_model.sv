@@ -11,7 +11,7 @@ package tul_tb_gate_model_pkg;
   localparam longint LeadPs          = TxLeadCycles * ClockPs;
   localparam longint LargestFrame    = 2048;
   localparam longint TolerancePs      = 999;  // below the nanosecond count of the time base
-  localparam longint SwapMarginPs    = 32 * ClockPs;  // the swap may begin this early
+  localparam longint SwapMarginPs    = 1000000;  // the swap may begin this long before the change time
   localparam int     SegmentDepth    = 4096;
   localparam int     DeferDepth      = 4096;
   localparam int     WalkLimit       = 8192;
@@ -324,6 +324,17 @@ package tul_tb_gate_model_pkg;
     if (wrapped) return NeverPs;
     if (run > best) best = run;
     return best;
+  endfunction
+
+  // Head frame of `length` fabric bytes that the longest window of its class cannot hold
+  function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate);
+    longint window;
+    longint byte_ps;
+    if (!follows_list(cls) || !list_valid[SlotOper]) return 1'b0;
+    window = gm_longest_window(cls, SlotOper);
+    if (window == NeverPs) return 1'b0;
+    byte_ps = ClockPs * 10 / longint'(wire_units_per_cycle(rate));
+    return window < longint'(8 + length + FcsBytes) * byte_ps;
   endfunction
 
   // CHANGE FLOW

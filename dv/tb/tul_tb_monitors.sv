@@ -727,7 +727,7 @@ module tul_tb_monitors (
     if (config_stable_cycles < 2 * TxLeadCycles || preempt_enable || gate_enabled || config_change_seen) return;
     if (cycle < wire_free) return;
     for (int c = 0; c < NumClasses; c++) begin
-      if (class_mode[c] != 0) return;
+      if (class_mode[c] != 0 || !tul_tb_pkg::cbs_allows(c, cycle - 1)) return;
       if (stored_count[c] > 0 && (oldest < 0 || stored_tlast[c][stored_head[c]] < oldest))
         oldest = stored_tlast[c][stored_head[c]];
     end
@@ -1038,6 +1038,17 @@ module tul_tb_monitors (
       if (s_axis_tvalid_i && s_axis_tready_o) fabric_word();
       transmit_cycle();
       check_release();
+
+      // head frames that no window of their class can hold are dropped
+      for (int c = 0; c < NumClasses; c++) begin
+        if (stored_count[c] > 0 &&
+            gm_head_unfit(c, stored_length[c][stored_head[c]], mac_link_rate_i)) begin
+          returned[c] += stored_cells[c][stored_head[c]];
+          stored_head[c] = (stored_head[c] + 1) % RingDepth;
+          stored_count[c]--;
+          stored_waiting--;
+        end
+      end
 
       // returns become visible from the next cycle on
       for (int c = 0; c < NumClasses; c++) begin

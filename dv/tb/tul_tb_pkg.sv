@@ -88,6 +88,7 @@ package tul_tb_pkg;
   localparam int FateDropAborted = 8;
   localparam int FateFlushed     = 9;  // lost to a reset
   localparam int FateDiscarded   = 10; // preempted remainder discarded
+  localparam int FateDropUnfit   = 11; // head frame longer than every window of its class
 
   // READY MODES
   localparam int ReadyAlways = 0;
