@@ -249,3 +249,11 @@ Review of the landed design
        the start of the last entry of a cycle that the change extends.
      - Gate engine unit testbench (cancels before an extended cycle's end refused, gate exclusion
        assertion on)
+   * - L7
+     - The fragment stream model ran with Rumur's deadlock detection off and an invariant that
+       restated the rules' guards by hand and excused every state with hold set, so a state stuck
+       with hold set passed.
+     - medium
+     - Rumur's own deadlock detection is on. A finished round starts a fresh one, so the legitimate
+       end state has a successor, and the hand-written guard and the hold exception are gone.
+     - ``make model`` (a probe that blocks resume is reported as a deadlock)
