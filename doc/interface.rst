@@ -601,6 +601,13 @@ A write of ``CLASS_MODE.PREEMPTABLE`` takes effect in the transmit path only whe
 frame reserved, on the wire or preempted. Until then a frame of that class offered by the other
 selector is refused each cycle, and while it is refused that selector offers no other class.
 
+A sample taken while preemption is inactive offers a preemptable class as express. When that class
+has a frame reserved on the preemptable channel, on the wire as a preemptable fragment or
+preempted, the express candidate is refused so that it cannot pass that frame, and it does not
+leave at the instant given under Yield. It still counts as an eligible express frame for the
+yield, so a preemptable fragment on the wire can be cut for it. The frame is offered again from a
+later sample, and after a cut only once the remainder has ended.
+
 Discard of a remainder
 ~~~~~~~~~~~~~~~~~~~~~~
 

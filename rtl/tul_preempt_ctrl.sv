@@ -125,7 +125,7 @@ module tul_preempt_ctrl
   assign preempt_active_o = active_q;
 
   // CHANNEL RESERVATIONS
-  cand_t                    chan_cand                                           [2];
+  cand_t                    chan_cand                                              [2];
   logic       [        1:0] reserve;
   logic       [        1:0] reserved;
   logic       [        1:0] resuming;
@@ -134,14 +134,15 @@ module tul_preempt_ctrl
   logic       [        1:0] start;
   logic       [        1:0] cancel;
   logic       [        1:0] word_valid;
-  class_t                   reserved_class                                      [2];
-  len_t                     reserved_length                                     [2];
-  link_rate_e               reserved_rate                                       [2];
-  wire_t                    reserved_units                                      [2];
+  class_t                   reserved_class                                         [2];
+  len_t                     reserved_length                                        [2];
+  link_rate_e               reserved_rate                                          [2];
+  wire_t                    reserved_units                                         [2];
   logic                     lead_free;
 
   logic       [Classes-1:0] status_q;  // preemptable as seen by this controller
   logic                     express_ok;
+  logic                     express_refused;  // class has a preemptable frame open
   logic                     preempt_ok;
   logic                     reserve_resume;
   logic                     cut;
@@ -161,7 +162,7 @@ module tul_preempt_ctrl
   assign preempt_ok = preempt_cand_i.valid & sample_active_q & status_q[preempt_cand_i.tclass] &
       ~remainder & ~remainder_d1_q & ~remainder_d2_q & ~cut;
 
-  assign reserve[ChanExpress] = express_ok & ~reserved[ChanExpress] & lead_free;
+  assign reserve[ChanExpress] = express_ok & ~express_refused & ~reserved[ChanExpress] & lead_free;
   assign reserve_resume = ~reserve[ChanExpress] & resume_valid & ~reserved[ChanPreemptable] &
       lead_free;
   assign reserve[ChanPreemptable] = reserve_resume | (~reserve[ChanExpress] & ~resume_valid &
@@ -397,6 +398,15 @@ module tul_preempt_ctrl
   );
 
   assign remainder_valid_o = remainder;
+
+  // EXPRESS CANDIDATE OF AN OPEN CLASS
+  // A sample taken while preemption was inactive can offer, as express, a class whose preemptable
+  // frame is reserved, on the wire or preempted. That candidate is refused so that it never passes
+  // the frame, but it still counts for the yield, which keeps the cut timing of the yield rule.
+  assign express_refused = express_cand_i.valid &
+      ((reserved[ChanPreemptable] & reserved_class[ChanPreemptable] == express_cand_i.tclass) |
+       (preempt_on_wire & frag_class == express_cand_i.tclass) |
+       (remainder & remainder_class == express_cand_i.tclass));
 
   // A preemptable candidate sampled while a remainder was masked could pass the remainder's own
   // class, so candidates from the two samples after the mask ends are refused too.

@@ -5,4 +5,5 @@ rtl/tul_pc_output.sv
 rtl/tul_pc_cut.sv
 rtl/tul_pc_frag.sv
 rtl/tul_preempt_ctrl.sv
+dv/tb/tul_tb_preempt_sva.sv
 dv/unit/preempt/tb.sv

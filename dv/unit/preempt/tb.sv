@@ -860,6 +860,33 @@ module tb;
     idle(4);
   endtask
 
+  // mac_verified_i is low for one cycle while a preemptable frame is on the wire, so the class's
+  // next frame is sampled as express. It must not leave before the last fragment of the first.
+  task automatic reactivation_case(input int r);
+    int p;
+    int q;
+    int last;
+    rate = r[1:0];
+    idle(3);
+    p = push(2, 600);
+    q = push(2, 80);
+    idle(Lead + 20 * slot_of(r));
+    verified = 1'b0;
+    idle(1);
+    verified = 1'b1;
+    drain();
+
+    last = find_frag(p, frags_of(p) - 1);
+    if (last < 0) begin
+      fail("frame on the wire never sent");
+      return;
+    end
+    if (frag_first[find_frag(q, 0)] <= frag_last_cyc[last])
+      fail($sformatf("class's next frame overtook the frame on the wire at rate %0d", r));
+    $display("reactivation at rate %0d: %0d fragments before the next frame", r, frags_of(p));
+    idle(4);
+  endtask
+
   // A remainder pending when mac_verified_i falls, or when its class is made express, finishes
   // as one continuation before the class's next frame, although an express frame is eligible.
   task automatic pending_change_case(input int r, input int kind);
@@ -1088,6 +1115,8 @@ module tb;
     ready_low_case(3);
     ready_low_case(0);
     verified_mid_fragment_case(3);
+    reactivation_case(3);
+    reactivation_case(1);
     pending_change_case(3, 0);
     pending_change_case(3, 1);
     pending_change_case(2, 0);

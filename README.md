@@ -247,11 +247,6 @@ Deviations and weaknesses:
   per-class order) are bounded, at 10 Gb/s only, and cover the first frames after reset. The final
   fragment of a cut frame lies beyond their depth and is checked only by the same properties bound
   as assertions into the Verilator builds.
-- Per-class order can break when preemption stops and becomes active again while a preemptable
-  frame is on the wire. Selection offers the class's next frame as express in the inactive sample,
-  and when the frame on the wire is then cut by a yield, the next frame is reserved on the freed
-  wire and starts ahead of the remainder. The order proof finds this at step 36 and fails
-  (`make formal`).
 - Only the lower credit bound is proved. The upper bound rests on the interference that the
   specification assumes and is not proved or checked by a unit test.
 - `.ci/run` took 14 minutes on a clean clone with 8 cores, above the ten-minute aim, most of it
