@@ -48,8 +48,8 @@ machine with 15 to 20 processes competing for 8 cores.
 | --- | --- | ---: | --- | ---: |
 | `preempt_fragment_size` | | 50 | pass | 5 min 56 s |
 | `preempt_express_progress` | | 50 | pass | 6 min 32 s |
-| `preempt_order` | `steady` | 38 | pass | 3 min 54 s |
-| `preempt_order` | `toggle` | 40 | fails at step 36 | 4 min 12 s |
+| `preempt_order` | `steady` | 38 | pass | 7 min 29 s |
+| `preempt_order` | `toggle` | 40 | pass | 7 min 54 s |
 
 The proofs are bounded and cover only the first frames after reset. The earliest preemptable first
 word is presented at step 15 and the earliest cut fragment ends at step 29, so a depth of 50 covers
@@ -83,9 +83,10 @@ concurrent assertion fired under at least one of them:
 The unfaulted unit testbench passes with the checker in place, and so does `smoke_all_classes`,
 which sends no preemptable frame.
 
-The `toggle` task of the order proof finds a real case. A preemptable frame of class 0 is on the
-wire when preemption stops for a cycle and becomes active again. Selection samples class 0 in the
-inactive cycle, so its next frame reaches the controller two cycles later as an express candidate.
-The frame on the wire is cut by a yield, the candidate is reserved on the wire that the cut frees,
-and it starts at step 36 while the class 0 remainder is still waiting. The `steady` task excludes
-only this pattern, by keeping preemption inactive once it has stopped.
+The `toggle` task of the order proof found a real case, which is now fixed. A preemptable frame of
+class 0 was on the wire when preemption stopped for a cycle and became active again. Selection
+sampled class 0 in the inactive cycle, so its next frame reached the controller as an express
+candidate, was reserved on the wire that a cut freed, and started at step 36 while the class 0
+remainder waited. The controller now refuses an express candidate whose class has a preemptable
+frame reserved, on the wire or preempted. The `steady` task keeps preemption inactive once it has
+stopped, and the `toggle` task lets it return.
