@@ -321,7 +321,8 @@ executor, with a two-stage time-left calculation and an output stage behind it.
    * - module
      - job
    * - ``tul_gate_timebase``
-     - 1588 time to a 64-bit ns count plus the lead, per-cycle delta, step detection
+     - 1588 time to a 64-bit ns count plus the lead, per-cycle delta, step detection (full and
+       early)
    * - ``tul_gate_ram_arb``
      - list windows and the one port of the list RAM (executor, then window, then compiler, except
        that the copy-back goes ahead of the window while the list is locked)
@@ -358,6 +359,19 @@ The change flow moves to the swap state, which refuses every cancel, once the ex
 change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
 counted on the change can still be on the wire when a cancel takes it back, or from the start of
 the last entry of a cycle that the change extends, whose time left already counts on the extension.
+
+Time steps
+~~~~~~~~~~
+
+A step is detected twice. The full detector compares the converted 64-bit times and starts the
+resync of the executor 11 cycles after the 1588 inputs. An early detector applies the same rule to
+the raw fields (the nanosecond difference, or the difference plus one second when the seconds field
+advances by one) and drives ``step_o`` 4 cycles after the inputs. The gate state of a sample was
+computed from 1588 inputs 15 cycles older, so every sample up to 15 cycles after the step, and every
+reservation up to 17 cycles after it, still counted on the old time. ``step_o`` therefore stays high
+for 13 cycles, and the preemption controller cancels a planned start while it is high or when it
+rose during the reservation. A step in the last 4 cycles before a planned start is still not seen
+in time, and that frame starts.
 
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs

@@ -418,8 +418,9 @@ While the list is enabled, a step makes the block find the entry in force at the
 cycle start follows from the base time by whole cycle times). Gated classes read closed from the
 first sample instant after the step until at most 1.5 us after it, and then follow the list from
 the new time. The hold state is taken from the entry found. A frame reserved but not yet started
-is released back to its queue. A frame already on the wire finishes if it is express. This is the
-only case in which a byte can leave while its gate is closed.
+is released back to its queue, unless the step falls in the last 4 cycles before its planned start,
+which is too late to cancel it. A frame already on the wire finishes if it is express. These are
+the only cases in which a byte can leave while its gate is closed.
 
 Gate control list
 -----------------

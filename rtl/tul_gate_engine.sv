@@ -36,24 +36,32 @@ module tul_gate_engine
   localparam int unsigned ExecLatency = 3;
   localparam int unsigned EngineLatency = TimeLatency + ExecLatency + 1;
 
+  // A step reaches step_o 4 cycles after the inputs. Samples up to EngineLatency cycles after
+  // the step still used the old time, and they reach the reservation 2 cycles later, so step_o
+  // stays high until then.
+  localparam int unsigned StepLatency = 4;
+  localparam int unsigned StepCycles = EngineLatency + 2 - StepLatency;
+
   // TIME BASE
   logic                         time_valid;
   time_ns_t                     time_ns;
   logic     [IntervalWidth-1:0] time_delta;
   logic                         time_step;
+  logic                         time_step_early;
 
   tul_gate_timebase #(
       .LeadCycles(TxLeadCycles + EngineLatency)
   ) u_timebase (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .ptp_sec_i (ptp_sec_i),
-      .ptp_nsec_i(ptp_nsec_i),
-      .ptp_frac_i(ptp_frac_i),
-      .valid_o   (time_valid),
-      .time_o    (time_ns),
-      .delta_o   (time_delta),
-      .step_o    (time_step)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ptp_sec_i   (ptp_sec_i),
+      .ptp_nsec_i  (ptp_nsec_i),
+      .ptp_frac_i  (ptp_frac_i),
+      .valid_o     (time_valid),
+      .time_o      (time_ns),
+      .delta_o     (time_delta),
+      .step_o      (time_step),
+      .step_early_o(time_step_early)
   );
 
   // LIST RAM PORT
@@ -224,7 +232,8 @@ module tul_gate_engine
 
   // OUTPUT STAGE
   tul_gate_output #(
-      .Classes(Classes)
+      .Classes   (Classes),
+      .StepCycles(StepCycles)
   ) u_output (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -234,7 +243,7 @@ module tul_gate_engine
       .time_left_i   (exec_left),
       .longest_i     (exec_longest),
       .hold_i        (exec_hold),
-      .step_i        (time_step && time_valid),
+      .step_i        (time_step_early),
       .gate_info_o   (gate_info_o),
       .gate_now_o    (gate_now_o),
       .hold_o        (hold_o),

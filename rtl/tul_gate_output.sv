@@ -2,7 +2,8 @@
 module tul_gate_output
   import tul_pkg::*;
 #(
-    parameter int unsigned Classes = NumClasses
+    parameter int unsigned Classes    = NumClasses,
+    parameter int unsigned StepCycles = 13  // cycles step_o stays high after a step
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -58,16 +59,24 @@ module tul_gate_output
   end
 
   // HOLD AND STEP
-  logic hold_q;
-  logic step_q;
+  localparam int unsigned StepWidth = $clog2(StepCycles + 1);
+
+  logic                 hold_q;
+  logic [StepWidth-1:0] step_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
-      step_q <= 1'b0;
+      hold_q       <= 1'b0;
+      step_count_q <= '0;
     end else begin
       hold_q <= gate_enabled_i && hold_i;
-      step_q <= gate_enabled_i && step_i;
+      if (!gate_enabled_i) begin
+        step_count_q <= '0;
+      end else if (step_i) begin
+        step_count_q <= StepWidth'(StepCycles);
+      end else if (step_count_q != '0) begin
+        step_count_q <= step_count_q - 1'b1;
+      end
     end
   end
 
@@ -98,7 +107,7 @@ module tul_gate_output
   assign gate_info_o = info_q;
 
   assign hold_o = hold_q;
-  assign step_o = step_q;
+  assign step_o = step_count_q != '0;
 
   // ASSERTIONS
   for (genvar c = 0; c < Classes; c++) begin : g_check

@@ -12,10 +12,11 @@ module tul_gate_timebase
     input logic [PtpNsecWidth-1:0] ptp_nsec_i,
     input logic [PtpFracWidth-1:0] ptp_frac_i,
 
-    output logic                         valid_o,  // pipeline filled since reset
-    output time_ns_t                     time_o,   // whole ns of sample + lead
-    output logic     [IntervalWidth-1:0] delta_o,  // whole-ns advance since the previous sample
-    output logic                         step_o
+    output logic                         valid_o,      // pipeline filled since reset
+    output time_ns_t                     time_o,       // whole ns of sample + lead
+    output logic     [IntervalWidth-1:0] delta_o,      // whole-ns advance since the previous sample
+    output logic                         step_o,
+    output logic                         step_early_o  // step seen 3 cycles after the inputs
 );
 
   `include "tul_assert.svh"
@@ -170,6 +171,57 @@ module tul_gate_timebase
     end
   end
 
+  // EARLY STEP DETECTION
+  // The same rule is checked on the raw second and nanosecond fields, without the conversion, so
+  // that a frame reserved on the old time can still be cancelled before its planned start. A
+  // change of second is accepted when the nanoseconds wrap by exactly one second.
+  localparam int unsigned RawWidth = PtpNsecWidth + PtpFracWidth + 2;
+  localparam logic [RawWidth-1:0] RawSecond = RawWidth'(64'd1000000000 * FracUnitsPerNs);
+
+  logic [PtpSecWidth-1:0] last_sec_q;
+  logic [PtpSecWidth-1:0] last_sec_next_q;
+  logic [   RawWidth-1:0] last_raw_q;
+  logic [   RawWidth-1:0] last_wrap_q;
+  logic                   same_sec_q;
+  logic                   next_sec_q;
+  logic [   RawWidth-1:0] raw_diff_q;
+  logic [   RawWidth-1:0] wrap_diff_q;
+  logic                   step_early_q;
+  logic [   RawWidth-1:0] raw_now;
+  logic                   raw_in_limit;
+  logic                   wrap_in_limit;
+
+  assign raw_now = RawWidth'({nsec_q, frac_q});
+  assign raw_in_limit = raw_diff_q[RawWidth-1:20] == '0 && raw_diff_q[19:0] <= 20'(StepLimitFrac);
+  assign wrap_in_limit = wrap_diff_q[RawWidth-1:20] == '0
+                      && wrap_diff_q[19:0] <= 20'(StepLimitFrac);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_sec_q      <= '0;
+      last_sec_next_q <= '0;
+      last_raw_q      <= '0;
+      last_wrap_q     <= '0;
+      same_sec_q      <= 1'b0;
+      next_sec_q      <= 1'b0;
+      raw_diff_q      <= '0;
+      wrap_diff_q     <= '0;
+      step_early_q    <= 1'b0;
+    end else begin
+      last_sec_q <= sec_q;
+      last_sec_next_q <= sec_q + 1'b1;
+      last_raw_q <= raw_now;
+      last_wrap_q <= raw_now - RawSecond;
+
+      same_sec_q <= sec_q == last_sec_q;
+      next_sec_q <= sec_q == last_sec_next_q;
+      raw_diff_q <= raw_now - last_raw_q;
+      wrap_diff_q <= raw_now - last_wrap_q;
+
+      step_early_q <= valid_q[2] && !(same_sec_q && raw_in_limit) && !(next_sec_q && wrap_in_limit);
+    end
+  end
+
   // OUTPUTS
   time_ns_t                     time_out_q;
   logic     [IntervalWidth-1:0] delta_out_q;
@@ -185,9 +237,10 @@ module tul_gate_timebase
   end
 
   assign valid_o = valid_q[Stages-1];
-  assign time_o  = time_out_q;
+  assign time_o = time_out_q;
   assign delta_o = delta_out_q;
-  assign step_o  = step_q;
+  assign step_o = step_q;
+  assign step_early_o = step_early_q;
 
   // ASSERTIONS
   `TUL_ASSERT(step_needs_valid, step_q |-> valid_q[Stages-1], clk_i, rst_ni)

@@ -369,8 +369,14 @@ module tb;
   int   settle = 0;
   logic enabled_seen = 1'b0;
 
+  // step_o rises 4 cycles after a step and stays high for 13 cycles while gating is enabled
+  int unsigned step_model = 0;
+
   // Sampled just before the rising edge that ends cycle c, with cycle still equal to c.
   always @(posedge clk) begin
+    if (!rst_n || !hist_en[(cycle-1)%History]) step_model = 0;
+    else if (is_step(cycle - 4)) step_model = 13;
+    else if (step_model != 0) step_model--;
     hist_en[cycle%History] = gate_cfg.gate_enabled;
     if (gate_cfg.gate_enabled != enabled_seen) settle = 0;
     else if (settle < 1000) settle++;
@@ -384,7 +390,7 @@ module tb;
         fail($sformatf("instant %0d, expected %0d", u_dut.time_ns, expected));
       end
       time_checks++;
-      expected_step = hist_en[(cycle-1)%History] && is_step(cycle - 12);
+      expected_step = step_model != 0;
       if (step !== expected_step) begin
         fail($sformatf("step_o %0b, expected %0b", step, expected_step));
       end

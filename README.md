@@ -156,6 +156,9 @@ Features not built yet:
   a nanosecond (for example 10 Gb/s, a window starting on an instant 12 cycles after a time of day
   of x.6 ns) was seen to be missed in every cycle, so such a frame never leaves. It was found by a
   probe while writing `gate_cancel_boundary`, and no regression test holds it yet.
+- A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
+  so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
+  lead cancel the start (`make test TEST=gate_time_step`).
 - The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
   The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
   heads at once.
