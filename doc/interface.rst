@@ -506,10 +506,11 @@ time the new operational list is copied back into the admin bank, so that the ad
 what software wrote. Let S be the first cycle whose sample instant is at or after the change time,
 and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is exactly R = S + 4 x L + 64:
 
-- ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R.
+- ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R, so
+  ``irq_o`` rises in cycle R + 1 when the interrupt is enabled.
 - Writes to 0x0044 to 0x005C, to the admin list window and of ``CONFIG_CHANGE`` are refused
-  (``PSLVERR``) while ``LIST_LOCKED`` is set. A write whose access phase is in cycle R - 1 is
-  refused, and one in cycle R is accepted.
+  (``PSLVERR``) while ``LIST_LOCKED`` is set. The lock is checked in the access phase, so a
+  register write whose access phase is in cycle R - 1 is refused, and one in cycle R is accepted.
 - A time step during the copy-back can delay the copy-back, because the list is then read to find
   the entry in force, and R then follows the end of the copy-back.
 
@@ -879,7 +880,8 @@ Global registers
      - counter
      - 0
 
-``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. ``STATUS.LINK_RATE`` and
+``irq_o`` is registered, and it is high in the cycle after one in which ``IRQ_STATUS &
+IRQ_ENABLE`` is not zero. ``STATUS.LINK_RATE`` and
 ``STATUS.MAC_VERIFIED`` show the inputs.
 
 Gate list registers

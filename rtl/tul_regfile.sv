@@ -233,28 +233,22 @@ module tul_regfile
               setup_error = 1'b1;
             end
           end
-          WordGateCtrl: begin
-            if (pwdata_i[1] && setup_locked) begin
-              setup_error = 1'b1;
-            end
-          end
-          WordAdminGateStates, WordAdminCycleExt, WordAdminBaseSecLo, WordAdminBaseSecHi: begin
-            if (setup_locked) begin
-              setup_error = 1'b1;
-            end
-          end
+          // The list lock is checked in the access phase only, because the release can fall
+          // between setup and access.
+          WordGateCtrl, WordAdminGateStates, WordAdminCycleExt: ;
+          WordAdminBaseSecLo, WordAdminBaseSecHi: ;
           WordAdminListLen: begin
-            if (setup_locked || pwdata_i[10:0] == '0 || 32'(pwdata_i[10:0]) > ListEntries) begin
+            if (pwdata_i[10:0] == '0 || 32'(pwdata_i[10:0]) > ListEntries) begin
               setup_error = 1'b1;
             end
           end
           WordAdminCycleTime: begin
-            if (setup_locked || pwdata_i == '0) begin
+            if (pwdata_i == '0) begin
               setup_error = 1'b1;
             end
           end
           WordAdminBaseNsec: begin
-            if (setup_locked || {2'b00, pwdata_i[29:0]} >= NsecLimit) begin
+            if ({2'b00, pwdata_i[29:0]} >= NsecLimit) begin
               setup_error = 1'b1;
             end
           end
