@@ -109,6 +109,7 @@ endfunction
 `include "test_gate_common.svh"
 `include "test_gate_accuracy.svh"
 `include "test_gate_fit_64.svh"
+`include "test_gate_fit_fraction.svh"
 `include "test_gate_long_entries.svh"
 `include "test_gate_ext_change.svh"
 `include "test_gate_time_step.svh"
@@ -177,6 +178,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(release_timing)
 `TUL_TEST_PROCESS(gate_accuracy)
 `TUL_TEST_PROCESS(gate_fit_64)
+`TUL_TEST_PROCESS(gate_fit_fraction)
 `TUL_TEST_PROCESS(gate_long_entries)
 `TUL_TEST_PROCESS(gate_ext_change)
 `TUL_TEST_PROCESS(gate_time_step)

@@ -152,10 +152,15 @@ Features not built yet:
   measures two openings per class and rate instead of five, `gate_long_entries` runs its windows
   at a tenth of their length (10 us to 100 us), and `gate_cancel_boundary` cancels only 1 and 8
   cycles before the boundary.
-- A window that fits a frame exactly from a selection instant whose time of day has a fraction of
-  a nanosecond (for example 10 Gb/s, a window starting on an instant 12 cycles after a time of day
-  of x.6 ns) was seen to be missed in every cycle, so such a frame never leaves. It was found by a
-  probe while writing `gate_cancel_boundary`, and no regression test holds it yet.
+- The time left is taken from the whole nanoseconds of the transmit instant, so it can be up to
+  one nanosecond longer than the specification's value when the instant has a fraction. In
+  `gate_fit_fraction` a 63-byte fabric frame (75 byte times, 60.0 ns at 10 Gb/s) starts in a
+  60 ns window whose first selection instant lies 0.6 ns after the opening, and its FCS ends
+  0.6 ns after the close. In the same run the 59-byte frame of class 4 did not leave in that
+  window, which is not yet explained.
+- A write to the admin list window is still checked against the list lock in its setup phase,
+  so a list write whose access phase is in the release cycle R is refused. Register writes are
+  checked in the access phase (`make test TEST=gate_copyback`).
 - A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
   so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
   lead cancel the start (`make test TEST=gate_time_step`).
