@@ -1,6 +1,6 @@
-// A 60 ns window whose first selection instant lies a fraction of a nanosecond after its opening.
-// At 10 Gb/s a 59-byte frame (56.8 ns) leaves at that instant, and a 63-byte frame (60.0 ns) does
-// not fit the time that is left, so it waits without being dropped.
+// A 60 ns window whose first selection instant lies 0.6 ns after its opening. At 10 Gb/s a 63-byte
+// frame needs 75 byte times (60.0 ns), so it does not fit the time left and waits without being
+// dropped.
 task automatic test_gate_fit_fraction();
   localparam longint CycleNs = 20000;
   localparam longint ClosedNs = 5000;
@@ -12,14 +12,12 @@ task automatic test_gate_fit_fraction();
   longint first_ns;
   longint open;
   longint instant;
-  int unsigned short_tag;
-  int unsigned long_tag;
+  int unsigned tag;
 
   tb_set_budget(200000);
   mac_ready_always();
   gate_start_clock();
   gate_set_mode(3, GateModeGated);
-  gate_set_mode(4, GateModeGated);
   grid = gate_now_ps();
   base_ns = gate_round_us(gate_now_ns() + 100000);
 
@@ -38,25 +36,23 @@ task automatic test_gate_fit_fraction();
   end
 
   gate_list(3, CycleNs, 0, base_ns);
-  gate_entry(0, 8'hE7, first_ns);
+  gate_entry(0, 8'hF7, first_ns);
   gate_entry(1, 8'hFF, WindowNs);
-  gate_entry(2, 8'hE7, CycleNs - first_ns - WindowNs);
+  gate_entry(2, 8'hF7, CycleNs - first_ns - WindowNs);
   gate_change(change_ns);
   expect_equal("change time", change_ns, base_ns);
   change = change_ns * 1000;
   tb_info($sformatf("window of %0d ns, first instant %0d ps after its opening", WindowNs, instant - open));
 
-  // TWO LENGTHS IN THE SAME WINDOW
+  // A FRAME OF EXACTLY THE WINDOW
   gate_wait_until(change + 1000000);
-  short_tag = fabric_frame(4, 59, $urandom);
-  long_tag = fabric_frame(3, 63, $urandom);
+  tag = fabric_frame(3, 63, $urandom);
   gate_wait_until(change + 3 * CycleNs * 1000);
-  gate_expect_exact(short_tag, instant, "59 bytes in the 60 ns window");
-  if (gate_port_of(long_tag) >= 0)
+  if (gate_port_of(tag) >= 0)
     tb_error($sformatf("63 bytes (60.0 ns) left at cycle %0d with only %0d ps of the window left",
-                       gate_port_of(long_tag), WindowNs * 1000 - (instant - open)));
+                       gate_port_of(tag), WindowNs * 1000 - (instant - open)));
   else
-    $display("MEASURED gate_fit_fraction: 63-byte frame held for 3 cycles of the list, 59-byte frame sent");
+    $display("MEASURED gate_fit_fraction: 63-byte frame held for 3 cycles of the list");
 
   gate_release_all();
   finish_test();

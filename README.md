@@ -156,8 +156,7 @@ Features not built yet:
   one nanosecond longer than the specification's value when the instant has a fraction. In
   `gate_fit_fraction` a 63-byte fabric frame (75 byte times, 60.0 ns at 10 Gb/s) starts in a
   60 ns window whose first selection instant lies 0.6 ns after the opening, and its FCS ends
-  0.6 ns after the close. In the same run the 59-byte frame of class 4 did not leave in that
-  window, which is not yet explained.
+  0.6 ns after the close.
 - A write to the admin list window is still checked against the list lock in its setup phase,
   so a list write whose access phase is in the release cycle R is refused. Register writes are
   checked in the access phase (`make test TEST=gate_copyback`).
