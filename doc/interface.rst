@@ -418,8 +418,9 @@ While the list is enabled, a step makes the block find the entry in force at the
 cycle start follows from the base time by whole cycle times). Gated classes read closed from the
 first sample instant after the step until at most 1.5 us after it, and then follow the list from
 the new time. The hold state is taken from the entry found. A frame reserved but not yet started
-is released back to its queue. A frame already on the wire finishes if it is express. This is the
-only case in which a byte can leave while its gate is closed.
+is released back to its queue, unless the step falls in the last 4 cycles before its planned start,
+which is too late to cancel it. A frame already on the wire finishes if it is express. These are
+the only cases in which a byte can leave while its gate is closed.
 
 Gate control list
 -----------------
@@ -505,10 +506,11 @@ time the new operational list is copied back into the admin bank, so that the ad
 what software wrote. Let S be the first cycle whose sample instant is at or after the change time,
 and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is exactly R = S + 4 x L + 64:
 
-- ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R.
+- ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R, so
+  ``irq_o`` rises in cycle R + 1 when the interrupt is enabled.
 - Writes to 0x0044 to 0x005C, to the admin list window and of ``CONFIG_CHANGE`` are refused
-  (``PSLVERR``) while ``LIST_LOCKED`` is set. A write whose access phase is in cycle R - 1 is
-  refused, and one in cycle R is accepted.
+  (``PSLVERR``) while ``LIST_LOCKED`` is set. The lock is checked in the access phase, so a
+  register write whose access phase is in cycle R - 1 is refused, and one in cycle R is accepted.
 - A time step during the copy-back can delay the copy-back, because the list is then read to find
   the entry in force, and R then follows the end of the copy-back.
 
@@ -885,7 +887,8 @@ Global registers
      - counter
      - 0
 
-``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. ``STATUS.LINK_RATE`` and
+``irq_o`` is registered, and it is high in the cycle after one in which ``IRQ_STATUS &
+IRQ_ENABLE`` is not zero. ``STATUS.LINK_RATE`` and
 ``STATUS.MAC_VERIFIED`` show the inputs.
 
 Gate list registers

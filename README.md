@@ -176,6 +176,79 @@ Targets and checks not met or not run:
 - The test plan's cover points are prose. No cover property counts them, so `make coverage`
   measures lines and branches only.
 - `.ci/run` has not been timed with the full list of this version.
+- The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
+  bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
+  remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
+- The gate list runs at the top level, and the monitors check every fragment of a gated class
+  against the gate list model `dv/tb/tul_tb_gate_model.sv` in every test. The gate tests that fail
+  are listed in `dv/tests/known_failing.list` with their reasons. On Icarus, `gate_accuracy`
+  measures two openings per class and rate instead of five, `gate_long_entries` runs its windows
+  at a tenth of their length (10 us to 100 us), and `gate_cancel_boundary` cancels only 1 and 8
+  cycles before the boundary.
+- The time left is taken from the whole nanoseconds of the transmit instant, so it can be up to
+  one nanosecond longer than the specification's value when the instant has a fraction. In
+  `gate_fit_fraction` a 63-byte fabric frame (75 byte times, 60.0 ns at 10 Gb/s) starts in a
+  60 ns window whose first selection instant lies 0.6 ns after the opening, and its FCS ends
+  0.6 ns after the close.
+- A write to the admin list window is still checked against the list lock in its setup phase,
+  so a list write whose access phase is in the release cycle R is refused. Register writes are
+  checked in the access phase (`make test TEST=gate_copyback`).
+- A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
+  so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
+  lead cancel the start (`make test TEST=gate_time_step`).
+- The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
+  The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
+  heads at once.
+- `mode_change_queued` fails: a strict class that sends back to back has no cycle without a
+  charge or a start, so the shaper never reaches the frame boundary at which it would take a
+  change to CBS. The test expects the change at the next frame, as a user would.
+- `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
+  cut CBS frames, so the bandwidth target with preemption cuts is not measured.
+- Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
+  channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
+  through a fragment, while the specification gives it on the last word only.
+- The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
+  in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
+  `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
+  The express blocking bound they measure against is the test plan's reading, because the
+  specification does not give it in cycles yet.
+  bytes it was planned with.
+- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
+  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
+  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
+  fragment stream exists, and the model of the controller pipeline does not.
+- Eight of the ten top-level preemption tests (`preempt_*`) fail and are listed in
+  `dv/tests/known_failing.list`. A preemptable frame starts one cycle later than the
+  specification allows after a remainder, and the reference model does not cover the gate list,
+  which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
+- The gate engine and the shaper bank are not exercised at the top level. The reference model
+  and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
+  targets are not measured, and no top-level test exists for the review cases that need them.
+- Head drop is built in selection and the buffer manager and tested in their unit testbenches,
+  but no top-level test makes a frame longer than every window of its class. The bound of 32
+  cycles from a head drop to the return of its cells is argued from the design. The unit
+  testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
+- `mode_change_queued` still fails. The shaper now also takes a change at the start of a
+  fragment, so a strict class that sends back to back enters CBS at its next frame, and that
+  frame is charged under CBS. The test expects 0 credit on entry and reads -96 bits, and its
+  model later finds class 4 eligible while the port stays idle and its credit 3,608 bits above
+  the hiCredit of 3,188 bits it works out. Which frame a change applies to must be settled
+  between the specification and the test.
+- `cbs_bandwidth_preempt` fails on the reference model's work-conservation check: at cycle
+  35,204 the port stays idle while the strict preemptable class 1 is eligible. The CBS classes
+  reach their idle slopes within 0.1% in that run (errors of -0.0033%, 0.0053% and 0.0056% for
+  classes 6, 5 and 4, `make test TEST=cbs_bandwidth_preempt SIM=verilator`), with the shaper
+  taking the cut reports.
+- The discard of a preempted remainder with no usable window has no top-level test yet.
+- Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
+  wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
+  through `tul_enqueue` and back has 75 ps of slack there and is likely to fail once wires are
+  added.
+- `make pnr` does not exist yet. `syn/constraints.sdc` names only the top-level ports, so it
+  cannot yet constrain a unit laid out on its own.
+- The cell conservation and class order proofs are bounded, at 14 and 20 cycles (see the design
+  notes). Neither is a k-induction proof: an induction run of the counter sum alone did not finish
+  in 10 minutes, because the step case needs invariants over the whole queue state.
 
 Deviations and weaknesses:
 
