@@ -319,8 +319,9 @@ so the bandwidth test runs 10,000 frames.
    * - ``mode_change_queued``
      - Class 4 strict and backlogged, switched to CBS at 0.25 with frames queued, then back to
        strict.
-     - The credit reads 0 on entry, the share is 0.25 after the change, and the starts are back
-       to back after the return to strict.
+     - The first frame after the change is charged under CBS, so the credit reads below 0 16
+       cycles into it. The share is 0.25 after the change, and the starts are back to back after
+       the return to strict.
      - Mode changes
    * - ``mode_change_negative_credit``
      - Class 4 in CBS at 0.25, changed in debt to a slope of 0.4, to gated with CBS with the list
@@ -521,9 +522,12 @@ set back to strict before the final drain.
        the new list's opening is met.
      - Reset
    * - ``gate_cancel_boundary``
-     - A pending change that would cut the next cycle is cancelled 1 to 8 cycles before its start
-       (1 and 8 on Icarus), while a frame waits that fits exactly from the first instant.
-     - The cancel is accepted and the frame leaves in exactly that cycle.
+     - A pending change that would cut the next 20 us cycle 17,008 ns in is cancelled 1 to 8 cycles
+       before its start (1 and 8 on Icarus), while a frame waits that fits exactly from the first
+       instant. A last change is left to run.
+     - The cancel is accepted and the frame leaves in exactly that cycle. STATUS shows the last
+       change pending and unlocked 200 ns before the swap begins (16,800 ns before the change
+       time), locked 200 ns after it, and an admin write then is refused.
      - List change
    * - ``gate_change_on_wire``
      - At 1 Gb/s a 1,500-byte class 0 frame starts, and a change to a list that closes class 0 is
@@ -641,13 +645,11 @@ Where the specification leaves a detail open, the monitors and tests take this r
   last reset leaves hiCredit of that class unchecked. So do refused first words at the transmit
   port, and a rate change while a fragment of the class is still charged at the old rate, until
   the credit of the class falls back to 0.
-- A CLASS_MODE or IDLE_SLOPE write takes effect in the shaper in the first cycle with no fragment
-  of the class starting or owing charge. A frame that starts within 64 cycles of the change is not
-  judged by the start check, and the credit bounds are not judged in that time.
+- The shaper sees a fragment start in the cycle of ``tx_start_o``. When a backlogged class takes a
+  new mode there, the charge that the fragment before it still owes is taken under the new mode
+  too. A frame that starts within 64 cycles of the change is not judged by the start check, and the
+  credit bounds are not judged in that time.
 - A frame of a CBS class is taken to have a head frame from the cycle after its ``tlast`` word.
-- A user expects a mode change at the next frame boundary of the class also when the class sends
-  back to back, so ``mode_change_queued`` expects a backlogged strict class to turn CBS at its next
-  frame.
 - CQF_OVERRUN counts once per closing gate, however many frames the member still holds. The tests
   leave one frame behind, where both readings agree.
 - CQF cycles are counted at the time of day of each clock cycle, without the selection lead.
@@ -669,8 +671,10 @@ Where the specification leaves a detail open, the monitors and tests take this r
   cycles before it, because the encoder model sees ``PREEMPT_EN`` only when its APB write completes.
 - The gate checks compare instants in picoseconds and accept an overrun of less than 1 ns, because
   the block counts time in whole nanoseconds.
-- The swap may begin up to 1 us before the change time, so the response to an admin write in that
-  last microsecond is not predicted unless a test sets it.
+- The response to an admin write from 16,800 ns before the change time until the copy-back ends
+  is not predicted unless a test sets it. The gate model does not predict the earlier lock from
+  the start of the last entry of a cycle that the change extends, so a test that writes in such a
+  cycle must set the response itself.
 - CHANGE_TIME is compared from 66 us after CONFIG_CHANGE on. An earlier read is not judged.
 - irq_o may rise in the release cycle R or one cycle later, since LIST_DONE is set in R and the
   delay from IRQ_STATUS to ``irq_o`` is not given.

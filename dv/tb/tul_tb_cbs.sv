@@ -242,8 +242,8 @@ module tul_tb_cbs
     update_bounds();
   endfunction
 
-  // Pending values whose boundary has come, at the end of a cycle in which the class neither
-  // started a fragment nor owed charge
+  // Pending values whose boundary has come, at the end of a cycle in which the class owes no
+  // charge or starts a fragment. A fragment that starts there is charged under the new values.
   function automatic void apply_mode(input int class_index);
     bit was_cbs;
     bit changed;
@@ -530,7 +530,7 @@ module tul_tb_cbs
         credit[c] = 0;
         cbs_ready_history[c][cycle % CbsHistoryDepth] =
             cycle > last_change[c] + SettleCycles && mode_written[c] < 0;
-        if (!owed && !starting[c]) apply_mode(c);
+        if (!owed || starting[c]) apply_mode(c);
         continue;
       end
 
@@ -566,7 +566,7 @@ module tul_tb_cbs
           bound_reported[c] = 1'b0;
         end
       end
-      if (!owed && !starting[c]) apply_mode(c);
+      if (!owed || starting[c]) apply_mode(c);
     end
   endfunction
 

@@ -1,10 +1,12 @@
 // A pending change that would cut the cycle starting at a boundary is cancelled 1 to 8 cycles
 // before that boundary. Class 2 opens at the boundary for 62 ns, and the first selection instant
 // lies 1.2 ns later, from where a 64-byte fabric frame (60.8 ns at 10 Gb/s) fits exactly. The
-// waiting frame must leave in that very cycle.
+// waiting frame must leave in that very cycle. The change time lies 17,008 ns into the 20 us cycle,
+// so its swap begins 208 ns after the boundary and the cancels before the boundary are allowed.
 task automatic test_gate_cancel_boundary();
-  localparam longint CycleNs = 10000;
-  localparam longint CutNs = 5008;
+  localparam longint CycleNs = 20000;
+  localparam longint CutNs = 17008;
+  localparam longint LockNs = 16800;  // swap lead before the change time
   int stride;
   longint base_ns;
   longint boundary;
@@ -16,7 +18,7 @@ task automatic test_gate_cancel_boundary();
   longint change_ns;
 
   if (!$value$plusargs("cancel_stride=%d", stride)) stride = 1;
-  tb_set_budget(100000 + 8 / stride * 40000);
+  tb_set_budget(120000 + 8 / stride * 50000);
   mac_ready_always();
   gate_start_clock();
   gate_set_mode(2, GateModeGated);
@@ -58,6 +60,24 @@ task automatic test_gate_cancel_boundary();
     expect_read(RegStatus, {24'h0, 1'b1, 1'b0, 2'd3, 2'b00, 2'b00} | (32'(mac_verified_i) << 2),
                 $sformatf("STATUS after a cancel %0d cycles before", n));
   end
+
+  // lock timing of a change that is left to run
+  boundary = base_ns * 1000 + ((gate_now_ns() + 90000 - base_ns) / CycleNs + 1) * CycleNs * 1000;
+  apb_write(RegAdminBaseNsec, 32'((boundary / 1000 + CutNs) % 64'd1000000000));
+  apb_write(RegAdminBaseSecLo, 32'((boundary / 1000 + CutNs) / 64'd1000000000));
+  apb_write(RegGateCtrl, 32'h3);
+  gate_write_ps = gate_now_ps();
+  gate_read_change_time(change_ns);
+  expect_equal("uncancelled change: change time", change_ns, boundary / 1000 + CutNs);
+  gate_wait_until((change_ns - LockNs - 200) * 1000);
+  expect_read(RegStatus, {24'h0, 1'b1, 1'b0, 2'd3, 2'b00, 2'b01} | (32'(mac_verified_i) << 2),
+              "STATUS 200 ns before the swap begins");
+  gate_wait_until((change_ns - LockNs + 200) * 1000);
+  expect_read(RegStatus, {24'h0, 1'b1, 1'b0, 2'd3, 2'b00, 2'b11} | (32'(mac_verified_i) << 2),
+              "STATUS 200 ns after the swap begins");
+  apb_access(1'b1, RegAdminGateStates, 32'hFE, 4'hF, rdata, refused, waits);
+  expect_equal("admin write after the swap began: PSLVERR", refused, 1);
+  gate_wait_unlocked("uncancelled change");
 
   gate_release_all();
   finish_test();

@@ -25,12 +25,13 @@ endfunction
 
 // MODE CHANGE WITH FRAMES QUEUED
 // Class 4 runs strict and backlogged, then turns CBS at 0.25 with frames waiting, then strict
-// again. The new mode holds from the next frame boundary, so the second frame after each write
-// is already paced by the new mode.
+// again. A backlogged class takes the new mode at its next fragment start, and that frame is
+// charged under the new mode.
 task automatic test_mode_change_queued();
   int unsigned bound_before;
   int unsigned start_before;
   int unsigned first;
+  real entry_bits;
   tb_set_budget(2000000);
   bound_before = u_cbs.bound_checks;
   start_before = u_cbs.start_checks;
@@ -46,7 +47,14 @@ task automatic test_mode_change_queued();
   for (int wait_round = 0; wait_round < 100 && queue_count[4] < 2; wait_round++) feed_cycles(100);
   if (queue_count[4] < 2) tb_error("mode_change_queued: fewer than two frames queued at the change to CBS");
   write_class_mode(4, 1);
-  expect_credit_zero(4, "entering CBS");
+  while (u_cbs.mode[4] != 1) feed_cycles(1);
+  feed_cycles(16);
+  read_credit(4, entry_bits);
+  $display("MEASURED mode_change_queued class 4 credit %0.1f bits 16 cycles into the first frame under CBS (requirement below 0)",
+           entry_bits);
+  if (entry_bits >= 0.0)
+    tb_error($sformatf("mode_change_queued: the first class 4 frame after the change to CBS left the credit at %0.1f bits, not charged",
+                       entry_bits));
   rate_phase(4, 0.25, 3, window_frames(), "mode_change_queued CBS");
 
   // CBS to strict
