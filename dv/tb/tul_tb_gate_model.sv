@@ -11,7 +11,7 @@ package tul_tb_gate_model_pkg;
   localparam longint LeadPs          = TxLeadCycles * ClockPs;
   localparam longint ChangeMarginNs  = 18592;  // 2,048 bytes at 1 Gb/s plus the list load
   localparam longint TolerancePs      = 999;  // below the nanosecond count of the time base
-  localparam longint SwapMarginPs    = 16800000; // the swap may begin this long before the change time
+  localparam longint SwapMarginPs    = 16800000 + LeadPs + ClockPs;  // swap lead, seen at the sample instant
   localparam int     SegmentDepth    = 4096;
   localparam int     DeferDepth      = 4096;
   localparam int     WalkLimit       = 8192;

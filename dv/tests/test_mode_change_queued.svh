@@ -18,6 +18,30 @@ task automatic expect_back_to_back(input int class_index, input int unsigned fir
   expect_equal({what, ": back-to-back starts checked"}, checked, count);
 endtask
 
+// As above, for the pairs whose second frame was stored and eligible a selection lead before the
+// wire came free. Frames of the warm-up can still be in reception when their turn comes.
+task automatic expect_back_to_back_stored(input int class_index, input int unsigned first, input int count,
+                                          input string what);
+  int unsigned previous;
+  int checked;
+  longint wire_free;
+  previous = first;
+  checked = 0;
+  for (int unsigned i = first + 1; i < sent_total(); i++) begin
+    if (sent_class(i) != class_index) continue;
+    wire_free = sent_port_time(previous) + frame_wire_cycles(sent_length(previous), 3);
+    if (sent_tlast(i) + StoreLatencyMax + TxLeadCycles <= wire_free) begin
+      expect_equal($sformatf("%s: start after frame of %0d bytes", what, sent_length(previous)),
+                   sent_port_time(i) - sent_port_time(previous),
+                   frame_wire_cycles(sent_length(previous), 3));
+      checked++;
+    end
+    previous = i;
+  end
+  if (checked < count)
+    tb_error($sformatf("%s: %0d back-to-back starts checked, at least %0d needed", what, checked, count));
+endtask
+
 function automatic int unsigned last_sent_of(input int class_index);
   for (int unsigned i = sent_total(); i > 0; i--) if (sent_class(i - 1) == class_index) return i - 1;
   return 0;
@@ -39,8 +63,8 @@ task automatic test_mode_change_queued();
   feed_max_length = 1518;
   feed_classes = '{4};
   set_idle_slope(4, 0.25);
-  feed_until_sent(4, 4);
-  expect_back_to_back(4, last_sent_of(4) - 2, 2, "strict before the change");
+  feed_until_sent(4, 8);
+  expect_back_to_back_stored(4, last_sent_of(4) - 7, 2, "strict before the change");
 
   // strict to CBS
   // The fabric outruns the port by the 24 overhead bytes of each frame, so a backlog builds
