@@ -159,9 +159,6 @@ Features not built yet:
 - The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
   The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
   heads at once.
-- `mode_change_queued` fails: a strict class that sends back to back has no cycle without a
-  charge or a start, so the shaper never reaches the frame boundary at which it would take a
-  change to CBS. The test expects the change at the next frame, as a user would.
 - `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
   cut CBS frames, so the bandwidth target with preemption cuts is not measured.
 - Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
@@ -188,12 +185,6 @@ Features not built yet:
   but no top-level test makes a frame longer than every window of its class. The bound of 32
   cycles from a head drop to the return of its cells is argued from the design. The unit
   testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
-- `mode_change_queued` still fails. The shaper now also takes a change at the start of a
-  fragment, so a strict class that sends back to back enters CBS at its next frame, and that
-  frame is charged under CBS. The test expects 0 credit on entry and reads -96 bits, and its
-  model later finds class 4 eligible while the port stays idle and its credit 3,608 bits above
-  the hiCredit of 3,188 bits it works out. Which frame a change applies to must be settled
-  between the specification and the test.
 - `cbs_bandwidth_preempt` fails on the reference model's work-conservation check: at cycle
   35,204 the port stays idle while the strict preemptable class 1 is eligible. The CBS classes
   reach their idle slopes within 0.1% in that run (errors of -0.0033%, 0.0053% and 0.0056% for
