@@ -320,8 +320,9 @@ so the bandwidth test runs 10,000 frames.
      - Class 4 strict and backlogged, switched to CBS at 0.25 with frames queued, then back to
        strict.
      - The first frame after the change is charged under CBS, so the credit reads below 0 16
-       cycles into it. The share is 0.25 after the change, and the starts are back to back after
-       the return to strict.
+       cycles into it. The share is 0.25 after the change. Before the change and after the return
+       to strict the starts are back to back wherever the next frame was stored a selection lead
+       before the wire came free.
      - Mode changes
    * - ``mode_change_negative_credit``
      - Class 4 in CBS at 0.25, changed in debt to a slope of 0.4, to gated with CBS with the list

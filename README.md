@@ -159,6 +159,9 @@ Features not built yet:
 - The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
   The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
   heads at once.
+- `gate_cancel_boundary` stops on the gate executor's assertion `next_ready_in_time` when a
+  pending change is cancelled 3 cycles before the boundary of the cycle it would cut (Verilator,
+  seed 71). The cancels 1, 2 and 8 cycles before and the lock timing of a change left to run pass.
 - `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
   cut CBS frames, so the bandwidth target with preemption cuts is not measured.
 - Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
