@@ -162,8 +162,6 @@ Features not built yet:
 - `gate_cancel_boundary` stops on the gate executor's assertion `next_ready_in_time` when a
   pending change is cancelled 3 cycles before the boundary of the cycle it would cut (Verilator,
   seed 71). The cancels 1, 2 and 8 cycles before and the lock timing of a change left to run pass.
-- `cbs_bandwidth_preempt` fails on the shaper's `FragmentAfterWire` assertion once express frames
-  cut CBS frames, so the bandwidth target with preemption cuts is not measured.
 - Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
   channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
   through a fragment, while the specification gives it on the last word only.
@@ -188,11 +186,6 @@ Features not built yet:
   but no top-level test makes a frame longer than every window of its class. The bound of 32
   cycles from a head drop to the return of its cells is argued from the design. The unit
   testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
-- `cbs_bandwidth_preempt` fails on the reference model's work-conservation check: at cycle
-  35,204 the port stays idle while the strict preemptable class 1 is eligible. The CBS classes
-  reach their idle slopes within 0.1% in that run (errors of -0.0033%, 0.0053% and 0.0056% for
-  classes 6, 5 and 4, `make test TEST=cbs_bandwidth_preempt SIM=verilator`), with the shaper
-  taking the cut reports.
 - The discard of a preempted remainder with no usable window has no top-level test yet.
 - Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
   wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
