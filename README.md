@@ -145,15 +145,12 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `mode_change_queued`: the test expects credit 0 on entering CBS, while the specification charges
-  the frame that starts at the mode boundary under the new mode; on Icarus the strict phase before
-  the change is not back to back.
-- `gate_time_step`: a time step 10 cycles before a planned start does not cancel it, so a class 2
-  frame starts into a gate that is closed at the stepped time.
-- `gate_copyback`: an admin write in the release cycle R = S + 4 x 1024 + 64 is refused, and irq_o
-  rises in R + 1.
-- `gate_cancel_boundary`: the test expects LIST_LOCKED only from about 256 ns before the change
-  time, while the specification now locks a pending change from 16,800 ns before it.
+- `gate_cancel_boundary`: the gate executor's assertion next_ready_in_time stops the run when a
+  pending change that would cut a 20 us cycle is cancelled 3 cycles before the boundary (Verilator;
+  the cancels 1, 2 and 8 cycles before pass, and Icarus runs only 1 and 8).
+- `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
+  63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
+  close.
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
 
@@ -164,81 +161,31 @@ Targets and checks not met or not run:
   machine. The gate exclusion proof is bounded at depth 22, which stops before the first entry
   boundary of the new list after a change, and took about 36 minutes. The credit-bounds proof
   (k-induction, depth 6) passes its base case but its induction step had not finished after 30
-  minutes, so the lower credit bound is not proved; the upper bound is neither proved nor checked
-  in a unit test. The preemption proofs (`formal/preempt`) are bounded at depths 38 to 50, at
-  10 Gb/s only, with a stand-in for selection, and reach the first cut after reset but not the
+  minutes, so the lower credit bound is not proved, and the upper bound is neither proved nor
+  checked in a unit test. The preemption proofs (`formal/preempt`) are bounded at depths 38 to 50,
+  at 10 Gb/s only, with a stand-in for selection, and reach the first cut after reset but not the
   final fragment of a cut frame. No proof is k-induction.
-- `make pnr` does not exist. Timing has been run only on the synthesized netlist, with an ideal
-  clock, no wires and no reset recovery checks. The admission path from the buffer manager's
-  held-cell counts through `tul_enqueue` and back has 75 ps of slack there and will likely fail
-  once wires are added. The design has about 147,000 cells against about 20,000 to 45,000 in the
-  plan, most of them in the gate engine (58,000), buffer manager (30,000) and shaper (23,000).
+- `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
+  yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
+  with an ideal clock, no wires and no reset recovery checks. The admission path from the buffer
+  manager's held-cell counts through `tul_enqueue` and back has 75 ps of slack there and will
+  likely fail once wires are added. The design has about 147,000 cells against 20,000 to 45,000 in
+  the plan, most of them in the gate engine (58,000), buffer manager (30,000) and shaper (23,000).
 - The test plan's cover points are prose. No cover property counts them, so `make coverage`
   measures lines and branches only.
-- `.ci/run` has not been timed with the full list of this version.
-- The shaper does not take `frag_cut_o` yet, so a fragment cut by a yield is charged for the
-  bytes it was planned with, and its `FragmentAfterWire` assertion fails when the class's
-  remainder starts before that debit ends. Top-level tests with cuts need this fixed first.
-- The gate list runs at the top level, and the monitors check every fragment of a gated class
-  against the gate list model `dv/tb/tul_tb_gate_model.sv` in every test. The gate tests that fail
-  are listed in `dv/tests/known_failing.list` with their reasons. On Icarus, `gate_accuracy`
-  measures two openings per class and rate instead of five, `gate_long_entries` runs its windows
-  at a tenth of their length (10 us to 100 us), and `gate_cancel_boundary` cancels only 1 and 8
-  cycles before the boundary.
-- The time left is taken from the whole nanoseconds of the transmit instant, so it can be up to
-  one nanosecond longer than the specification's value when the instant has a fraction. In
-  `gate_fit_fraction` a 63-byte fabric frame (75 byte times, 60.0 ns at 10 Gb/s) starts in a
-  60 ns window whose first selection instant lies 0.6 ns after the opening, and its FCS ends
-  0.6 ns after the close.
-- A write to the admin list window is still checked against the list lock in its setup phase,
-  so a list write whose access phase is in the release cycle R is refused. Register writes are
-  checked in the access phase (`make test TEST=gate_copyback`).
-- A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
-  so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
-  lead cancel the start (`make test TEST=gate_time_step`).
-- The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
-  The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
-  heads at once.
-- `gate_cancel_boundary` stops on the gate executor's assertion `next_ready_in_time` when a
-  pending change is cancelled 3 cycles before the boundary of the cycle it would cut (Verilator,
-  seed 71). The cancels 1, 2 and 8 cycles before and the lock timing of a change left to run pass.
-- Preemption passes only its unit testbench, which has stand-ins for the gate engine and the read
-  channels. The encoder model of the top-level testbench still expects `tx_final_o` to be held
-  through a fragment, while the specification gives it on the last word only.
-- The ten top-level preemption tests (`preempt_*`) fail until preemption is built, and are listed
-  in `dv/tests/known_failing.list`. `preempt_hold_window`, `preempt_hold_left` and
-  `preempt_gate_never_reopens` also need the reference model to cover the gate list and the hold.
-  The express blocking bound they measure against is the test plan's reading, because the
-  specification does not give it in cycles yet.
-  bytes it was planned with.
-- Preemption: fragmentation, resume, hold and release, the preemptable channel and the sideband
-  counts are not built. `PREEMPT_EN` has no effect, `STATUS.PREEMPT_ACTIVE` reads 0 and every
-  frame leaves express. `HOLD_ADVANCE` and `RELEASE_ADVANCE` read 0. The Murphi model of the
-  fragment stream exists, and the model of the controller pipeline does not.
-- Eight of the ten top-level preemption tests (`preempt_*`) fail and are listed in
-  `dv/tests/known_failing.list`. A preemptable frame starts one cycle later than the
-  specification allows after a remainder, and the reference model does not cover the gate list,
-  which `preempt_hold_window`, `preempt_hold_left` and `preempt_gate_never_reopens` need.
-- The gate engine and the shaper bank are not exercised at the top level. The reference model
-  and the monitors have no gate list, CBS or CQF, so the gate accuracy, bandwidth and credit-bound
-  targets are not measured, and no top-level test exists for the review cases that need them.
-- Head drop is built in selection and the buffer manager and tested in their unit testbenches,
-  but no top-level test makes a frame longer than every window of its class. The bound of 32
-  cycles from a head drop to the return of its cells is argued from the design. The unit
-  testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
-- The discard of a preempted remainder with no usable window has no top-level test yet.
-- Timing has been run only on the synthesized netlist (`make synth`), with an ideal clock, no
-  wires and no reset recovery checks. The admission path from the buffer manager's held-cell counts
-  through `tul_enqueue` and back has 75 ps of slack there and is likely to fail once wires are
-  added.
-- `make pnr` does not exist yet. `syn/constraints.sdc` names only the top-level ports, so it
-  cannot yet constrain a unit laid out on its own.
-- The cell conservation and class order proofs are bounded, at 14 and 20 cycles (see the design
-  notes). Neither is a k-induction proof: an induction run of the counter sum alone did not finish
-  in 10 minutes, because the step case needs invariants over the whole queue state.
 
 Deviations and weaknesses:
 
+- The time left is taken from the whole nanoseconds of the transmit instant, so it can be up to
+  one nanosecond longer than the specification's value when the instant has a fraction. In
+  `gate_fit_fraction` a 63-byte fabric frame (60.0 ns at 10 Gb/s) starts in a 60 ns window whose
+  first selection instant lies 0.6 ns after the opening, and its FCS ends 0.6 ns after the close.
+- A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
+  so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
+  lead cancel the start (`make test TEST=gate_time_step`).
+- A write to the admin list window is checked against the list lock in its setup phase, so a list
+  write whose access phase falls in the release cycle R is refused. Register writes are checked in
+  the access phase (`make test TEST=gate_copyback`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
@@ -249,10 +196,13 @@ Deviations and weaknesses:
   1 Gb/s) rather than `MAX_FRAME`, which is stronger than required.
 - A frame offered by one selector while its class's express or preemptable status is still
   changing is refused until the class is idle, and that selector offers no other class meanwhile,
-  for at most one frame time of the class.
+  for at most one frame time of the class. An express candidate whose class has a preemptable
+  frame reserved, on the wire or preempted is refused, and the cut made for it sends nothing in
+  its place.
 - `RELEASE_ADVANCE` reads 0, because the hold is evaluated at the transmit instant.
 - The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
-  The unit testbench checks 24 cycles for each drop, and no test drops all eight heads at once.
+  The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
+  heads at once.
 - The credit monitor checks hiCredit only under the interference that the specification assumes,
   so it is left unchecked above a strict class that sends, after refused first words and after a
   rate change under an unfinished charge, until the credit is back to 0.
@@ -263,10 +213,15 @@ Deviations and weaknesses:
   never read before they are loaded and are waived as equivalent (`mutants/waivers.tsv`), because a
   miter proof from reset did not finish reliably within the CI limit. m017's line is gone, and
   m031 was drawn for the same unit.
-- Icarus runs shorter loads of `random_traffic` (300 frames a phase), `preempt_random` (60 frames a
-  rate), the bandwidth and rate tests, `preempt_express_blocking` (10 and 5 Gb/s),
-  `gate_accuracy`, `gate_long_entries`, `gate_cancel_boundary` and the gate engine unit testbench
-  (`+short`, design notes), because the full loads take well over ten minutes there.
+- Icarus runs shorter loads, because the full ones take well over ten minutes there:
+  `random_traffic` (300 frames a phase), `preempt_random` (60 frames a rate), `cbs_bandwidth` and
+  `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
+  `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
+  `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
+  before the boundary) and the gate engine unit testbench (`+short`, design notes).
+- The duplicated stretches between the proof harnesses of cell conservation and class order, and
+  between the preemption and transmit path unit testbenches, have not been folded into shared
+  files.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
