@@ -173,6 +173,9 @@ Targets and checks not met or not run:
   the plan, most of them in the gate engine (58,000), buffer manager (30,000) and shaper (23,000).
 - The test plan's cover points are prose. No cover property counts them, so `make coverage`
   measures lines and branches only.
+- `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
+  work, against the ten-minute aim for lint, elab and test. The longest single run is
+  `gate_copyback` on Icarus (a 1,024-entry list and its copy-back), about 20 minutes.
 
 Deviations and weaknesses:
 
