@@ -7,8 +7,11 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run_tests import KNOWN_LIST, read_known  # noqa: E402
+
 EXCLUSIONS = Path("dv/coverage/exclusions.tsv")
-KNOWN_LIST = Path("dv/tests/known_failing.list")
 KNOWN_NAME = "coverage"
 TARGET_PERCENT = 90.0
 
@@ -119,8 +122,7 @@ def main():
         print(f"coverage: exclusions that match nothing: {EXCLUSIONS} lines {stale}")
         failed = True
     # A miss of the target is a known issue while the known-failing list names it with a reason
-    known = any(line.split()[:1] == [KNOWN_NAME] and len(line.split()) > 1
-                for line in KNOWN_LIST.read_text().splitlines())
+    known = KNOWN_NAME in read_known(KNOWN_LIST)
     below = line_percent < TARGET_PERCENT or branch_percent < TARGET_PERCENT
     if below and known:
         print(f"coverage: below target, listed in {KNOWN_LIST}")
