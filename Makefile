@@ -27,7 +27,8 @@ help:
 	@echo "make test            build both testbenches and run dv/tests/regress.list in parallel"
 	@echo "make test TEST=name  one test (SEED=n, SIM=verilator or icarus also work, and on the whole list)"
 	@echo "make unit UNIT=name  the unit testbench dv/unit/name/tb.f (top tb) with rtl/tul_units.f"
-	@echo "make coverage        the regression on Verilator with line and branch coverage of rtl/ (target 90%)"
+	@echo "make coverage        line and branch coverage of rtl/ (target 90%) and the test plan's cover points,"
+	@echo "                     from the Verilator runs of make test, running again only what changed"
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
@@ -89,12 +90,12 @@ unit:
 	scripts/run_tests.py $(TEST_ARGS) --test unit:$(UNIT)
 
 # COVERAGE
-COVERAGE_DIR := build/coverage
-
+# make test leaves a coverage data file per Verilator run in $(OUT), and only runs whose build or
+# arguments changed since then are run again here.
 coverage:
-	scripts/run_tests.py --coverage --out $(COVERAGE_DIR) --jobs $(JOBS) --timeout $(TIMEOUT)
-	scripts/coverage_report.py $(COVERAGE_DIR)/verilator/*.dat --info $(COVERAGE_DIR)/merged.info \
-	  --uncovered $(COVERAGE_DIR)/uncovered.txt
+	scripts/run_tests.py --coverage --out $(OUT) --jobs $(JOBS) --timeout $(TIMEOUT)
+	scripts/coverage_report.py $(OUT)/verilator/*.dat --info $(OUT)/coverage.info \
+	  --uncovered $(OUT)/uncovered.txt
 
 # MUTANTS
 mutants:
