@@ -551,18 +551,129 @@ set back to strict before the final drain.
 Cover points
 ~~~~~~~~~~~~
 
-We count a feature as covered when a test reaches it and checks the result:
+The cover module ``tul_tb_cover`` counts the points below in every Verilator run. It reads the
+ports and the state of the testbench models (reference model, gate list model, credit machines and
+encoder model), never a signal inside the design. The monitors run in every test, so a point that
+is reached is also checked there. ``make coverage`` prints each point with its hits and fails on a
+point or bin with no hit, unless ``dv/coverage/cover_exclusions.tsv`` gives the reason. It also
+fails when this table and the cover module do not name the same points. Icarus has no covergroups,
+so the points are not counted there.
 
-- every class at every link rate, and frames of 60, 61, 1518 and 2044 bytes
-- the longest legal frame and one byte over at three MAX_FRAME values
-- each drop reason, keep on the start, middle and last word, and the reason order at one word
-- a frame already dropped and then cut by a start word (counted once)
-- the pool full, a class at its MAX, a class at its RESERVED, and a reservation raised while full
-- a start word and an APB access in the first ready cycle after reset, and an orphan tail
-- a refused first word (``random_traffic``, ``buffer_full``)
-- nocell drops under random traffic
-- back-to-back 64-byte frames at full line rate
-- a rate change while frames wait (with a cancelled start) and while the port is idle
+A point with bins is met when every bin is hit. Frame length is the fabric length, without the FCS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - point
+     - counted when
+   * - ``class_at_rate``
+     - A frame of each class starts at each of the four link rates (32 bins).
+   * - ``frame_length``
+     - Frames of 60, 61, 1518 and 2044 bytes start.
+   * - ``longest_frame``
+     - A frame of MAX_FRAME - 4 bytes is stored, at MAX_FRAME 64, 1522 and 2048.
+   * - ``one_byte_over``
+     - A frame one byte longer is dropped as too long, at the same three values.
+   * - ``drop_reason``
+     - A frame is dropped as short, long, bad keep, no cell and aborted (five bins).
+   * - ``keep_position``
+     - A bad ``s_axis_tkeep_i`` drops its frame on the start, a middle and the last word.
+   * - ``reason_order``
+     - One word has two or more drop reasons and the frame takes the first in the specification's
+       order.
+   * - ``dropped_then_cut``
+     - A start word cuts a frame that was already dropped, and DROP_ABORTED does not count it again.
+   * - ``pool_full``
+     - FREE_CELLS reaches 0.
+   * - ``class_at_max``
+     - A class holds exactly its maximum cells, below 512.
+   * - ``class_at_reserved``
+     - A class holds exactly its reserved cells, above 0.
+   * - ``reservation_while_full``
+     - A CELL_LIMITS write that raises a reservation is accepted with the pool full.
+   * - ``start_in_first_ready``
+     - A start word is taken in the first cycle ``s_axis_tready_o`` is high after a reset.
+   * - ``apb_in_first_ready``
+     - An APB access completes in the first cycle ``pready_o`` is high after a reset.
+   * - ``orphan_after_reset``
+     - A word without a start bit arrives after a reset and before any start word.
+   * - ``refused_first_word``
+     - ``tx_ready_i`` is low on the first word of a fragment.
+   * - ``nocell_mixed``
+     - A frame is dropped for lack of a cell while at least three classes hold cells.
+   * - ``line_rate_run``
+     - 100 frames of 60 bytes start in a row, each 21 cycles after the one before, at 10 Gb/s.
+   * - ``rate_change_waiting``
+     - The link rate changes while frames are stored.
+   * - ``rate_change_cancelled_start``
+     - A start follows the wire-free cycle by exactly 16 cycles after a rate change in the lead
+       before that cycle.
+   * - ``rate_change_idle``
+     - The link rate changes with no frame stored and the port idle.
+   * - ``rate_change_negative_credit``
+     - The link rate changes while a class in a CBS mode has negative credit.
+   * - ``cqf_boundary_in_frame``
+     - The CQF cycle of the pair changes between the start word and the ``tlast`` word of a frame
+       of a pair class.
+   * - ``gate_opening_met``
+     - A frame of a class that follows the list starts within 3 cycles of its gate opening, at each
+       link rate (four bins).
+   * - ``change_in_extension``
+     - A new list takes over at a change time that lies within the cycle-time extension of the old
+       list.
+   * - ``close_at_64_bytes``
+     - A 60-byte frame of a class that follows the list starts with its gate closing within one
+       cycle after the time the 64 bytes and preamble need from the selection instant.
+   * - ``backward_step_mid_cycle``
+     - The time of day steps back within one cycle of the running list.
+   * - ``forward_step_backlog``
+     - The time of day steps forward while a class that follows the list has frames stored.
+   * - ``nowindow_counted``
+     - A read of DROP_NOWINDOW returns a count above 0.
+   * - ``base_time_past``
+     - A list takes over whose base time lies a second or more before its change time.
+   * - ``last_entry_cut``
+     - A list takes over whose last entry the cycle time cuts short.
+   * - ``list_1024``
+     - A list of 1,024 entries takes over.
+   * - ``pending_cancelled``
+     - A pending list change is cancelled.
+   * - ``locked_write_refused``
+     - A write of ADMIN_GATE_STATES or of CONFIG_CHANGE is refused with PSLVERR.
+   * - ``config_change_on_wire``
+     - CONFIG_CHANGE is accepted while a fragment is on the wire.
+   * - ``cut_size_rate``
+     - A preemptable frame is cut at every ``ADD_FRAG_SIZE`` at every link rate (16 bins).
+   * - ``remainder_60``
+     - The final fragment of a cut frame carries exactly 60 bytes.
+   * - ``uncut_longest``
+     - An express frame starts at the wire-free cycle of a whole preemptable frame of
+       119 + 64 x ``ADD_FRAG_SIZE`` bytes, the longest that may not be cut.
+   * - ``fragment_count_wrap``
+     - A frame is cut five times, so the fragment count wraps to 0.
+   * - ``frame_count_wrap``
+     - The preemptable frame count wraps from 3 to 0.
+   * - ``verified_drop_mid_fragment``
+     - ``mac_verified_i`` falls while a preemptable fragment is on the wire.
+   * - ``verified_drop_remainder``
+     - ``mac_verified_i`` falls while a remainder waits.
+   * - ``status_change_remainder``
+     - A CLASS_MODE write changes the preemptable bit of a class while a remainder waits.
+   * - ``refused_express_after_cut``
+     - The first word of the express frame after a cut is refused.
+   * - ``refused_resume``
+     - The first word of a continuation is refused.
+   * - ``reset_remainder``
+     - ``rst_ni`` falls while a remainder waits.
+   * - ``cut_for_hold``
+     - A cut is followed by the continuation of the same frame, so it was made for a hold.
+   * - ``resume_after_express``
+     - A continuation follows an express frame.
+   * - ``remainder_discarded``
+     - The encoder model drops a preempted frame whose remainder never came.
+   * - ``remainder_counted``
+     - A read of DROP_REMAINDER returns a count above 0.
 
 Preemption unit testbench
 -------------------------

@@ -12,6 +12,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_tests import KNOWN_LIST, read_known  # noqa: E402
 
 EXCLUSIONS = Path("dv/coverage/exclusions.tsv")
+COVER_EXCLUSIONS = Path("dv/coverage/cover_exclusions.tsv")
+COVER_MODULE = "dv/tb/tul_tb_cover.sv"
+TEST_PLAN = Path("doc/testplan.rst")
+PLAN_SECTION = "Cover points"
 KNOWN_NAME = "coverage"
 TARGET_PERCENT = 90.0
 
@@ -70,6 +74,117 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+# COVER POINTS
+
+def read_points(paths):
+    """Hits per (point, bin) of the cover module, summed over the data files.
+
+    A cover property is a point with one bin. A covergroup is a point named after its type, with
+    the bins of its cross, or of its coverpoint where it has no cross.
+    """
+    hits = defaultdict(int)
+    crossed = set()
+    for path in paths:
+        for raw in Path(path).read_text(errors="replace").splitlines():
+            if not raw.startswith("C '"):
+                continue
+            body, _, count = raw[3:].rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+            if fields.get("f") != COVER_MODULE:
+                continue
+            if fields.get("t") == "user":
+                hits[(fields["o"], "")] += int(count)
+            elif fields.get("t") == "covergroup":
+                group, item, name = fields["h"].split(".")[-3:]
+                if "cross" in fields:
+                    crossed.add(group)
+                hits[(group, (item, name, "cross" in fields))] += int(count)
+    points = defaultdict(dict)
+    for (point, key), count in hits.items():
+        if key == "":
+            points[point][""] = count
+            continue
+        item, name, is_cross = key
+        if point in crossed and not is_cross:
+            continue
+        points[point][name] = count
+    return points
+
+
+def read_plan_points():
+    """Names in the first column of the test plan's cover point table."""
+    if not TEST_PLAN.exists():
+        sys.exit(f"coverage: {TEST_PLAN} is missing")
+    lines = TEST_PLAN.read_text().splitlines()
+    names, inside = [], False
+    for index, line in enumerate(lines):
+        underline = index + 1 < len(lines) and re.fullmatch(r"([-~=^])\1{3,}", lines[index + 1])
+        if underline:
+            inside = line.strip() == PLAN_SECTION
+            continue
+        match = re.match(r"\s*\* - ``([a-z0-9_]+)``", line)
+        if inside and match:
+            names.append(match.group(1))
+    if not names:
+        sys.exit(f"coverage: no cover point found in {TEST_PLAN}, section {PLAN_SECTION}")
+    return names
+
+
+def read_cover_exclusions():
+    """Rows of 'POINT<tab>reason' or 'POINT.BIN<tab>reason'."""
+    rows = {}
+    if not COVER_EXCLUSIONS.exists():
+        return rows
+    for number, raw in enumerate(COVER_EXCLUSIONS.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        if len(fields) != 2 or not fields[1].strip():
+            sys.exit(f"{COVER_EXCLUSIONS}:{number}: expected 'POINT[.BIN]<tab>reason'")
+        rows[fields[0]] = number
+    return rows
+
+
+def report_points(paths):
+    """Prints every cover point with its hits and returns False on a point not met."""
+    points = read_points(paths)
+    plan = read_plan_points()
+    rows = read_cover_exclusions()
+    used = set()
+    failed = False
+    if not points:
+        print(f"coverage: the data files hold no cover point of {COVER_MODULE}")
+        return False
+    for name in sorted(set(points) - set(plan)):
+        print(f"coverage: cover point {name} is not in {TEST_PLAN}, section {PLAN_SECTION}")
+        failed = True
+    print(f"{'cover point':<30} {'hits':>9} {'bins':>7}")
+    unmet = 0
+    for name in plan:
+        if name not in points:
+            print(f"{name:<30} {'-':>9} {'-':>7}  not in the coverage data")
+            failed = True
+            continue
+        bins = points[name]
+        missed = sorted(label for label, count in bins.items() if count == 0)
+        print(f"{name:<30} {sum(bins.values()):>9} {len(bins) - len(missed):>3}/{len(bins):<3}"
+              + (f"  no hit: {' '.join(missed)}" if missed and missed != [""] else ""))
+        for label in missed:
+            key = f"{name}.{label}" if label else name
+            if key in rows or name in rows:
+                used.add(key if key in rows else name)
+            else:
+                unmet += 1
+                failed = True
+    for key, number in sorted(rows.items(), key=lambda item: item[1]):
+        if key not in used:
+            print(f"coverage: {COVER_EXCLUSIONS} line {number} ({key}) excludes no missed point")
+            failed = True
+    print(f"cover points: {len(plan)} in the plan, {unmet} missed without a listed reason, "
+          f"{len(used)} listed in {COVER_EXCLUSIONS}")
+    return not failed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Line and branch coverage of rtl/ from Verilator data files.")
     parser.add_argument("data", nargs="+", help="coverage .dat files")
@@ -117,7 +232,7 @@ def main():
           f"{branch_percent:.1f}%, target {TARGET_PERCENT:.0f}% each")
     if args.uncovered:
         Path(args.uncovered).write_text("\n".join(missed) + "\n")
-    failed = False
+    failed = not report_points(args.data)
     if stale:
         print(f"coverage: exclusions that match nothing: {EXCLUSIONS} lines {stale}")
         failed = True

@@ -250,6 +250,9 @@ module tul_tb;
     .tx_final_o     (tx_final_o)
   );
 
+  // COVER POINTS
+  tul_tb_cover u_cover (.*);
+
   // RESET AND READY CHECKS
   always @(posedge clk_i) begin
     longint now;
