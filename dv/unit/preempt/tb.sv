@@ -9,54 +9,14 @@ module tb;
   localparam int QueueDepth = 16;
   localparam int MaxFrames = 8192;
   localparam int MaxFrags = 16384;
+  localparam int DrainCycles = 100000;
+  localparam int SettleCycles = 80;
+  localparam int ErrorLimit = 40;
   localparam logic [TimeLeftWidth-1:0] TimeLeftFull = '1;
 
+`include "tx_rules.svh"
+
   // RULES FROM THE SPECIFICATION
-  function automatic int slot_of(int rate);
-    case (rate)
-      0: return 10;
-      1: return 4;
-      2: return 2;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int units_of(int rate);
-    case (rate)
-      0: return 4;
-      1: return 10;
-      2: return 20;
-      default: return 40;
-    endcase
-  endfunction
-
-  function automatic int deci_of(int rate);
-    case (rate)
-      0: return 80;
-      1: return 32;
-      2: return 16;
-      default: return 8;
-    endcase
-  endfunction
-
-  // Cycles a fragment of D data bytes holds the wire, overhead and gap included
-  function automatic int wire_cycles(int bytes, int rate);
-    return ((bytes + 24) * 10 + units_of(rate) - 1) / units_of(rate);
-  endfunction
-
-  function automatic int words_of(int length);
-    return (length + 3) / 4;
-  endfunction
-
-  function automatic logic [3:0] last_keep(int length);
-    case (length % 4)
-      1: return 4'b0001;
-      2: return 4'b0011;
-      3: return 4'b0111;
-      default: return 4'b1111;
-    endcase
-  endfunction
-
   function automatic int min_fragment(int add_frag_size);
     return 60 + 64 * add_frag_size;
   endfunction
@@ -85,28 +45,6 @@ module tb;
     return 0;
   endfunction
 
-  // CLOCK, RESET, CYCLE COUNT
-  logic clk;
-  logic rst_n;
-  int   cyc;
-  int   errors;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cyc <= cyc + 1;
-  end
-
-  task automatic fail(input string msg);
-    errors++;
-    $display("ERROR: cycle %0d: %s", cyc, msg);
-    if (errors >= 40) begin
-      $display("ERROR: stopped after %0d errors", errors);
-      $finish;
-    end
-  endtask
-
   // STIMULUS SIGNALS
   logic                     gate_open      [Classes];
   logic [TimeLeftWidth-1:0] time_left      [Classes];
@@ -120,157 +58,27 @@ module tb;
   logic                     preempt_en;
   logic [             1:0] add_frag_size;
 
-  // DUT CONNECTIONS
-  head_info_t                     head             [Classes];
-  gate_info_t                     gate_info        [Classes];
-  class_cfg_t                     class_cfg        [Classes];
-  global_cfg_t                    global_cfg;
-  cand_t                          express_cand;
-  cand_t                          preempt_cand;
-  logic          [   Classes-1:0] class_busy;
-  logic                           remainder_valid;
-  class_t                         remainder_class;
-  logic                           preempt_active;
-  chan_reserve_t                  chan_reserve     [2];
-  logic          [           1:0] chan_cancel;
-  logic          [           1:0] chan_start;
-  logic          [           1:0] chan_done;
-  logic          [           1:0] chan_discard;
-  chan_word_t                     chan_word        [2];
-  logic          [           1:0] chan_word_valid;
-  logic          [           1:0] chan_word_ready;
-  logic                           tx_valid;
-  logic          [ DataWidth-1:0] tx_data;
-  logic          [ KeepWidth-1:0] tx_keep;
-  logic                           tx_last;
-  logic                           tx_express;
-  logic                           tx_start;
-  logic          [           1:0] tx_frame_cnt;
-  logic          [           1:0] tx_frag_cnt;
-  logic                           tx_final;
-  frag_start_t                    frag_start;
-  frag_start_t                    frag_cut;
-  class_event_t                   tx_frame;
-  drop_event_t                    tx_discard;
-  logic          [ WireWidth-1:0] hold_advance;
-  logic          [ WireWidth-1:0] release_advance;
-
-  logic                           head_valid       [Classes];
-  len_t                           head_len         [Classes];
+  logic          [   Classes-1:0] shaper_eligible;
+  logic          [   Classes-1:0] force_busy;
   logic          [ DataWidth-1:0] word_data        [2];
   logic          [ KeepWidth-1:0] word_keep        [2];
   logic                           word_last        [2];
   logic                           word_valid       [2];
 
-  always_comb begin
-    global_cfg = '0;
-    global_cfg.preempt_enable = preempt_en;
-    global_cfg.add_frag_size = add_frag_size;
-  end
+  assign shaper_eligible = '1;
+  assign force_busy = '0;
 
-  for (genvar c = 0; c < Classes; c++) begin : g_class
-    class_cfg_t cfg;
-    always_comb begin
-      cfg = '0;
-      cfg.preemptable = preemptable[c];
-    end
-    assign class_cfg[c] = cfg;
-    assign head[c] = {head_valid[c], head_len[c]};
-    assign gate_info[c] = {gate_open[c], time_left[c], longest[c]};
-  end
+`include "tx_core.svh"
 
   assign chan_word[ChanExpress] = {word_data[0], word_keep[0], word_last[0]};
   assign chan_word[ChanPreemptable] = {word_data[1], word_keep[1], word_last[1]};
   assign chan_word_valid = {word_valid[1], word_valid[0]};
 
-  tul_tx_select #(
-      .Classes(Classes)
-  ) u_select (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .head_i           (head),
-      .gate_info_i      (gate_info),
-      .shaper_eligible_i('1),
-      .class_cfg_i      (class_cfg),
-      .link_rate_i      (link_rate_e'(rate)),
-      .hold_i           (hold),
-      .preempt_active_i (preempt_active),
-      .class_busy_i     (class_busy),
-      .remainder_valid_i(remainder_valid),
-      .remainder_class_i(remainder_class),
-      .express_cand_o   (express_cand),
-      .preempt_cand_o   (preempt_cand),
-      .head_drop_o      (),
-      .head_drop_event_o()
-  );
-
-  tul_preempt_ctrl #(
-      .Classes(Classes)
-  ) u_ctrl (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .express_cand_i   (express_cand),
-      .preempt_cand_i   (preempt_cand),
-      .global_cfg_i     (global_cfg),
-      .class_cfg_i      (class_cfg),
-      .link_rate_i      (link_rate_e'(rate)),
-      .mac_verified_i   (verified),
-      .gate_info_i      (gate_info),
-      .hold_i           (hold),
-      .step_i           (step),
-      .chan_reserve_o   (chan_reserve),
-      .chan_cancel_o    (chan_cancel),
-      .chan_start_o     (chan_start),
-      .chan_done_o      (chan_done),
-      .chan_discard_o   (chan_discard),
-      .chan_word_i      (chan_word),
-      .chan_word_valid_i(chan_word_valid),
-      .chan_word_ready_o(chan_word_ready),
-      .tx_valid_o       (tx_valid),
-      .tx_ready_i       (tx_ready),
-      .tx_data_o        (tx_data),
-      .tx_keep_o        (tx_keep),
-      .tx_last_o        (tx_last),
-      .tx_express_o     (tx_express),
-      .tx_start_o       (tx_start),
-      .tx_frame_cnt_o   (tx_frame_cnt),
-      .tx_frag_cnt_o    (tx_frag_cnt),
-      .tx_final_o       (tx_final),
-      .class_busy_o     (class_busy),
-      .remainder_valid_o(remainder_valid),
-      .remainder_class_o(remainder_class),
-      .preempt_active_o (preempt_active),
-      .frag_start_o     (frag_start),
-      .frag_cut_o       (frag_cut),
-      .tx_frame_o       (tx_frame),
-      .tx_discard_o     (tx_discard),
-      .hold_advance_o   (hold_advance),
-      .release_advance_o(release_advance)
-  );
-
-  // Flat copies of struct array members, which Icarus cannot select
-  chan_reserve_t reserve_express;
-  chan_reserve_t reserve_preempt;
-  logic          reserve_valid  [2];
-  int            reserve_class  [2];
-  assign reserve_express  = chan_reserve[ChanExpress];
-  assign reserve_preempt  = chan_reserve[ChanPreemptable];
-  assign reserve_valid[0] = reserve_express.valid;
-  assign reserve_valid[1] = reserve_preempt.valid;
-  assign reserve_class[0] = int'(reserve_express.tclass);
-  assign reserve_class[1] = int'(reserve_preempt.tclass);
-
   // FRAMES AND CLASS QUEUES
-  int frame_len      [MaxFrames];
-  int frame_class    [MaxFrames];
   int frame_sent     [MaxFrames];  // bytes transferred so far
   int frame_done     [MaxFrames];
   int frame_discarded[MaxFrames];
   int frames_pushed;
-
-  int queue_id       [Classes]   [QueueDepth];
-  int queue_head     [Classes];
-  int queue_count    [Classes];
 
   function automatic int push(input int tclass, input int length);
     int id;
@@ -281,14 +89,8 @@ module tb;
     frame_sent[id] = 0;
     frame_done[id] = 0;
     frame_discarded[id] = 0;
-    queue_id[tclass][(queue_head[tclass]+queue_count[tclass])%QueueDepth] = id;
-    queue_count[tclass]++;
+    queue_push(tclass, id);
     return id;
-  endfunction
-
-  function automatic int head_id(input int tclass);
-    if (queue_count[tclass] == 0) return -1;
-    return queue_id[tclass][queue_head[tclass]];
   endfunction
 
   // READ CHANNEL STAND-INS
@@ -308,12 +110,7 @@ module tb;
 
   always @(negedge clk) begin
     #2;
-    for (int c = 0; c < Classes; c++) begin
-      int id;
-      id = head_id(c);
-      head_valid[c] = (id >= 0);
-      head_len[c] = (id >= 0) ? len_t'(frame_len[id]) : '0;
-    end
+    drive_heads();
     for (int ch = 0; ch < 2; ch++) begin
       word_valid[ch] = 1'b0;
       word_data[ch]  = '0;
@@ -571,19 +368,7 @@ module tb;
     end
   end
 
-  // WATCHDOG
-  always @(posedge clk) begin
-    if (cyc > MaxCycles) begin
-      $display("ERROR: watchdog expired at cycle %0d", cyc);
-      $finish;
-    end
-  end
-
   // SCENARIO HELPERS
-  task automatic idle(input int cycles);
-    repeat (cycles) @(negedge clk);
-  endtask
-
   task automatic defaults();
     for (int c = 0; c < Classes; c++) begin
       gate_open[c]   = 1'b1;
@@ -600,22 +385,8 @@ module tb;
   endtask
 
   function automatic logic quiet();
-    logic empty;
-    empty = !in_frag && ent_count[0] == 0 && ent_count[1] == 0 && !remainder_valid;
-    for (int c = 0; c < Classes; c++) if (queue_count[c] != 0) empty = 0;
-    return empty;
+    return !in_frag && ent_count[0] == 0 && ent_count[1] == 0 && !remainder_valid && queues_empty();
   endfunction
-
-  task automatic drain();
-    int guard;
-    guard = 0;
-    while (!quiet() && guard < 100000) begin
-      @(negedge clk);
-      guard++;
-    end
-    if (!quiet()) fail("did not drain");
-    idle(80);
-  endtask
 
   // Index of the n-th fragment of frame id, or -1
   function automatic int find_frag(input int id, input int n);
@@ -1067,20 +838,11 @@ module tb;
     frames_pushed = 0;
     frag_count = 0;
     cuts = 0;
-    for (int c = 0; c < Classes; c++) begin
-      queue_head[c]  = 0;
-      queue_count[c] = 0;
-    end
     for (int ch = 0; ch < 2; ch++) begin
       ent_count[ch]   = 0;
       reserved_id[ch] = -1;
     end
-    defaults();
-    rate  = 2'd3;
-    rst_n = 1'b0;
-    idle(5);
-    rst_n = 1'b1;
-    idle(5);
+    start_up();
 
     for (int r = 3; r >= 0; r--) begin
       cut_case(r, 0, 119, 2);
@@ -1132,9 +894,7 @@ module tb;
     if (!frame_done[id] && !frame_discarded[id])
       fail($sformatf("frame %0d of %0d bytes: %0d sent", id, frame_len[id], frame_sent[id]));
     $display("%0d frames, %0d fragments, %0d cycles", frames_pushed, frag_count, cyc);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("ERROR: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/tul_tx_select.sv
 rtl/tul_pc_chan.sv
 rtl/tul_pc_wire.sv

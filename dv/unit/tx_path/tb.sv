@@ -9,43 +9,14 @@ module tb;
   localparam int MaxCycles = 400000;
   localparam int QueueDepth = 64;
   localparam int MaxFrames = 4096;
+  localparam int DrainCycles = 60000;
+  localparam int SettleCycles = 4;
+  localparam int ErrorLimit = 50;
   localparam logic [TimeLeftWidth-1:0] TimeLeftFull = '1;
 
-  // RATE TABLES FROM THE SPECIFICATION
-  function automatic int slot_of(int rate);
-    case (rate)
-      0: return 10;
-      1: return 4;
-      2: return 2;
-      default: return 1;
-    endcase
-  endfunction
+`include "tx_rules.svh"
 
-  function automatic int units_of(int rate);
-    case (rate)
-      0: return 4;
-      1: return 10;
-      2: return 20;
-      default: return 40;
-    endcase
-  endfunction
-
-  function automatic int deci_of(int rate);
-    case (rate)
-      0: return 80;
-      1: return 32;
-      2: return 16;
-      default: return 8;
-    endcase
-  endfunction
-
-  // Cycles from the port time until the wire is free, rounded up to whole cycles
-  function automatic int wire_cycles(int length, int rate);
-    int total;
-    total = (length + 24) * 10;
-    return (total + units_of(rate) - 1) / units_of(rate);
-  endfunction
-
+  // RULES FROM THE SPECIFICATION
   // Hold advance in ns: the largest frame that cannot be cut, 119 + 64 x addFragSize bytes plus
   // 24 bytes of overhead, in whole cycles, less the cycle by which it can lead the hold
   function automatic int hold_advance_of(int rate, int add_frag_size);
@@ -53,41 +24,6 @@ module tb;
     cycles = wire_cycles(119 + 64 * add_frag_size, rate) - 1;
     return (cycles * 32 + 9) / 10;
   endfunction
-
-  function automatic int words_of(int length);
-    return (length + 3) / 4;
-  endfunction
-
-  function automatic logic [3:0] last_keep(int length);
-    case (length % 4)
-      1: return 4'b0001;
-      2: return 4'b0011;
-      3: return 4'b0111;
-      default: return 4'b1111;
-    endcase
-  endfunction
-
-  // CLOCK, RESET, CYCLE COUNT
-  logic clk;
-  logic rst_n;
-  int   cyc;
-  int   errors;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cyc <= cyc + 1;
-  end
-
-  task automatic fail(input string msg);
-    errors++;
-    $display("ERROR: cycle %0d: %s", cyc, msg);
-    if (errors >= 50) begin
-      $display("ERROR: stopped after %0d errors", errors);
-      $finish;
-    end
-  endtask
 
   // STIMULUS SIGNALS
   logic                              gate_open       [Classes];
@@ -100,139 +36,30 @@ module tb;
   logic                              step;
   logic                              tx_ready;
 
-  // DUT CONNECTIONS
-  head_info_t                        head            [Classes];
-  gate_info_t                        gate_info       [Classes];
-  class_cfg_t                        class_cfg       [Classes];
-  global_cfg_t                       global_cfg;
-  cand_t                             express_cand;
-  cand_t                             preempt_cand;
-  logic          [      Classes-1:0] class_busy;
-  logic          [      Classes-1:0] select_busy;
-  logic                              remainder_valid;
-  class_t                            remainder_class;
-  logic                              preempt_active;
-  chan_reserve_t                     chan_reserve    [      2];
-  logic          [              1:0] chan_cancel;
-  logic          [              1:0] chan_start;
-  logic          [              1:0] chan_done;
-  chan_word_t                        chan_word       [      2];
-  logic          [              1:0] chan_word_valid;
-  logic          [              1:0] chan_word_ready;
-  logic                              tx_valid;
-  logic          [    DataWidth-1:0] tx_data;
-  logic          [    KeepWidth-1:0] tx_keep;
-  logic                              tx_last;
-  logic                              tx_express;
-  logic                              tx_start;
-  logic          [              1:0] tx_frame_cnt;
-  logic          [              1:0] tx_frag_cnt;
-  logic                              tx_final;
-  frag_start_t                       frag_start;
-  frag_start_t                       frag_cut;
-  logic          [              1:0] chan_discard;
-  drop_event_t                       tx_discard;
-  class_event_t                      tx_frame;
-  logic          [    WireWidth-1:0] hold_advance;
-  logic          [    WireWidth-1:0] release_advance;
-
-  logic                              head_valid      [Classes];
-  len_t                              head_len        [Classes];
+  logic          [TimeLeftWidth-1:0] longest         [Classes];
+  logic                              verified;
+  logic                              preempt_en;
+  logic          [              1:0] add_frag_size;
   logic          [    DataWidth-1:0] word_data;
   logic          [    KeepWidth-1:0] word_keep;
   logic                              word_last;
   logic                              word_valid;
 
-  assign global_cfg  = '0;
-  assign select_busy = class_busy | force_busy;
-
-  for (genvar c = 0; c < Classes; c++) begin : g_class
-    class_cfg_t cfg;
-    always_comb begin
-      cfg = '0;
-      cfg.preemptable = preemptable[c];
-    end
-    assign class_cfg[c] = cfg;
-    assign head[c] = {head_valid[c], head_len[c]};
-    assign gate_info[c] = {gate_open[c], time_left[c], TimeLeftMax};
+  // Express transmission only, with every window as long as the time left can count
+  assign verified = 1'b0;
+  assign preempt_en = 1'b0;
+  assign add_frag_size = '0;
+  for (genvar c = 0; c < Classes; c++) begin : g_longest
+    assign longest[c] = TimeLeftMax;
   end
+
+`include "tx_core.svh"
 
   assign chan_word[ChanExpress] = {word_data, word_keep, word_last};
   assign chan_word[ChanPreemptable] = '0;
   assign chan_word_valid = {1'b0, word_valid};
 
-  tul_tx_select #(
-      .Classes(Classes)
-  ) u_select (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .head_i           (head),
-      .gate_info_i      (gate_info),
-      .shaper_eligible_i(shaper_eligible),
-      .class_cfg_i      (class_cfg),
-      .link_rate_i      (link_rate_e'(rate)),
-      .hold_i           (hold),
-      .preempt_active_i (preempt_active),
-      .class_busy_i     (select_busy),
-      .remainder_valid_i(remainder_valid),
-      .remainder_class_i(remainder_class),
-      .express_cand_o   (express_cand),
-      .preempt_cand_o   (preempt_cand)
-  );
-
-  tul_preempt_ctrl #(
-      .Classes(Classes)
-  ) u_ctrl (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .express_cand_i   (express_cand),
-      .preempt_cand_i   (preempt_cand),
-      .global_cfg_i     (global_cfg),
-      .class_cfg_i      (class_cfg),
-      .link_rate_i      (link_rate_e'(rate)),
-      .mac_verified_i   (1'b0),
-      .gate_info_i      (gate_info),
-      .hold_i           (hold),
-      .step_i           (step),
-      .chan_reserve_o   (chan_reserve),
-      .chan_cancel_o    (chan_cancel),
-      .chan_start_o     (chan_start),
-      .chan_done_o      (chan_done),
-      .chan_discard_o   (chan_discard),
-      .chan_word_i      (chan_word),
-      .chan_word_valid_i(chan_word_valid),
-      .chan_word_ready_o(chan_word_ready),
-      .tx_valid_o       (tx_valid),
-      .tx_ready_i       (tx_ready),
-      .tx_data_o        (tx_data),
-      .tx_keep_o        (tx_keep),
-      .tx_last_o        (tx_last),
-      .tx_express_o     (tx_express),
-      .tx_start_o       (tx_start),
-      .tx_frame_cnt_o   (tx_frame_cnt),
-      .tx_frag_cnt_o    (tx_frag_cnt),
-      .tx_final_o       (tx_final),
-      .class_busy_o     (class_busy),
-      .remainder_valid_o(remainder_valid),
-      .remainder_class_o(remainder_class),
-      .preempt_active_o (preempt_active),
-      .frag_start_o     (frag_start),
-      .frag_cut_o       (frag_cut),
-      .tx_frame_o       (tx_frame),
-      .tx_discard_o     (tx_discard),
-      .hold_advance_o   (hold_advance),
-      .release_advance_o(release_advance)
-  );
-
-  // Flat copies of struct outputs, because Icarus cannot select a member of an array element
-  chan_reserve_t reserve_express;
-  chan_reserve_t reserve_preempt;
-  assign reserve_express = chan_reserve[ChanExpress];
-  assign reserve_preempt = chan_reserve[ChanPreemptable];
-
   // FRAME TABLE AND CLASS QUEUES (BUFFER MANAGER STAND-IN)
-  int frame_len        [MaxFrames];
-  int frame_class      [MaxFrames];
   int frame_start      [MaxFrames];  // port time of the first word, -1 until sent
   int frame_rate       [MaxFrames];
   int frame_done       [MaxFrames];
@@ -240,10 +67,6 @@ module tb;
   int frames_pushed;
   int frames_done;
   int frames_cancelled;
-
-  int queue_id         [  Classes]                                                [QueueDepth];
-  int queue_head       [  Classes];
-  int queue_count      [  Classes];
 
   function automatic int push(input int tclass, input int length);
     int id;
@@ -254,14 +77,8 @@ module tb;
     frame_start[id] = -1;
     frame_done[id] = 0;
     frame_cancels[id] = 0;
-    queue_id[tclass][(queue_head[tclass]+queue_count[tclass])%QueueDepth] = id;
-    queue_count[tclass]++;
+    queue_push(tclass, id);
     return id;
-  endfunction
-
-  function automatic int head_id(input int tclass);
-    if (queue_count[tclass] == 0) return -1;
-    return queue_id[tclass][queue_head[tclass]];
   endfunction
 
   // Express channel: a started frame still being popped and at most one reserved frame
@@ -283,12 +100,7 @@ module tb;
   // Inputs of cycle cyc are driven shortly after the falling edge
   always @(negedge clk) begin
     #2;
-    for (int c = 0; c < Classes; c++) begin
-      int id;
-      id = head_id(c);
-      head_valid[c] = (id >= 0);
-      head_len[c] = (id >= 0) ? len_t'(frame_len[id]) : '0;
-    end
+    drive_heads();
     word_valid = 1'b0;
     word_data  = '0;
     word_keep  = '0;
@@ -633,19 +445,7 @@ module tb;
     end
   endtask
 
-  // WATCHDOG
-  always @(posedge clk) begin
-    if (cyc > MaxCycles) begin
-      $display("ERROR: watchdog expired at cycle %0d", cyc);
-      $finish;
-    end
-  end
-
   // SCENARIO HELPERS
-  task automatic idle(input int cycles);
-    repeat (cycles) @(negedge clk);
-  endtask
-
   task automatic defaults();
     for (int c = 0; c < Classes; c++) begin
       gate_open[c]   = 1'b1;
@@ -660,22 +460,8 @@ module tb;
   endtask
 
   function automatic logic quiet();
-    logic empty;
-    empty = !res_active && !cur_active && cyc >= wire_free;
-    for (int c = 0; c < Classes; c++) if (queue_count[c] != 0) empty = 0;
-    return empty;
+    return !res_active && !cur_active && cyc >= wire_free && queues_empty();
   endfunction
-
-  task automatic drain();
-    int guard;
-    guard = 0;
-    while (!quiet() && guard < 60000) begin
-      @(negedge clk);
-      guard++;
-    end
-    if (!quiet()) fail("queues did not drain");
-    idle(4);
-  endtask
 
   task automatic expect_start(input int id, input int expected, input string what);
     if (frame_start[id] != expected)
@@ -847,16 +633,7 @@ module tb;
     frames_pushed = 0;
     frames_done = 0;
     frames_cancelled = 0;
-    for (int c = 0; c < Classes; c++) begin
-      queue_head[c]  = 0;
-      queue_count[c] = 0;
-    end
-    defaults();
-    rate  = 2'd3;
-    rst_n = 1'b0;
-    idle(5);
-    rst_n = 1'b1;
-    idle(5);
+    start_up();
 
     for (int r = 3; r >= 0; r--) begin
       release_and_gap(r, 60);
@@ -879,9 +656,7 @@ module tb;
     for (int id = 0; id < frames_pushed; id++)
     if (!frame_done[id]) fail($sformatf("frame %0d never sent", id));
     $display("%0d frames sent, %0d cancellations, %0d cycles", frames_done, frames_cancelled, cyc);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("ERROR: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

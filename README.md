@@ -63,7 +63,7 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
 make lint      # Verilator -Wall and slang on the shipped build, and the register header check
 make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make test      # unit and top-level tests on Verilator and Icarus (TEST=, SIM=, SEED=, JOBS=)
-make coverage  # the regression on Verilator with line and branch coverage of rtl/
+make coverage  # line and branch coverage of rtl/ and the test plan's cover points (Verilator)
 make mutants   # one-line faults against their tests
 make model     # Murphi models of the fragment stream and the controller pipeline (outside CI)
 make formal    # SymbiYosys proofs (outside CI)
@@ -72,6 +72,13 @@ make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`
 and `make mutants`. The design builds and tests from this repository alone.
+
+Each testbench is built once per simulator, and a build whose sources, tool version and options
+are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
+leaves a coverage data file for every Verilator run and `make coverage` only runs again what has
+changed since. The mutant runs use the same build options and share its compiler cache. Runs start
+longest first, from the run times in `dv/tests/durations.tsv`, which
+`scripts/run_tests.py --record-durations LOG` rewrites from the output of a regression.
 
 ## Measured results
 
@@ -222,9 +229,11 @@ Deviations and weaknesses:
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
   before the boundary) and the gate engine unit testbench (`+short`, design notes).
-- The duplicated stretches between the proof harnesses of cell conservation and class order, and
-  between the preemption and transmit path unit testbenches, have not been folded into shared
-  files.
+- The duplicated stretches between the proof harnesses of cell conservation and class order have
+  not been folded into shared files. The preemption and transmit path unit testbenches share their
+  DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
+  `dv/unit/tx_rules.svh`), and `duplicates` still pairs their `defaults` tasks (9 lines of the
+  same shape with other values) and their file lists.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
