@@ -180,13 +180,14 @@ def report_points(paths):
         if key not in used:
             print(f"coverage: {COVER_EXCLUSIONS} line {number} ({key}) excludes no missed point")
             failed = True
-    print(f"cover points: {len(plan)} in the plan, {unmet} missed without a listed reason, "
+    met = sum(1 for name in plan if name in points and all(points[name].values()))
+    print(f"cover points: {met} of {len(plan)} met, {unmet} bins with no hit and no reason, "
           f"{len(used)} listed in {COVER_EXCLUSIONS}")
     return not failed
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Line and branch coverage of rtl/ from Verilator data files.")
+    parser = argparse.ArgumentParser(description="Line and branch coverage of rtl/ and the cover points of the test plan, from Verilator data files.")
     parser.add_argument("data", nargs="+", help="coverage .dat files")
     parser.add_argument("--info", required=True, help="merged lcov file to write")
     parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
