@@ -27,7 +27,8 @@ RESULTS = "results.tsv"
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b")
 # Verilator puts the time in brackets before its own messages
 FAIL_LINE = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR|%Error|%Fatal|FATAL|VVP ERROR)")
-SUMMARY_LINE = re.compile(r"^(PASS|FAIL)\s+(\S+)\s+(\S+) seed (\d+)\s+([0-9.]+) s$")
+# A result line ends with the run time, in brackets after the error of a failed run
+SUMMARY_LINE = re.compile(r"^(PASS|FAIL)\s+(\S+)\s+(\S+) seed (\d+)\s+(?:([0-9.]+) s|.*\(([0-9.]+) s\))$")
 
 
 @dataclass
@@ -135,7 +136,7 @@ def fingerprint(root, entries, cmd):
     return digest.hexdigest()
 
 
-def build(root, out, sim, bench, jobs, coverage=True):
+def build(root, out, sim, bench, jobs):
     """Compiles one testbench and returns (ok, log path).
 
     Verilator always builds with line and user coverage, so that make test, make coverage and
@@ -220,11 +221,11 @@ def run(root, out, test, timeout):
     lines = log.read_text(errors="replace").splitlines()
     errors = [line.strip() for line in lines if FAIL_LINE.match(line)]
     if errors:
-        return "FAIL", errors[0][:120]
+        return "FAIL", f"{errors[0][:120]} ({seconds:.1f} s)"
     if code != 0:
-        return "FAIL", f"exit code {code}"
+        return "FAIL", f"exit code {code} ({seconds:.1f} s)"
     if not any(PASS_LINE.match(line) for line in lines):
-        return "FAIL", "no TEST PASSED line"
+        return "FAIL", f"no TEST PASSED line ({seconds:.1f} s)"
     return "PASS", f"{seconds:.1f} s"
 
 
@@ -247,8 +248,8 @@ def record_durations(log_path, path=DURATIONS):
     for line in Path(log_path).read_text(errors="replace").splitlines():
         match = SUMMARY_LINE.match(line.strip())
         if match:
-            status, sim, name, seed, seconds = match.groups()
-            durations[(sim, name, int(seed))] = float(seconds)
+            status, sim, name, seed, passed, failed = match.groups()
+            durations[(sim, name, int(seed))] = float(passed or failed)
             found += 1
     if not found:
         sys.exit(f"{log_path}: no result line with a run time")
