@@ -591,7 +591,7 @@ A point with bins is met when every bin is hit. Frame length is the fabric lengt
    * - ``class_at_reserved``
      - A class holds exactly its reserved cells, above 0.
    * - ``reservation_while_full``
-     - A CELL_LIMITS write that raises a reservation is accepted with the pool full.
+     - A CELL_LIMITS write is accepted that raises a reservation until it claims every free cell.
    * - ``start_in_first_ready``
      - A start word is taken in the first cycle ``s_axis_tready_o`` is high after a reset.
    * - ``apb_in_first_ready``
@@ -657,7 +657,7 @@ A point with bins is met when every bin is hit. Frame length is the fabric lengt
    * - ``verified_drop_mid_fragment``
      - ``mac_verified_i`` falls while a preemptable fragment is on the wire.
    * - ``verified_drop_remainder``
-     - ``mac_verified_i`` falls while a remainder waits.
+     - ``mac_verified_i`` falls while a remainder waits, with no fragment of it on the wire.
    * - ``status_change_remainder``
      - A CLASS_MODE write changes the preemptable bit of a class while a remainder waits.
    * - ``refused_express_after_cut``

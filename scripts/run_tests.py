@@ -22,6 +22,7 @@ REGRESS_LIST = "dv/tests/regress.list"
 KNOWN_LIST = "dv/tests/known_failing.list"
 DURATIONS = "dv/tests/durations.tsv"
 RESULTS = "results.tsv"
+SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh")
 
 # A test passes when the simulator exits 0 and its log has a TEST PASSED line and no error line
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b")
@@ -116,8 +117,8 @@ def bench_dir(out, sim, bench):
 
 
 def fingerprint(root, entries, cmd):
-    """Hash of the build command, the tool version, every listed file and every file of the
-    include folders, so that an unchanged bench is not built again."""
+    """Hash of the build command, the tool version, every listed file and every source file of
+    the include folders, so that an unchanged bench is not built again."""
     digest = hashlib.sha256(" ".join(word for index, word in enumerate(cmd)
                                      if word != "-j" and (index == 0 or cmd[index - 1] != "-j")).encode())
     version = subprocess.run([cmd[0], "--version" if cmd[0] == "verilator" else "-V"],
@@ -127,7 +128,7 @@ def fingerprint(root, entries, cmd):
     for entry in entries:
         if entry.startswith("+incdir+"):
             folder = Path(root) / entry[len("+incdir+"):]
-            paths += sorted(path for path in folder.iterdir() if path.is_file())
+            paths += sorted(path for path in folder.iterdir() if path.suffix in SOURCE_SUFFIXES)
         elif not entry.startswith(("+", "-")):
             paths.append(Path(root) / entry)
     for path in paths:

@@ -445,7 +445,7 @@ module tul_tb_cover
       cls          = class_of(paddr_i);
       class_offset = paddr_i[5:0];
       if (pwrite_i && !pslverr_o && cls >= 0 && class_offset == 6'h08 &&
-          int'(pwdata_i[9:0]) > reserved_cells[cls] && free_cells == 0)
+          int'(pwdata_i[9:0]) > reserved_cells[cls] && int'(pwdata_i[9:0]) - held[cls] >= free_cells)
         reservation_while_full_q <= 1'b1;
       if (pwrite_i && !pslverr_o && cls >= 0 && class_offset == 6'h00 &&
           pwdata_i[4] != class_mode[cls][4] && remainder_pending)
@@ -471,7 +471,7 @@ module tul_tb_cover
     rate_previous = mac_link_rate_i;
     if (rst_ni && verified_previous && !mac_verified_i) begin
       if (tx_busy && !frag_express) verified_drop_mid_fragment_q <= 1'b1;
-      if (remainder_pending && !tx_busy) verified_drop_remainder_q <= 1'b1;
+      if (remainder_pending && !(tx_busy && !frag_express)) verified_drop_remainder_q <= 1'b1;
     end
     verified_previous = mac_verified_i;
 
@@ -526,7 +526,8 @@ module tul_tb_cover
             hit_opening_rate <= int'(mac_link_rate_i);
           end
           if (length == MinFabricBytes) begin
-            instant = tul_tb_gate_model_pkg::gm_time_at(cycle - TxLeadCycles) +
+            // The gate model counts cycles from 1 at the first edge, one ahead of tb_now
+            instant = tul_tb_gate_model_pkg::gm_time_at(cycle + 1 - TxLeadCycles) +
                       tul_tb_gate_model_pkg::LeadPs;
             close   = tul_tb_gate_model_pkg::gm_close_after(cls, instant);
             slack   = close - instant - 64'(8 + MinFabricBytes + FcsBytes) * byte_ps(mac_link_rate_i);
