@@ -94,6 +94,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
+| test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +75 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
@@ -178,11 +179,18 @@ Targets and checks not met or not run:
   manager's held-cell counts through `tul_enqueue` and back has 75 ps of slack there and will
   likely fail once wires are added. The design has about 147,000 cells against 20,000 to 45,000 in
   the plan, most of them in the gate engine (58,000), buffer manager (30,000) and shaper (23,000).
-- The test plan's cover points are prose. No cover property counts them, so `make coverage`
-  measures lines and branches only.
-- `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
-  work, against the ten-minute aim for lint, elab and test. The longest single run is
-  `gate_copyback` on Icarus (a 1,024-entry list and its copy-back), about 20 minutes.
+- The cover points are counted on Verilator only, because Icarus has no covergroups. A run that
+  an assertion stops (`gate_cancel_boundary`) leaves no coverage data, so `make coverage` runs it
+  again and counts nothing from it.
+- `make test` is far over the ten-minute aim for lint, elab and test. Its runs add up to 143
+  minutes on this machine (8 cores at a load average of 27 to 55 from other work), and
+  `make test JOBS=2` took 75 minutes in list order. The longest run, `gate_copyback` on Icarus (a
+  1,024-entry list and its copy-back), took 24 minutes, so no order of the runs brings `make test`
+  below that. With 8 jobs the recorded run times give about 24 minutes longest first against 34
+  in list order, a figure computed from those times and not measured. `make coverage` used to
+  build the Verilator testbench again and repeat every Verilator run (an 11-minute build and 14
+  minutes of runs with 2 jobs, timed apart). After `make test` on the same sources it now builds and runs nothing
+  (10 seconds with `make coverage JOBS=2`). A whole `.ci/run` has not been timed since.
 
 Deviations and weaknesses:
 
