@@ -170,7 +170,6 @@ module tul_regfile
   logic setup_global;
   logic setup_class_block;
   logic setup_list;
-  logic setup_locked;
   logic setup_lockable;
   logic setup_error;
   cell_count_t setup_old_reserved;
@@ -188,8 +187,6 @@ module tul_regfile
       && paddr_i[9:8] != 2'b00 && 32'(setup_class_slot) < Classes
       && setup_class_reg <= ClassDropRemainder;
   assign setup_list = setup_aligned && paddr_i[15:14] == 2'b01;
-
-  assign setup_locked = gate_status_i.list_locked;
 
   // Reserved total if this write were accepted
   always_comb begin
@@ -274,9 +271,10 @@ module tul_regfile
         endcase
       end
 
-      // Operational entries are read-only
+      // Operational entries are read-only. The list lock is checked by the list port in the
+      // first access cycle, as for the registers it covers.
       if (setup_list) begin
-        if (paddr_i[13] || setup_locked) begin
+        if (paddr_i[13]) begin
           setup_error = 1'b1;
         end else if (!paddr_i[2] && pwdata_i[9:8] == 2'd3) begin
           setup_error = 1'b1;

@@ -240,7 +240,10 @@ module tb;
       if (rst_n && list_req.valid) begin : respond
         list_req_t   held;
         int unsigned delay;
+        bit          refuse;
         held = list_req;
+        // the gate engine checks the list lock in the first cycle of the request
+        refuse = list_error_next || (held.write && list_locked);
         list_requests++;
         delay = pick(list_max_delay);
         for (int d = 0; d < delay; d++) begin
@@ -253,9 +256,9 @@ module tb;
           end
         end
         list_rsp.done  = 1'b1;
-        list_rsp.error = list_error_next;
+        list_rsp.error = refuse;
         list_rsp.rdata = held.write ? 32'hDEAD_0000 : list_mem[held.oper][held.index][held.word];
-        if (held.write && !list_error_next) begin
+        if (held.write && !refuse) begin
           list_mem[held.oper][held.index][held.word] = held.wdata;
         end
         @(negedge clk);
@@ -469,7 +472,6 @@ module tb;
       end
     end
     if (addr >= 16'h4000 && addr < 16'h6000) begin
-      if (list_locked) return 0;
       if (addr[2] == 0) return data[9:8] != 2'd3;
       return data >= 32;
     end
@@ -601,7 +603,7 @@ module tb;
       refuse = strb != 4'hF || kind == 1 || !write_valid(addr, data);
       if (kind == 3 && addr >= 16'h6000) refuse = 1;
     end
-    list_fail = kind == 3 && !refuse && list_error_next;
+    list_fail = kind == 3 && !refuse && (list_error_next || (write && list_locked));
     if (kind == 3 && !write) begin
       list_expect = list_mem[addr[13]][addr[12:3]][addr[2]];
     end
@@ -988,6 +990,31 @@ module tb;
     m_error_addr = 16'h0050;
     list_locked = 1'b0;
     read_check(16'h0050);
+
+    // Lock falling between setup and access lets a list write through
+    requests_before = list_requests;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'h4010;
+    pwdata = 32'd500;
+    pstrb = 4'hF;
+    list_locked = 1'b1;
+    @(posedge clk);
+    #1;
+    list_locked = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    if (pslverr) fail("list write whose access began after the lock fell was refused");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    if (list_requests != requests_before + 1) fail("list write after the lock fell made no request");
+    if (list_mem[0][2][0] !== 32'd500) fail("list write after the lock fell did not reach the list");
+    read_check(16'h4010);
 
     // Interrupts
     write_check(16'h000C, 32'h3);
