@@ -364,14 +364,20 @@ Time steps
 ~~~~~~~~~~
 
 A step is detected twice. The full detector compares the converted 64-bit times and starts the
-resync of the executor 11 cycles after the 1588 inputs. An early detector applies the same rule to
-the raw fields (the nanosecond difference, or the difference plus one second when the seconds field
-advances by one) and drives ``step_o`` 4 cycles after the inputs. The gate state of a sample was
-computed from 1588 inputs 15 cycles older, so every sample up to 15 cycles after the step, and every
-reservation up to 17 cycles after it, still counted on the old time. ``step_o`` therefore stays high
-for 13 cycles, and the preemption controller cancels a planned start while it is high or when it
-rose during the reservation. A step in the last 4 cycles before a planned start is still not seen
-in time, and that frame starts.
+resync of the executor 11 cycles after the 1588 inputs. The early detector works on the input ports
+themselves and registers the step at the end of the cycle it arrives in. It keeps bounds from the
+previous cycle's inputs in registers (the nanoseconds and fraction plus the limit, and the same
+value less one second, with its limit, for a seconds field that advances by one), so the input path
+is one compare of about 48 bits against a register, behind the 30% input delay. We have not timed
+this path in synthesis yet.
+
+The early step goes straight to ``step_o`` in the next cycle, and ``tul_gate_output`` holds
+``step_o`` for 15 more cycles. The gate state of a sample was computed from 1588 inputs 15 cycles
+older, so every sample up to 14 cycles after the step, and every reservation up to 16 cycles after
+it, still counted on the old time. The preemption controller cancels a planned start while
+``step_o`` is high or when it rose during the reservation, so every planned start from 1 to 26
+cycles after the step is cancelled. A start in the cycle the step arrives in cannot be cancelled,
+because its first word is already at the port in that cycle.
 
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs

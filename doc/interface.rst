@@ -417,10 +417,16 @@ transmission.
 While the list is enabled, a step makes the block find the entry in force at the new time (the
 cycle start follows from the base time by whole cycle times). Gated classes read closed from the
 first sample instant after the step until at most 1.5 us after it, and then follow the list from
-the new time. The hold state is taken from the entry found. A frame reserved but not yet started
-is released back to its queue, unless the step falls in the last 4 cycles before its planned start,
-which is too late to cancel it. A frame already on the wire finishes if it is express. These are
-the only cases in which a byte can leave while its gate is closed.
+the new time. The hold state is taken from the entry found. A frame already on the wire finishes
+if it is express.
+
+A step arrives in cycle s when cycle s is the first cycle in which the 1588 inputs carry the
+stepped time. Every planned start in cycles s + 1 to s + 26 is cancelled, whatever the class,
+because the selection sample of those frames used the time before the step. A planned start in
+cycle s itself is not cancelled, and that frame starts. The step is registered at the end of cycle
+s, while the first word of a start in cycle s is presented in that same cycle, so this one cycle
+cannot be closed. The frame started in cycle s and an express frame on the wire are the only cases
+in which a byte can leave while its gate is closed.
 
 Gate control list
 -----------------
@@ -1154,6 +1160,8 @@ Requests that meet
      - the express frame is reserved, then the remainder, then the new preemptable frame
    * - a hold and a remainder's sample in the same cycle
      - the remainder waits, the hold being in force at its instant
+   * - a time step and a planned start
+     - the start is cancelled when the step arrives 1 to 26 cycles before it (see Time of day)
    * - the data RAM, the list RAM and the link memories
      - internal, with a fixed priority. No access at any port ever waits for them except the
        gate list windows, which take wait states.

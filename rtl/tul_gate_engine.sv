@@ -36,10 +36,11 @@ module tul_gate_engine
   localparam int unsigned ExecLatency = 3;
   localparam int unsigned EngineLatency = TimeLatency + ExecLatency + 1;
 
-  // A step reaches step_o 4 cycles after the inputs. Samples up to EngineLatency cycles after
-  // the step still used the old time, and they reach the reservation 2 cycles later, so step_o
-  // stays high until then.
-  localparam int unsigned StepLatency = 4;
+  // The early step goes to step_o in the cycle after the inputs, so that a planned start in that
+  // cycle is still cancelled, and the output stage holds it from the cycle after. Samples up to
+  // EngineLatency cycles after the step still used the old time, and they reach the reservation
+  // 2 cycles later, so step_o stays high until then.
+  localparam int unsigned StepLatency = 2;
   localparam int unsigned StepCycles = EngineLatency + 2 - StepLatency;
 
   // TIME BASE
@@ -231,6 +232,8 @@ module tul_gate_engine
   );
 
   // OUTPUT STAGE
+  logic step_held;
+
   tul_gate_output #(
       .Classes   (Classes),
       .StepCycles(StepCycles)
@@ -247,8 +250,10 @@ module tul_gate_engine
       .gate_info_o   (gate_info_o),
       .gate_now_o    (gate_now_o),
       .hold_o        (hold_o),
-      .step_o        (step_o)
+      .step_o        (step_held)
   );
+
+  assign step_o = (time_step_early && gate_cfg_i.gate_enabled) || step_held;
 
   // STATUS
   always_comb begin

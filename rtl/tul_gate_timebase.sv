@@ -16,7 +16,7 @@ module tul_gate_timebase
     output time_ns_t                     time_o,       // whole ns of sample + lead
     output logic     [IntervalWidth-1:0] delta_o,      // whole-ns advance since the previous sample
     output logic                         step_o,
-    output logic                         step_early_o  // step seen 3 cycles after the inputs
+    output logic                         step_early_o  // step seen 1 cycle after the inputs
 );
 
   `include "tul_assert.svh"
@@ -172,53 +172,47 @@ module tul_gate_timebase
   end
 
   // EARLY STEP DETECTION
-  // The same rule is checked on the raw second and nanosecond fields, without the conversion, so
-  // that a frame reserved on the old time can still be cancelled before its planned start. A
-  // change of second is accepted when the nanoseconds wrap by exactly one second.
+  // The same rule is checked on the 1588 ports against bounds taken from the previous cycle's
+  // inputs, so the step is registered at the end of the cycle it arrives in. A change of second
+  // passes when the nanoseconds wrap by exactly one second. Each bound is a compare of the port
+  // value with a register, to keep the input path to one carry chain.
   localparam int unsigned RawWidth = PtpNsecWidth + PtpFracWidth + 2;
-  localparam logic [RawWidth-1:0] RawSecond = RawWidth'(64'd1000000000 * FracUnitsPerNs);
+  localparam longint unsigned RawSecondFrac = 64'd1000000000 * FracUnitsPerNs;
+  localparam logic signed [RawWidth-1:0] RawLimit = RawWidth'(StepLimitFrac);
+  localparam logic signed [RawWidth-1:0] RawSecond = RawWidth'(RawSecondFrac);
 
-  logic [PtpSecWidth-1:0] last_sec_q;
-  logic [PtpSecWidth-1:0] last_sec_next_q;
-  logic [   RawWidth-1:0] last_raw_q;
-  logic [   RawWidth-1:0] last_wrap_q;
-  logic                   same_sec_q;
-  logic                   next_sec_q;
-  logic [   RawWidth-1:0] raw_diff_q;
-  logic [   RawWidth-1:0] wrap_diff_q;
-  logic                   step_early_q;
-  logic [   RawWidth-1:0] raw_now;
-  logic                   raw_in_limit;
-  logic                   wrap_in_limit;
+  logic signed [   RawWidth-1:0] raw_in;
+  logic signed [   RawWidth-1:0] raw_last;
+  logic signed [   RawWidth-1:0] raw_high_q;  // previous input plus the limit
+  logic signed [   RawWidth-1:0] wrap_low_q;  // previous input less one second
+  logic signed [   RawWidth-1:0] wrap_high_q;
+  logic        [PtpSecWidth-1:0] sec_next_q;
+  logic                          same_second;
+  logic                          next_second;
+  logic                          in_range;
+  logic                          in_wrap;
+  logic                          step_early_q;
 
-  assign raw_now = RawWidth'({nsec_q, frac_q});
-  assign raw_in_limit = raw_diff_q[RawWidth-1:20] == '0 && raw_diff_q[19:0] <= 20'(StepLimitFrac);
-  assign wrap_in_limit = wrap_diff_q[RawWidth-1:20] == '0
-                      && wrap_diff_q[19:0] <= 20'(StepLimitFrac);
+  assign raw_in = RawWidth'({ptp_nsec_i, ptp_frac_i});
+  assign raw_last = RawWidth'({nsec_q, frac_q});
+  assign same_second = ptp_sec_i == sec_q;
+  assign next_second = ptp_sec_i == sec_next_q;
+  assign in_range = raw_in >= raw_last && raw_in <= raw_high_q;
+  assign in_wrap = raw_in >= wrap_low_q && raw_in <= wrap_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_sec_q      <= '0;
-      last_sec_next_q <= '0;
-      last_raw_q      <= '0;
-      last_wrap_q     <= '0;
-      same_sec_q      <= 1'b0;
-      next_sec_q      <= 1'b0;
-      raw_diff_q      <= '0;
-      wrap_diff_q     <= '0;
-      step_early_q    <= 1'b0;
+      raw_high_q   <= '0;
+      wrap_low_q   <= '0;
+      wrap_high_q  <= '0;
+      sec_next_q   <= '0;
+      step_early_q <= 1'b0;
     end else begin
-      last_sec_q <= sec_q;
-      last_sec_next_q <= sec_q + 1'b1;
-      last_raw_q <= raw_now;
-      last_wrap_q <= raw_now - RawSecond;
-
-      same_sec_q <= sec_q == last_sec_q;
-      next_sec_q <= sec_q == last_sec_next_q;
-      raw_diff_q <= raw_now - last_raw_q;
-      wrap_diff_q <= raw_now - last_wrap_q;
-
-      step_early_q <= valid_q[2] && !(same_sec_q && raw_in_limit) && !(next_sec_q && wrap_in_limit);
+      raw_high_q   <= raw_in + RawLimit;
+      wrap_low_q   <= raw_in - RawSecond;
+      wrap_high_q  <= raw_in - (RawSecond - RawLimit);
+      sec_next_q   <= ptp_sec_i + 1'b1;
+      step_early_q <= valid_q[0] && !(same_second && in_range) && !(next_second && in_wrap);
     end
   end
 

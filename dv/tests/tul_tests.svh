@@ -113,6 +113,7 @@ endfunction
 `include "test_gate_long_entries.svh"
 `include "test_gate_ext_change.svh"
 `include "test_gate_time_step.svh"
+`include "test_gate_step_lead.svh"
 `include "test_cbs_bandwidth.svh"
 `include "test_cbs_rate_negative_credit.svh"
 `include "test_cbs_rate_large_slope.svh"
@@ -182,6 +183,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_long_entries)
 `TUL_TEST_PROCESS(gate_ext_change)
 `TUL_TEST_PROCESS(gate_time_step)
+`TUL_TEST_PROCESS(gate_step_lead)
 `TUL_TEST_PROCESS(cbs_bandwidth)
 `TUL_TEST_PROCESS(cbs_bandwidth_preempt)
 `TUL_TEST_PROCESS(cbs_rate_negative_credit)

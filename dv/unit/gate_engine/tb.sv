@@ -369,13 +369,14 @@ module tb;
   int   settle = 0;
   logic enabled_seen = 1'b0;
 
-  // step_o rises 4 cycles after a step and stays high for 13 cycles while gating is enabled
+  // step_o is high in the cycle after a step while gating is enabled, and is then held for 15
+  // more cycles while gating stays enabled.
   int unsigned step_model = 0;
 
   // Sampled just before the rising edge that ends cycle c, with cycle still equal to c.
   always @(posedge clk) begin
     if (!rst_n || !hist_en[(cycle-1)%History]) step_model = 0;
-    else if (is_step(cycle - 4)) step_model = 13;
+    else if (is_step(cycle - 2)) step_model = 15;
     else if (step_model != 0) step_model--;
     hist_en[cycle%History] = gate_cfg.gate_enabled;
     if (gate_cfg.gate_enabled != enabled_seen) settle = 0;
@@ -390,7 +391,7 @@ module tb;
         fail($sformatf("instant %0d, expected %0d", u_dut.time_ns, expected));
       end
       time_checks++;
-      expected_step = step_model != 0;
+      expected_step = step_model != 0 || (is_step(cycle - 1) && gate_cfg.gate_enabled);
       if (step !== expected_step) begin
         fail($sformatf("step_o %0b, expected %0b", step, expected_step));
       end
@@ -594,7 +595,27 @@ module tb;
     repeat (20) @(negedge clk);
     now_ns = now_ns + 64'd3_000_000_000;  // seconds carry
     repeat (20) @(negedge clk);
+
+    // SECOND BOUNDARIES
+    // Set at a rising edge, so that the next falling edge advances from the value set here.
+    @(posedge clk);
+    now_ns = next_second(now_ns) - 10;  // then carried into the next second: no step
+    repeat (20) @(posedge clk);
+    now_ns = next_second(now_ns) - 40;
+    repeat (12) @(posedge clk);
+    pending_jump = 9;  // about 12.2 ns across the boundary: a step
+    repeat (20) @(posedge clk);
+    now_ns = next_second(now_ns) - 40;
+    repeat (13) @(posedge clk);
+    pending_jump = -5;  // back across the boundary: a step
+    repeat (20) @(posedge clk);
+    pending_jump = 1_000_000_000;  // the seconds field alone advances: a step
+    repeat (20) @(posedge clk);
   endtask
+
+  function automatic longint unsigned next_second(longint unsigned ns);
+    return (ns / 64'd1_000_000_000 + 1) * 64'd1_000_000_000;
+  endfunction
 
   task automatic test_list_window();
     $display("test: list window");
