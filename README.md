@@ -183,9 +183,9 @@ Deviations and weaknesses:
   one nanosecond longer than the specification's value when the instant has a fraction. In
   `gate_fit_fraction` a 63-byte fabric frame (60.0 ns at 10 Gb/s) starts in a 60 ns window whose
   first selection instant lies 0.6 ns after the opening, and its FCS ends 0.6 ns after the close.
-- A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
-  so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
-  lead cancel the start (`make test TEST=gate_time_step`).
+- A time step that arrives in the cycle of a planned start is not seen for that frame, which can
+  then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
+  planned start cancels it (`make test TEST=gate_step_lead`).
 - A write to the admin list window is checked against the list lock in its setup phase, so a list
   write whose access phase falls in the release cycle R is refused. Register writes are checked in
   the access phase (`make test TEST=gate_copyback`).
