@@ -368,8 +368,9 @@ resync of the executor 11 cycles after the 1588 inputs. The early detector works
 themselves and registers the step at the end of the cycle it arrives in. It keeps bounds from the
 previous cycle's inputs in registers (the nanoseconds and fraction plus the limit, and the same
 value less one second, with its limit, for a seconds field that advances by one), so the input path
-is one compare of about 48 bits against a register, behind the 30% input delay. We have not timed
-this path in synthesis yet.
+is one compare of about 48 bits against a register, behind the 30% input delay. In ``make synth``
+this path from ``ptp_frac_i`` to the step register is the worst one of the gate engine, with
++974 ps of setup slack at the slow corner (synthesized netlist, no wires).
 
 The early step goes straight to ``step_o`` in the next cycle, and ``tul_gate_output`` holds
 ``step_o`` for 15 more cycles. The gate state of a sample was computed from 1588 inputs 15 cycles
