@@ -1130,6 +1130,10 @@ Gate list windows
 
 The index i runs from 0 to 1023.
 
+An admin entry write is refused while ``LIST_LOCKED`` is set (see List change). The lock is
+checked in the first cycle of the access phase, so a write whose access phase begins in cycle R - 1
+is refused, and one whose access phase begins in the release cycle R is accepted.
+
 Requests that meet
 ------------------
 
@@ -1162,6 +1166,8 @@ Requests that meet
      - the remainder waits, the hold being in force at its instant
    * - a time step and a planned start
      - the start is cancelled when the step arrives 1 to 26 cycles before it (see Time of day)
+   * - an admin entry write and the release of the list lock
+     - the lock in the first access cycle decides (see Gate list windows)
    * - the data RAM, the list RAM and the link memories
      - internal, with a fixed priority. No access at any port ever waits for them except the
        gate list windows, which take wait states.

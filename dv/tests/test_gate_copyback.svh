@@ -1,5 +1,6 @@
 // Writes refused during the copy-back of a 1,024-entry list, the list read back after LIST_DONE,
-// and an admin write in the cycle before the lock is released and in the cycle it is released.
+// and an admin register write and an admin entry write in the cycle before the lock is released
+// and in the cycle it is released.
 function automatic logic [9:0] gate_copyback_ctrl(input int index);
   if (index == 0) return 10'h000;
   return {2'(index % 3), 8'(index) | 8'h04};
@@ -26,19 +27,40 @@ function automatic longint gate_release_cycle(input longint change, input int le
   return gate_cycle_of(change - tul_tb_gate_model_pkg::LeadPs) + 4 * length + 64;
 endfunction
 
-task automatic test_gate_copyback();
+// An admin write whose access phase begins in `first_access`: ADMIN_CYCLE_EXT, or the interval of
+// admin entry 1, which is read back afterwards
+task automatic gate_copyback_write_at(input longint first_access, input bit entry, input bit refuse);
+  logic [31:0] rdata;
+  bit refused;
+  int waits;
+  logic [15:0] addr;
+  logic [31:0] old_value;
+  logic [31:0] new_value;
+  addr = entry ? AdminWindowBase + 16'd12 : RegAdminCycleExt;
+  old_value = entry ? 32'(gate_copyback_interval(1)) : 32'd0;
+  new_value = entry ? 32'd400 : 32'd0;
+  apb_wait_idle();
+  gate_wait_cycle(first_access - 2);
+  apb_access(1'b1, addr, new_value, 4'hF, rdata, refused, waits);
+  expect_equal($sformatf("first access cycle of the write to 0x%04h", addr),
+               u_monitors.last_apb_cycle - waits, first_access);
+  expect_equal($sformatf("PSLVERR of a write to 0x%04h beginning its access phase in %s", addr,
+                         refuse ? "R - 1" : "R"), refused, refuse);
+  if (entry) expect_read(addr, refuse ? old_value : new_value, "ADMIN_ENTRY_INTERVAL 1 after the write");
+  if (entry && !refuse) apb_write(addr, old_value);
+endtask
+
+// With short_after above 0, a list of four entries follows after that many repeats instead.
+task automatic test_gate_copyback(input int short_after = 0);
   localparam longint CycleNs = 200000;
   longint base_ns;
   longint change;
   longint done_cycle;
   longint release_delay;
+  longint release_cycle;
   longint first_base;
   longint index;
   int unsigned tag;
-  longint write_cycle;
-  logic [31:0] rdata;
-  bit refused;
-  int waits;
   int probe [5] = '{0, 1, 511, 1022, 1023};
 
   tb_set_budget(500000);
@@ -106,25 +128,52 @@ task automatic test_gate_copyback();
   apb_write(RegIrqStatus, 32'h3);
 
   // THE CYCLE BEFORE AND THE CYCLE OF THE RELEASE
-  // The same list twice more, with an admin write in cycle R - 1 (refused) and in R (accepted)
-  for (int attempt = 0; attempt < 2; attempt++) begin
+  // The same list four more times (short_after times when a short list follows), with an admin
+  // register write and then an admin entry write whose access phase is in cycle R - 1 (refused)
+  // and in R (accepted)
+  for (int attempt = 0; attempt < (short_after > 0 ? short_after : 4); attempt++) begin
     base_ns = base_ns + ((gate_now_ns() + 110000 - base_ns) / CycleNs + 1) * CycleNs;
     apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
     apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
     gate_change_at(base_ns, $sformatf("repeat %0d", attempt));
     change = base_ns * 1000;
-    write_cycle = gate_release_cycle(change, 1024) - 1 + attempt;
-    apb_wait_idle();
-    gate_wait_cycle(write_cycle - 2);
-    apb_access(1'b1, RegAdminCycleExt, 32'd0, 4'hF, rdata, refused, waits);
-    expect_equal("admin write completion cycle", u_monitors.last_apb_cycle, write_cycle);
-    expect_equal($sformatf("PSLVERR of an admin write %0d cycles from the release cycle R", attempt - 1),
-                 refused, attempt == 0);
+    release_cycle = gate_release_cycle(change, 1024);
+    gate_copyback_write_at(release_cycle - 1 + attempt % 2, attempt >= 2, attempt % 2 == 0);
     gate_copyback_wait_done(change, done_cycle);
+    tb_info($sformatf("repeat %0d: irq_o rose %0d cycles after R", attempt, done_cycle - release_cycle));
     apb_write(RegIrqStatus, 32'h3);
+  end
+
+  // SHORT LIST AFTER THE LONG ONE
+  // The first four entries as a list of their own, with the entry write in R - 1 and in R
+  if (short_after > 0) begin
+    apb_write(RegAdminListLen, 32'd4);
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      base_ns = gate_round_us(gate_now_ns() + 110000);
+      apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
+      apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
+      gate_change_at(base_ns, $sformatf("four entries, repeat %0d", attempt));
+      change = base_ns * 1000;
+      release_cycle = gate_release_cycle(change, 4);
+      gate_copyback_write_at(release_cycle - 1 + attempt, 1'b1, attempt == 0);
+      gate_copyback_wait_done(change, done_cycle);
+      tb_info($sformatf("four entries, repeat %0d: irq_o rose %0d cycles after R", attempt,
+                        done_cycle - release_cycle));
+      apb_write(RegIrqStatus, 32'h3);
+    end
   end
 
   apb_write(RegIrqEnable, 32'h0);
   gate_release_all();
   finish_test();
+endtask
+
+// A list of four entries after the register writes around the release
+task automatic test_gate_copyback_short_early();
+  test_gate_copyback(2);
+endtask
+
+// A list of four entries after the register and entry writes around the release
+task automatic test_gate_copyback_short_late();
+  test_gate_copyback(4);
 endtask

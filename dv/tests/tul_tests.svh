@@ -209,6 +209,8 @@ bit   test_done;
 `TUL_TEST_PROCESS(preempt_random)
 `TUL_TEST_PROCESS(gate_base_past)
 `TUL_TEST_PROCESS(gate_copyback)
+`TUL_TEST_PROCESS(gate_copyback_short_early)
+`TUL_TEST_PROCESS(gate_copyback_short_late)
 `TUL_TEST_PROCESS(gate_last_entry_cut)
 `TUL_TEST_PROCESS(gate_reset_mid)
 `TUL_TEST_PROCESS(gate_cancel_boundary)

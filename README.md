@@ -153,6 +153,12 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   close.
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
+- `gate_copyback_short_early` (Verilator only): the gate executor's assertion next_ready_in_time
+  stops the run about 250 cycles after `CONFIG_CHANGE` of a list of four entries, the first four of
+  the running 1,024-entry list with its 200 us cycle, when it follows two 1,024-entry changes.
+- `gate_copyback_short_late` (Verilator only): after four 1,024-entry changes, the same change to
+  four entries refuses an admin entry write whose access phase begins in its release cycle
+  R = S + 4 x 4 + 64.
 
 Targets and checks not met or not run:
 
@@ -186,9 +192,6 @@ Deviations and weaknesses:
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
   planned start cancels it (`make test TEST=gate_step_lead`).
-- A write to the admin list window is checked against the list lock in its setup phase, so a list
-  write whose access phase falls in the release cycle R is refused. Register writes are checked in
-  the access phase (`make test TEST=gate_copyback`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
