@@ -101,7 +101,7 @@ module tul_gate_executor
   // NEXT ENTRY
   logic next_valid_q;
   list_entry_t next_q;
-  rem_t rem_next_q;
+  rem_t rem_next_q;  // end offset of the entry itself, not cut by the cycle end
   logic next_cycle_end_q;
 
   // NEXT CYCLE PLAN
@@ -292,24 +292,23 @@ module tul_gate_executor
   // A new cycle or list invalidates the plan. Arming and disarming keep the old plan usable until
   // the new one is ready, which only matters when the cycle ends within the few cycles of planning.
   logic plan_apply;
-  logic plan_moves_end;
   logic unplanned;
   logic extended;
+  logic moved;  // cut or extended by the armed change
 
   assign plan_restart = list_loaded || do_cycle;
   assign plan_redo = arm_now || (disarm && armed_q);
   assign plan_apply = plan_state_q == PlApply && !plan_restart && !plan_redo && !do_next;
-  assign plan_moves_end = cut_len_q != cycle_len_q;
-  assign fetch_kill     = plan_restart || plan_redo || do_next
-                       || (plan_state_q == PlApply && plan_moves_end);
+  assign fetch_kill = plan_restart || do_next;
 
   // A cancelled change must not leave its cut in force. The next cycle starts without the change,
-  // and a cycle that was extended ends at its own end again, at once, because the replanning takes
-  // six cycles and a boundary can fall inside them.
+  // and a cycle that was cut or extended ends at its own end again, at once, because the replanning
+  // takes six cycles, a boundary can fall inside them and the time left must follow the cancel.
   assign use_cut = plan_cut_q && !disarm;
   assign unplanned = disarm && armed_q;
   assign extended = cycle_len_q > {1'b0, list_cycle_q};
-  assign rem_cycle_now = (unplanned && extended) ? rem_free_cycle_q : rem_cycle_q;
+  assign moved = cycle_len_q != {1'b0, list_cycle_q};
+  assign rem_cycle_now = (unplanned && moved) ? rem_free_cycle_q : rem_cycle_q;
 
   // Next cycle without the change, from the end of the current one
   rem_t free_cycle_end;
@@ -317,6 +316,23 @@ module tul_gate_executor
 
   assign free_cycle_end = rem_cycle_now + to_rem(list_cycle_q) - delta;
   assign free_first_end = rem_cycle_now + rem_t'(first_end) - delta;
+
+  // Next entry against the cycle end
+  // The prefetched entry is kept through a replan, and whether it ends the cycle is worked out
+  // again every cycle against the length the cycle will have next. A cancel or a cut that lands
+  // just before the end of a short entry therefore never leaves the executor without its successor.
+  // Without a cut or an extension only the last entry ends the cycle.
+  logic                        next_last;
+  interval_t                   next_end;
+  logic      [IntervalWidth:0] next_len;
+  logic                        next_ends_cycle;
+  logic                        next_ends_now;
+
+  assign next_last = (fetch_state_q == FeCalc) ? fetch_q.last : next_q.last;
+  assign next_end = (fetch_state_q == FeCalc) ? fetch_q.end_offset : next_q.end_offset;
+  assign next_len = (plan_state_q == PlApply && !plan_redo) ? cut_len_q : cycle_len_q;
+  assign next_ends_cycle = next_last || (!(unplanned && moved) && {1'b0, next_end} >= next_len);
+  assign next_ends_now = (unplanned && moved) ? next_q.last : next_cycle_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -460,12 +476,13 @@ module tul_gate_executor
         late_swap_q      <= rem_change_q < 0;
       end
 
-      // EXTENSION DROPPED BY A CANCEL
-      if (unplanned && extended) begin
+      // CUT OR EXTENSION DROPPED BY A CANCEL
+      if (unplanned && moved) begin
         cycle_len_q <= {1'b0, list_cycle_q};
         rem_cycle_q <= rem_free_cycle_q - delta;
         if (cur_cycle_end_q) begin
-          rem_end_q <= rem_free_cycle_q - delta;
+          cur_cycle_end_q <= cur_last_q;
+          rem_end_q <= (cur_last_q ? rem_free_cycle_q : to_rem(cur_end_q) - pos_q) - delta;
         end
       end
 
@@ -494,22 +511,20 @@ module tul_gate_executor
         cur_index_q     <= cur_index_q + 1'b1;
         cur_end_q       <= next_q.end_offset;
         cur_last_q      <= next_q.last;
-        cur_cycle_end_q <= next_cycle_end_q;
-        rem_end_q       <= rem_next_q - delta;
+        cur_cycle_end_q <= next_ends_now;
+        rem_end_q       <= (next_ends_now ? rem_cycle_now : rem_next_q) - delta;
         next_valid_q    <= 1'b0;
       end
 
       // PLAN APPLIED TO THE CURRENT CYCLE
-      // The prefetched entry stays valid unless the cycle end moves.
       if (plan_apply) begin
         cycle_len_q     <= cut_len_q;
         rem_cycle_q     <= rem_cut_cycle_q - delta;
         rem_end_q       <= rem_cut_end_q - delta;
         cur_cycle_end_q <= cut_cycle_end_q;
-        if (plan_moves_end) begin
-          next_valid_q <= 1'b0;
-        end
       end
+
+      next_cycle_end_q <= next_ends_cycle;
 
       // FETCH
       if (fetch_kill) begin
@@ -522,13 +537,9 @@ module tul_gate_executor
             fetch_state_q <= FeCalc;
           end
           FeCalc: begin
-            next_q <= fetch_q;
-            next_cycle_end_q <= fetch_q.last || {1'b0, fetch_q.end_offset} >= cycle_len_q;
-            rem_next_q       <= ((fetch_q.last || {1'b0, fetch_q.end_offset} >= cycle_len_q)
-                                 ? rem_t'(cycle_len_q) : to_rem(
-                fetch_q.end_offset
-            )) - pos_q - delta;
-            next_valid_q <= 1'b1;
+            next_q        <= fetch_q;
+            rem_next_q    <= to_rem(fetch_q.end_offset) - pos_q - delta;
+            next_valid_q  <= 1'b1;
             fetch_state_q <= FeIdle;
           end
           default: fetch_state_q <= FeIdle;

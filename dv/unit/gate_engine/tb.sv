@@ -1193,6 +1193,50 @@ module tb;
     end
   endtask
 
+  // CANCEL AROUND A SHORT FIRST ENTRY
+  // The running list opens with a 62 ns entry, so the next entry is fetched within a few cycles of
+  // the boundary and entry 0 ends about 19 cycles after it. The pending list would cut the cycle
+  // 17,008 ns into entry 1, and the cancel reaches the executor from 8 cycles before the boundary
+  // to 24 cycles after it, past the prefetch and the end of entry 0.
+  task automatic install_short_entry_list();
+    set_entry(0, 8'hFF, 2'd0, 62);
+    set_entry(1, 8'hFB, 2'd0, 20_000 - 62);
+    write_list(2);
+    set_admin(2, 20_000, 0, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(6_000);
+  endtask
+
+  task automatic cancel_near_short_entry(input int cancel_cycles);
+    longint signed boundary;
+    longint signed target;
+    longint signed cancel_ns;
+    boundary = boundary_after(30_000);
+    target = boundary + 17_008;
+    cancel_ns = longint'(cancel_cycles) * 32 / 10;
+    $display("  change %0d ns after the boundary at %0d, cancel %0d cycles before", target - boundary,
+             boundary, cancel_cycles);
+    set_entry(0, 8'hFB, 2'd0, 20_000);
+    write_list(1);
+    set_admin(1, 20_000, 0, target);
+    request_change(1'b0);
+    if (m_change != target) fail("change time not the base time");
+    while (now_instant() + 16 + cancel_ns < boundary) @(negedge clk);
+    admin_strobe(1'b1);
+    repeat (20) @(negedge clk);
+    if (gate_status.config_pending) fail("cancel near a short first entry not taken");
+    run_ns(target - now_instant() + 4_000);
+  endtask
+
+  task automatic test_cancel_short_entry();
+    $display("test: cancels from 8 cycles before to 24 cycles after the start of a cut cycle");
+    install_short_entry_list();
+    for (int k = 8; k >= -24; k--) begin
+      if (!short_run || k == 3 || k == -8) cancel_near_short_entry(k);
+    end
+  endtask
+
   // SECOND READING CASES
   // A change requested 2 us before a boundary of a 10 us list with a past base time lands on the
   // first boundary that leaves a frame of the largest size room to finish.
@@ -1325,6 +1369,7 @@ module tb;
     test_same_value_cancel();
     test_release_cycle();
     test_boundary_changes();
+    test_cancel_short_entry();
     test_change_after_long_frame();
     test_hold_across_change_and_step();
     test_replace_after_step_back();
