@@ -351,9 +351,11 @@ so a boundary is crossed when a remaining time drops to the delta or below. A pl
 length of the current cycle (cut or extended by an armed change) and the plan of the next cycle.
 When a cycle starts from a plan that saw the current arming state, we only plan the cycle after it,
 which takes three cycles. After an arm or a disarm the whole plan is made again in six cycles. A
-disarm by a cancel drops an extension of the running cycle and the cut of the next cycle at once,
-because the boundary can fall inside the replanning. The prefetched next entry is kept when a plan
-does not move the end of the cycle.
+disarm by a cancel drops a cut or an extension of the running cycle and the cut of the next cycle at
+once, because a boundary can fall inside the replanning and the time left must follow the cancel.
+The prefetched next entry is kept through every replan. Whether it ends the cycle is worked out
+again in every cycle against the length the cycle will have next, so a cancel that lands at the end
+of a short entry still finds the successor ready.
 
 The change flow moves to the swap state, which refuses every cancel, once the executor reports the
 change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
@@ -385,8 +387,8 @@ The unit testbench (``make unit UNIT=gate_engine``) compiles every list it write
 and checks the gate state, time left, longest window and hold of every class in every cycle, and the
 delayed gate state one lead later. Icarus runs a shorter sequence (``+short``) that leaves out the
 long entries, the list of 1,024 entries, the compile boundary, two of the three cut entries, the
-cancel and replace sequence and six of the eight cancel distances, because it simulates about 1,500
-cycles a second.
+cancel and replace sequence, six of the eight cancel distances before a cut cycle and 31 of the 33
+cancels around a short entry 0, because it simulates about 1,500 cycles a second.
 
 .. list-table::
    :header-rows: 1
@@ -410,6 +412,10 @@ cycles a second.
      - a change that extends a cycle, changes that truncate a cycle at the end of entry 0 and
        inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a
        cancel early in an extended cycle (taken) and 1 to 8 cycles before its own end (refused)
+   * - cancels from 8 cycles before to 24 cycles after the start of a cycle that the change cuts
+       inside entry 1, after an entry 0 of 62 ns
+     - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut
+       dropped at once
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation

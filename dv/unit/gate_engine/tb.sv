@@ -1350,7 +1350,7 @@ module tb;
 
     // Icarus runs about 1,500 cycles a second, so its short run leaves out the long entries, the
     // list of 1,024 entries, the compile boundary, two of the three cut entries, the cancel and
-    // replace sequence and six of the eight cancel distances.
+    // replace sequence, six of the eight cancel distances and 31 of the cancels around entry 0.
     short_run = $test$plusargs("short");
     test_reset_state();
     test_steps();

@@ -145,9 +145,6 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_cancel_boundary`: the gate executor's assertion next_ready_in_time stops the run when a
-  pending change that would cut a 20 us cycle is cancelled 3 cycles before the boundary (Verilator;
-  the cancels 1, 2 and 8 cycles before pass, and Icarus runs only 1 and 8).
 - `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
   63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
   close.
