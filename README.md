@@ -180,6 +180,13 @@ Deviations and weaknesses:
   one nanosecond longer than the specification's value when the instant has a fraction. In
   `gate_fit_fraction` a 63-byte fabric frame (60.0 ns at 10 Gb/s) starts in a 60 ns window whose
   first selection instant lies 0.6 ns after the opening, and its FCS ends 0.6 ns after the close.
+  No rule on a whole-nanosecond time left is exact at 10 Gb/s, because frame times there fall on a
+  0.8 ns grid. With 63.5 ns to the close a 63.2 ns frame fits and a 64.0 ns frame does not, and no
+  whole number of nanoseconds separates the two.
+  Taking 1 ns off when the instant has a fraction keeps that frame back, but the frames that fit
+  exactly in `gate_fit_64` (at 10, 5 and 2.5 Gb/s) and `gate_cancel_boundary` then wait as well,
+  and the top-level eligibility monitor reports the port idle. The fit rule in selection and the
+  fragment size before a close need the fraction of the instant next to the time left.
 - A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
   so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
   lead cancel the start (`make test TEST=gate_time_step`).
