@@ -121,14 +121,13 @@ model:
 
 # PROOFS
 FORMAL_DIR := build/formal
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 900
+PROOF ?=
 
 formal:
-	mkdir -p $(FORMAL_DIR)
-	@# sby resolves the [files] paths from the folder it runs in
-	@for f in formal/*/*.sby; do \
-	  name=$$(basename $$f .sby); \
-	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name $$name.sby) || exit 1; \
-	done
+	scripts/formal_run.py --out $(FORMAL_DIR) --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
+	  $(if $(PROOF),--only $(PROOF))
 
 # SYNTHESIS
 # The flow runs on a copy of syn/ in build/syn, never inside $(FLOW_HOME).

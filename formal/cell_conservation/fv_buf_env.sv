@@ -1,92 +1,109 @@
-// Legal enqueue and transmit-side traffic for the buffer manager, driven by free inputs.
+// Buffer manager of the proofs with its reset and legal enqueue and transmit traffic.
 module fv_buf_env
   import tul_pkg::*;
+  import fv_buf_pkg::*;
 #(
     parameter int unsigned Classes = 4
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-
-    // FREE CHOICES
-    input logic         open_i,
-    input logic [1:0]   open_cells_i,
-    input logic [6:0]   tail_bytes_i,
-    input logic         request_i,
-    input logic         commit_i,
-    input logic         abort_i,
-    input logic [1:0]   reserve_i,
-    input logic [1:0]   reserve_high_i,
-    input logic [1:0]   start_i,
-    input logic [1:0]   cancel_i,
-    input logic [1:0]   ready_i,
-    input logic [1:0]   done_i,
-    input logic [1:0]   discard_i,
-    input logic         drop_i,
-    input logic [ClassWidth-1:0] pick_i,
-
-    // BUFFER MANAGER PORTS
-    output alloc_req_t          alloc_req_o,
-    input  alloc_rsp_t          alloc_rsp_i,
-    output row_wr_t             row_wr_o,
-    output commit_t             commit_o,
-    output logic                abort_o,
-    input  cell_count_t         cells_free_i,
-    input  head_info_t          head_i           [Classes],
-    output chan_reserve_t       chan_reserve_o   [2],
-    output logic          [1:0] chan_cancel_o,
-    output logic          [1:0] chan_start_o,
-    output logic          [1:0] chan_done_o,
-    output logic          [1:0] chan_discard_o,
-    output logic  [Classes-1:0] head_drop_o,
-    input  logic          [1:0] chan_word_valid_i,
-    output logic          [1:0] chan_word_ready_o,
-
-    // FRAMES LEAVING A CHANNEL
-    output class_t              leave_class_o    [2],
-    output len_t                leave_length_o   [2]
+    input  logic    clk_i,
+    input  choice_t choice_i,
+    output logic    rst_no
 );
+
+  // RESET
+  logic [1:0] reset_q = '0;
+
+  always_ff @(posedge clk_i) reset_q <= {reset_q[0], 1'b1};
+  assign rst_no = reset_q[1];
+
+  // BUFFER MANAGER
+  alloc_req_t                  alloc_req;
+  alloc_rsp_t                  alloc_rsp;
+  row_wr_t                     row_wr;
+  logic                        row_wr_ready;
+  commit_t                     commit;
+  logic                        abort;
+  cell_count_t                 cells_free;
+  cell_count_t                 cells_held      [Classes];
+  head_info_t                  head            [Classes];
+  chan_reserve_t               chan_reserve    [      2];
+  logic          [        1:0] chan_cancel;
+  logic          [        1:0] chan_start;
+  logic          [        1:0] chan_done;
+  logic          [        1:0] chan_discard;
+  logic          [Classes-1:0] head_drop;
+  chan_word_t                  chan_word       [      2];
+  logic          [        1:0] chan_word_valid;
+  logic          [        1:0] chan_word_ready;
+  class_t                      leave_class     [      2];  // front frame of each channel
+  len_t                        leave_length    [      2];
+
+  tul_buffer_mgr #(
+      .Classes(Classes)
+  ) dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_no),
+      .alloc_req_i      (alloc_req),
+      .alloc_rsp_o      (alloc_rsp),
+      .row_wr_i         (row_wr),
+      .row_wr_ready_o   (row_wr_ready),
+      .commit_i         (commit),
+      .abort_i          (abort),
+      .cells_free_o     (cells_free),
+      .cells_held_o     (cells_held),
+      .head_o           (head),
+      .chan_reserve_i   (chan_reserve),
+      .chan_cancel_i    (chan_cancel),
+      .chan_start_i     (chan_start),
+      .chan_done_i      (chan_done),
+      .chan_discard_i   (chan_discard),
+      .head_drop_i      (head_drop),
+      .chan_word_o      (chan_word),
+      .chan_word_valid_o(chan_word_valid),
+      .chan_word_ready_i(chan_word_ready)
+  );
 
   localparam int unsigned Cooldown = 3;  // start or cancel until the new head is shown
 
   // ENQUEUE SIDE
   // One frame is open at a time. Responses to requests of an aborted frame still arrive, oldest
   // first, and are not counted for the next frame.
-  logic       open_q;
-  class_t     open_class_q;
-  logic [2:0] target_q;
-  logic [2:0] requested_q;
-  logic [2:0] answered_q;
-  logic [2:0] dead_q;
-  logic       opening;
-  logic       requesting;
-  logic       committing;
-  logic       aborting;
-  logic       answer_live;
+  logic         open_q;
+  class_t       open_class_q;
+  logic   [2:0] target_q;
+  logic   [2:0] requested_q;
+  logic   [2:0] answered_q;
+  logic   [2:0] dead_q;
+  logic         opening;
+  logic         requesting;
+  logic         committing;
+  logic         aborting;
+  logic         answer_live;
 
-  assign opening = !open_q && open_i && open_cells_i != '0 && cells_free_i != '0;
-  assign requesting = open_q && request_i && requested_q != target_q && cells_free_i != '0 &&
-      !abort_i;
-  assign committing = open_q && commit_i && requested_q == target_q &&
+  assign opening = !open_q && choice_i.open && choice_i.open_cells != '0 && cells_free != '0;
+  assign requesting = open_q && choice_i.request && requested_q != target_q && cells_free != '0 &&
+      !choice_i.abort;
+  assign committing = open_q && choice_i.commit && requested_q == target_q &&
       answered_q == requested_q;
-  assign aborting = open_q && abort_i && !committing;
-  assign answer_live = alloc_rsp_i.valid && dead_q == '0;
+  assign aborting = open_q && choice_i.abort && !committing;
+  assign answer_live = alloc_rsp.valid && dead_q == '0;
 
   always_comb begin
-    alloc_req_o = '0;
+    alloc_req = '0;
     if (opening) begin
-      alloc_req_o = '{valid: 1'b1, first: 1'b1, tclass: class_t'(pick_i[1:0])};
+      alloc_req = '{valid: 1'b1, first: 1'b1, tclass: class_t'(choice_i.pick[1:0])};
     end else if (requesting) begin
-      alloc_req_o = '{valid: 1'b1, first: 1'b0, tclass: open_class_q};
+      alloc_req = '{valid: 1'b1, first: 1'b0, tclass: open_class_q};
     end
-    commit_o.valid = committing;
-    commit_o.length = len_t'({target_q - 1'b1, 7'd0}) + len_t'(tail_bytes_i) + 1'b1;
-    abort_o = aborting;
+    commit.valid = committing;
+    commit.length = len_t'({target_q - 1'b1, 7'd0}) + len_t'(choice_i.tail_bytes) + 1'b1;
+    abort = aborting;
   end
 
-  assign row_wr_o = '0;
+  assign row_wr = '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_no) begin
+    if (!rst_no) begin
       open_q       <= 1'b0;
       open_class_q <= '0;
       target_q     <= '0;
@@ -94,13 +111,13 @@ module fv_buf_env
       answered_q   <= '0;
       dead_q       <= '0;
     end else begin
-      if (alloc_rsp_i.valid && dead_q != '0) begin
+      if (alloc_rsp.valid && dead_q != '0) begin
         dead_q <= dead_q - 1'b1;
       end
       if (opening) begin
         open_q       <= 1'b1;
-        open_class_q <= class_t'(pick_i[1:0]);
-        target_q     <= {1'b0, open_cells_i};
+        open_class_q <= class_t'(choice_i.pick[1:0]);
+        target_q     <= {1'b0, choice_i.open_cells};
         requested_q  <= 3'd1;
         answered_q   <= '0;
       end else begin
@@ -172,42 +189,42 @@ module fv_buf_env
       slot_t back;
       logic pending;
       logic pending_back;
-      head_info_t head;
+      head_info_t shown;
       front = slot_q[ch][0];
       back = slot_q[ch][1];
       pending = (front.valid && !front.started) || (back.valid && !back.started);
       pending_back = back.valid && !back.started;
 
-      chan_reserve_o[ch] = '0;
-      chan_start_o[ch] = 1'b0;
-      chan_cancel_o[ch] = 1'b0;
-      chan_done_o[ch] = 1'b0;
-      chan_discard_o[ch] = 1'b0;
-      chan_word_ready_o[ch] = 1'b0;
+      chan_reserve[ch] = '0;
+      chan_start[ch] = 1'b0;
+      chan_cancel[ch] = 1'b0;
+      chan_done[ch] = 1'b0;
+      chan_discard[ch] = 1'b0;
+      chan_word_ready[ch] = 1'b0;
 
       // Done once the last word has gone, discard while words remain
-      if (front.valid && front.started && front.drained && done_i[ch]) begin
-        chan_done_o[ch] = 1'b1;
-      end else if (front.valid && front.started && !front.drained && discard_i[ch]) begin
-        chan_discard_o[ch] = 1'b1;
-      end else if (front.valid && front.started && !front.drained && ready_i[ch]) begin
-        chan_word_ready_o[ch] = 1'b1;
-        if (chan_word_valid_i[ch]) begin
-          front.popped = front.popped + 1'b1;
+      if (front.valid && front.started && front.drained && choice_i.done[ch]) begin
+        chan_done[ch] = 1'b1;
+      end else if (front.valid && front.started && !front.drained && choice_i.discard[ch]) begin
+        chan_discard[ch] = 1'b1;
+      end else if (front.valid && front.started && !front.drained && choice_i.ready[ch]) begin
+        chan_word_ready[ch] = 1'b1;
+        if (chan_word_valid[ch]) begin
+          front.popped  = front.popped + 1'b1;
           front.drained = front.popped == front.words;
         end
       end
-      leave_class_o[ch] = front.tclass;
-      leave_length_o[ch] = front.length;
-      if (chan_done_o[ch] || chan_discard_o[ch]) begin
+      leave_class[ch]  = front.tclass;
+      leave_length[ch] = front.length;
+      if (chan_done[ch] || chan_discard[ch]) begin
         front = back;
         back = '0;
         pending_back = 1'b0;
       end
 
       // Start or cancel the reserved frame
-      if (pending && start_i[ch]) begin
-        chan_start_o[ch] = 1'b1;
+      if (pending && choice_i.start[ch]) begin
+        chan_start[ch] = 1'b1;
         if (pending_back) begin
           cooldown_d[back.tclass] = 2'(Cooldown);
           back.started = 1'b1;
@@ -215,8 +232,8 @@ module fv_buf_env
           cooldown_d[front.tclass] = 2'(Cooldown);
           front.started = 1'b1;
         end
-      end else if (pending && cancel_i[ch]) begin
-        chan_cancel_o[ch] = 1'b1;
+      end else if (pending && choice_i.cancel[ch]) begin
+        chan_cancel[ch] = 1'b1;
         if (pending_back) begin
           cooldown_d[back.tclass] = 2'(Cooldown);
           back = '0;
@@ -228,18 +245,32 @@ module fv_buf_env
       end
 
       // New reservation behind a started frame or on an empty channel
-      reserve_class[ch] = {1'b0, ch == 0, reserve_high_i[ch]};
-      head = head_i[reserve_class[ch]];
-      reserving[ch] = reserve_i[ch] && !pending && !(front.valid && back.valid) &&
-          head.valid && cooldown_q[reserve_class[ch]] == '0 && !head_drop_o[reserve_class[ch]];
+      reserve_class[ch] = {1'b0, ch == 0, choice_i.reserve_high[ch]};
+      shown = head[reserve_class[ch]];
+      reserving[ch] = choice_i.reserve[ch] && !pending && !(front.valid && back.valid) &&
+          shown.valid && cooldown_q[reserve_class[ch]] == '0 && !head_drop[reserve_class[ch]];
       if (reserving[ch]) begin
-        chan_reserve_o[ch] = '{valid: 1'b1, tclass: reserve_class[ch]};
+        chan_reserve[ch] = '{valid: 1'b1, tclass: reserve_class[ch]};
         if (!front.valid) begin
-          front = '{valid: 1'b1, started: 1'b0, tclass: reserve_class[ch], length: head.length,
-                    words: words_of(head.length), popped: '0, drained: 1'b0};
+          front = '{
+              valid: 1'b1,
+              started: 1'b0,
+              tclass: reserve_class[ch],
+              length: shown.length,
+              words: words_of(shown.length),
+              popped: '0,
+              drained: 1'b0
+          };
         end else begin
-          back = '{valid: 1'b1, started: 1'b0, tclass: reserve_class[ch], length: head.length,
-                   words: words_of(head.length), popped: '0, drained: 1'b0};
+          back = '{
+              valid: 1'b1,
+              started: 1'b0,
+              tclass: reserve_class[ch],
+              length: shown.length,
+              words: words_of(shown.length),
+              popped: '0,
+              drained: 1'b0
+          };
         end
       end
       slot_d[ch][0] = front;
@@ -249,18 +280,18 @@ module fv_buf_env
 
   // HEAD DROP
   // Only a head that is shown, not reserved and not just started or cancelled
-  assign dropping = drop_i && head_i[pick_i[1:0]].valid && !reserved[pick_i[1:0]] &&
-      cooldown_q[pick_i[1:0]] == '0 && pick_i[ClassWidth-1] == 1'b0;
+  assign dropping = choice_i.drop && head[choice_i.pick[1:0]].valid && !reserved[choice_i.pick[1:0]] &&
+      cooldown_q[choice_i.pick[1:0]] == '0 && choice_i.pick[ClassWidth-1] == 1'b0;
 
   always_comb begin
-    head_drop_o = '0;
+    head_drop = '0;
     if (dropping) begin
-      head_drop_o[pick_i[1:0]] = 1'b1;
+      head_drop[choice_i.pick[1:0]] = 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_no) begin
+    if (!rst_no) begin
       slot_q     <= '0;
       cooldown_q <= '0;
     end else begin
