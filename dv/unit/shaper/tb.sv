@@ -277,12 +277,49 @@ module tb;
     return -(WorstCharge * BitUnits + LeadFactor * longint'(held.incr_10g));
   endfunction
 
+  // hiCredit of the highest CBS class, which holds in the phases where every other class is
+  // strict and at most one lower frame is on the wire when the class becomes eligible. Only
+  // CBS mode is checked, as no bound phase runs gated with CBS.
+  localparam longint HiBits = (MaxData + OverheadBytes) * 8 + LeadFactor * 32;
+
+  longint credit_peak = 0;
+
+  function automatic longint hi_credit(int unsigned c);
+    class_cfg_t held;
+    held = model_cfg[c];
+    return (longint'(held.idle_slope) * HiBits * BitUnits) >>> IdleSlopeWidth;
+  endfunction
+
+  function automatic bit hi_checked(int unsigned c);
+    class_cfg_t held;
+    held = model_cfg[c];
+    return bound_on && held.mode == ModeCbs;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Classes; c++) begin
+        if (hi_checked(c) && longint'(credit[c]) > credit_peak) begin
+          credit_peak = longint'(credit[c]);
+        end
+        if (hi_checked(c) && longint'(credit[c]) > hi_credit(c)) begin
+          fail($sformatf("class %0d credit %0d above hiCredit %0d", c, credit[c], hi_credit(c)));
+        end
+      end
+    end
+  end
+
 `ifdef VERILATOR
   for (genvar c = 0; c < Classes; c++) begin : g_bound
     CreditAboveLo :
     assert property (@(posedge clk) disable iff (!rst_n || !bound_on)
                      longint'(credit[c]) >= lo_credit(c))
     else $error("class %0d credit %0d below loCredit", c, credit[c]);
+
+    CreditBelowHi :
+    assert property (@(posedge clk) disable iff (!rst_n || !hi_checked(c))
+                     longint'(credit[c]) <= hi_credit(c))
+    else $error("class %0d credit %0d above hiCredit", c, credit[c]);
   end
 `endif
 
@@ -459,6 +496,8 @@ module tb;
       h = '0;
       head[c] = h;
     end
+    // A fragment started at 1 Gb/s can still be charged here and gains at the new rate
+    while (cycle < wire_free) @(negedge clk);
     repeat (3000) @(negedge clk);
     bound_on = 1'b1;
     begin
@@ -492,6 +531,34 @@ module tb;
              cycle - start,
              expected_bits
              ));
+      end
+    end
+
+    // hiCredit with a maximum lower frame put on the wire each time the class becomes eligible
+    begin
+      head_info_t h;
+      credit_peak = 0;
+      for (int n = 0; n < 50; n++) begin
+        while (!(cycle >= wire_free && eligible[7])) begin
+          @(negedge clk);
+          #1;
+          frag_start.valid = 1'b0;
+        end
+        send(0, MaxData + OverheadBytes);
+        @(negedge clk);
+        #1;
+        frag_start.valid = 1'b0;
+        while (!(cycle >= wire_free && eligible[7])) begin
+          @(negedge clk);
+          #1;
+          frag_start.valid = 1'b0;
+        end
+        send(7, 1000 + OverheadBytes);
+      end
+      $display("peak credit %0d bits, hiCredit %0d bits", credit_peak / BitUnits,
+               hi_credit(7) / BitUnits);
+      if (credit_peak * 2 < hi_credit(7)) begin
+        fail("credit stayed below half of hiCredit behind the lower frames");
       end
     end
 
