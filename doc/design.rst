@@ -139,12 +139,13 @@ wire always make 512. The buffer manager asserts this every cycle. It also asser
 pool (the cells the fill counter has not handed out, the prefetch, the linked list and the return
 queue) holds exactly the free count plus one cell for each allocation request still waiting.
 
-We prove two properties of the buffer manager at 4 classes with ``make formal``. The harness drives
-legal enqueue and transmit traffic from free inputs: one frame in reception at a time with 1 to 3
-cells, and any mix of commits, aborts, reservations, starts, cancels, word reads, discards and head
-drops. The data macros return free values, because no property depends on the data. Both proofs
-are bounded, and a 1-cell frame takes about 12 cycles from its first cell request to the return of
-its chain, so each depth covers several overlapping frame lifetimes.
+We prove two properties of the buffer manager at 4 classes with ``make formal``. Both harnesses
+use the same bench (``formal/cell_conservation/fv_buf_env.sv``), which holds the reset, the buffer
+manager and legal enqueue and transmit traffic from free inputs: one frame in reception at a time
+with 1 to 3 cells, and any mix of commits, aborts, reservations, starts, cancels, word reads,
+discards and head drops. The data macros return free values, because no property depends on the
+data. Both proofs are bounded, and a 1-cell frame takes about 12 cycles from its first cell request
+to the return of its chain, so each depth covers several overlapping frame lifetimes.
 
 .. list-table::
    :header-rows: 1
@@ -158,17 +159,24 @@ its chain, so each depth covers several overlapping frame lifetimes.
      - the counters sum to 512, the free pool holds the free count plus the waiting requests, and
        each class's held count equals a count kept from the port traffic alone
      - 14 cycles
-     - 15 to 18 minutes
+     - 4 min 20 s
    * - class order
      - of two consecutive frames of one class, picked at their commit, the second never leaves
        its queue (start or head drop) before the first
      - 20 cycles
-     - 11 to 20 minutes
+     - 9 min 6 s
 
-Run times are wall-clock times of the bounded task on a shared 8-core machine, and each proof also
-has a cover task that reaches an abort, a head drop, a done, a discard and a cancel within its
-depth. The same checks run as concurrent assertions in the unit testbench: ``Conservation`` and
-``FreePool`` in the buffer manager, and the order watch of the proof armed at random commits.
+Run times are wall-clock times of the bounded task alone (``make formal PROOF=name_bmc``) on a
+shared 8-core machine, and each proof also has a cover task that reaches an abort, a head drop, a
+done, a discard and a cancel within its depth. The same checks run as concurrent assertions in the
+unit testbench (``make unit UNIT=buffer_mgr`` on Verilator): ``Conservation`` and ``FreePool`` in
+the buffer manager, and the order watch of the proof armed at random commits. The per-class held
+count is compared with the testbench model in a procedural check, not in a concurrent assertion.
+
+Neither proof is k-induction. A 2-step induction of the two counter properties alone failed within
+seconds, with a counterexample that starts from an arbitrary state of the records, channels and
+free list, and we have not written the invariants that would exclude such states. Cutting the state is not possible from the harness either,
+because the cell count is a package constant of 512 and not a parameter of the buffer manager.
 
 Selection and the lead
 ----------------------
@@ -452,6 +460,73 @@ Invariants
      - controller assertion, preemption unit testbench
 
 The credit bounds belong to the shaper and are listed in the test plan.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``formal/*/*.sby`` file as its own SymbiYosys job,
+``FORMAL_JOBS`` at a time (the number of cores by default). A job that has not finished after
+``FORMAL_TIMEOUT`` seconds (900 by default) is stopped and counts as failed, and so does any
+result other than a pass. The summary goes to ``build/formal/summary.txt``. Every proof runs at 4
+classes, and its properties are written again as concurrent assertions for Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 14 20 26
+
+   * - proof
+     - method
+     - run time
+     - concurrent assertions
+     - Verilator run
+   * - cell conservation
+     - BMC, depth 14, pass
+     - 4 min 20 s
+     - ``Conservation``, ``FreePool``
+     - ``make unit UNIT=buffer_mgr``
+   * - class order
+     - BMC, depth 20, pass
+     - 9 min 6 s
+     - ``ClassOrder`` (order watch)
+     - ``make unit UNIT=buffer_mgr``
+   * - credit bounds (loCredit)
+     - k-induction, depth 1, not decided
+     - over 10 min
+     - ``CreditAboveLo``, ``RemainingDebit``, ``DebitTailLegal``
+     - ``make unit UNIT=shaper``
+   * - preemption (three proofs)
+     - BMC, depths 38 to 50, pass
+     - 2 to 3 min each
+     - ``tul_tb_preempt_sva``
+     - ``make unit UNIT=preempt``
+
+Run times are those of one job on a shared 8-core machine. The buffer manager proofs are described
+with the buffer manager above, the preemption proofs in ``formal/preempt/README.md`` and the gate
+exclusion proof with the gate engine.
+
+The credit-bounds induction carries these strengthening invariants for every class, each of them
+an assertion of the same proof:
+
+- the debit still owed matches the remaining cycle count, tail and 1 Gb/s phase (in
+  ``tul_shaper_credit``),
+- every held increment is at most the 10 Gb/s one, and the registered lead gain at most 13 times
+  it,
+- the credit is 0 outside the CBS modes,
+- for every cycle of the selection lead since an eligible result with no start of the class, and
+  for the eligible result itself, the credit less the debit still owed is at least minus the lead
+  gain,
+- the fragments still to come of a preempted frame carry at least 60 bytes each, and the debit
+  owed plus their charge is at most the charge of the largest frame cut into the most fragments.
+
+With them, the property to prove is that the credit less the debit owed less the charge to come
+is at least loCredit in every cycle. The solvers do not decide its induction step, because it is 40-bit arithmetic through the saturating
+credit update for four classes. The same step written alone as a one-cycle lemma takes 24 s with
+yices and 150 s with bitwuzla, and 3 s at 20 bits. The lower bound is therefore checked by
+simulation only (``CreditAboveLo`` in the shaper unit testbench and the top-level credit monitor).
+The upper bound is not proved either. The shaper unit testbench checks hiCredit of the highest CBS
+class in every cycle of its bound phases, including one in which a lower frame of the largest size
+is put on the wire each time the class becomes eligible (peak 4,048 bits against a hiCredit of
+4,240 bits, ``make unit UNIT=shaper``).
 
 Protocol models
 ---------------

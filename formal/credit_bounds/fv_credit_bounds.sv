@@ -15,7 +15,13 @@ module fv_credit_bounds
     input class_t                    start_class_i,
     input len_t                      frame_bytes_i,           // data bytes of a new frame
     input len_t                      frame_frags_i,           // fragments of a new frame
-    input len_t                      frag_bytes_i             // data bytes of this fragment
+    input len_t                      frag_bytes_i,            // data bytes of this fragment
+
+    // FREE DURING RESET, THEN HELD
+    input logic        [IdleSlopeWidth-1:0] slope_i     [Classes],
+    input incr_t                            incr_1g_i   [Classes],
+    input len_t                             max_data_i,
+    input len_t                             max_frags_i
 );
 
   `include "tul_assert.svh"
@@ -36,18 +42,21 @@ module fv_credit_bounds
   assign rst_n = reset_q[1];
 
   // CONFIGURATION
-  // Slopes, the largest frame and its largest number of fragments are picked once by the solver
-  // and then hold.
+  // Slopes, the largest frame and its largest number of fragments are taken from free inputs
+  // during reset and then hold. A register that only holds its own value would be removed by
+  // the netlist optimisation and become a new free value in every cycle.
   logic  [IdleSlopeWidth-1:0] slope_q     [Classes];
   incr_t                      incr_1g_q   [Classes];
   len_t                       max_data_q;
   len_t                       max_frags_q;
 
   always_ff @(posedge clk_i) begin
-    slope_q     <= slope_q;
-    incr_1g_q   <= incr_1g_q;
-    max_data_q  <= max_data_q;
-    max_frags_q <= max_frags_q;
+    if (!rst_n) begin
+      slope_q     <= slope_i;
+      incr_1g_q   <= incr_1g_i;
+      max_data_q  <= max_data_i;
+      max_frags_q <= max_frags_i;
+    end
   end
 
   class_cfg_t  class_cfg  [Classes];
@@ -228,9 +237,13 @@ module fv_credit_bounds
               !clean_q[i][c] || !u_dut.gen_class[c].u_credit.cbs_q
                      || credit_now - owed + lead_gain_max[c] >= 0)
         end
+        // An eligible result from a cycle without a start of the class gives the same margin
+        `TUL_PROVE(
+            !u_dut.gen_class[c].u_credit.cbs_q || !eligible[c] || start_prev_q[c]
+                     || credit_now - owed + lead_gain_max[c] >= 0)
         `TUL_PROVE(future[c] <= charge_max)
         `TUL_PROVE(credit_now - owed - future[c] >= lo_credit)
-        `TUL_PROVE(owed + future[c] <= charge_max + (wide_t'(32) <<< CreditFracBits))
+        `TUL_PROVE(owed + future[c] <= charge_max)
         `TUL_PROVE(credit_now >= lo_credit)
       end
     end

@@ -66,7 +66,7 @@ make test      # unit and top-level tests on Verilator and Icarus (TEST=, SIM=, 
 make coverage  # the regression on Verilator with line and branch coverage of rtl/
 make mutants   # one-line faults against their tests
 make model     # Murphi models of the fragment stream and the controller pipeline (outside CI)
-make formal    # SymbiYosys proofs (outside CI)
+make formal    # SymbiYosys proofs in parallel, with a time limit each (outside CI)
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 ```
 
@@ -156,15 +156,19 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
 Targets and checks not met or not run:
 
-- Formal proofs are outside CI, because none is both decided and short enough. Cell conservation
-  (depth 14) and class order (depth 20) on the buffer manager took 18 and 20 minutes on a loaded
-  machine. The gate exclusion proof is bounded at depth 22, which stops before the first entry
-  boundary of the new list after a change, and took about 36 minutes. The credit-bounds proof
-  (k-induction, depth 6) passes its base case but its induction step had not finished after 30
-  minutes, so the lower credit bound is not proved, and the upper bound is neither proved nor
-  checked in a unit test. The preemption proofs (`formal/preempt`) are bounded at depths 38 to 50,
-  at 10 Gb/s only, with a stand-in for selection, and reach the first cut after reset but not the
-  final fragment of a cut frame. No proof is k-induction.
+- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not
+  decided within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1,
+  with strengthening invariants on the credit machine) passes its base case, but its induction
+  step did not finish in 10 minutes with bitwuzla. A single step of the 40-bit credit arithmetic
+  already takes 24 s to 150 s depending on the solver, so the lower bound is not proved. The
+  upper bound (hiCredit) is checked in the shaper unit testbench and not proved. The gate
+  exclusion proof is bounded at depth 22, stops before the first entry boundary of the new list
+  after a change, and took about 36 minutes.
+- The other proofs are bounded and pass: cell conservation (depth 14, 4 min 20 s) and class order
+  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
+  depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
+  selection, and reach the first cut after reset but not the final fragment of a cut frame. No
+  proof is k-induction.
 - `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
   yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
   with an ideal clock, no wires and no reset recovery checks. The admission path from the buffer

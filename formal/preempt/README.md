@@ -41,15 +41,18 @@ a failure within the depth.
 
 ## Results
 
-All runs use `abc bmc3`. Each was run with the `sby` command that `make formal` uses, on a shared
-machine with 15 to 20 processes competing for 8 cores.
+All runs use `abc bmc3`. They were run one at a time (`make formal FORMAL_JOBS=1 PROOF=...`)
+on a shared 8-core machine.
 
 | proof | task | depth | result | time |
 | --- | --- | ---: | --- | ---: |
-| `preempt_fragment_size` | | 50 | pass | 5 min 56 s |
-| `preempt_express_progress` | | 50 | pass | 6 min 32 s |
-| `preempt_order` | `steady` | 38 | pass | 7 min 29 s |
-| `preempt_order` | `toggle` | 40 | pass | 7 min 54 s |
+| `preempt_fragment_size` | | 50 | pass | 1 min 54 s |
+| `preempt_express_progress` | | 50 | pass | 3 min 8 s |
+| `preempt_order` | `steady` | 38 | pass | 1 min 50 s |
+| `preempt_order` | `toggle` | 40 | pass | 3 min 6 s |
+
+Earlier runs of the same proofs took 6 to 8 minutes with 15 to 20 processes competing for the 8
+cores, so the time depends mostly on the load.
 
 The proofs are bounded and cover only the first frames after reset. The earliest preemptable first
 word is presented at step 15 and the earliest cut fragment ends at step 29, so a depth of 50 covers
