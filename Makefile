@@ -31,11 +31,12 @@ help:
 	@echo "                     from the Verilator runs of make test, running again only what changed"
 	@echo "make mutants         the rows of mutants/table.tsv whose unit is in mutants/units.enabled"
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
-	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
+	@echo "make formal          every task of formal/*/*.sby, FORMAL_JOBS at once, FORMAL_TIMEOUT seconds each (PROOF=a,b)"
 	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 9 minutes)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
+	@echo "           FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) (a proof past it fails)"
 	@echo "dv/tests/regress.list        NAME SEED [verilator] [icarus], or unit:NAME SEED ..."
 	@echo "dv/tests/known_failing.list  NAME reason"
 	@echo "mutants/table.tsv            drawn by scripts/mutant_draw.py UNIT; test is NAME [SEED],"
@@ -122,14 +123,13 @@ model:
 
 # PROOFS
 FORMAL_DIR := build/formal
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 900
+PROOF ?=
 
 formal:
-	mkdir -p $(FORMAL_DIR)
-	@# sby resolves the [files] paths from the folder it runs in
-	@for f in formal/*/*.sby; do \
-	  name=$$(basename $$f .sby); \
-	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name $$name.sby) || exit 1; \
-	done
+	scripts/formal_run.py --out $(FORMAL_DIR) --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
+	  $(if $(PROOF),--only $(PROOF))
 
 # SYNTHESIS
 # The flow runs on a copy of syn/ in build/syn, never inside $(FLOW_HOME).
