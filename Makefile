@@ -32,6 +32,8 @@ help:
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          the SymbiYosys proofs in formal/ (outside CI, the gate exclusion proof takes about 40 minutes)"
 	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 9 minutes)"
+	@echo "make gatesim         Icarus run of make synth's netlist from X, TEST=smoke_all_classes unless given"
+	@echo "make pnr             OpenROAD flow layout of every unit in build/pnr, smallest first (hours), UNIT=name for one"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
@@ -147,3 +149,65 @@ synth:
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing \
 	  > $(SYN_DIR)/timing.log 2>&1 || { tail -30 $(SYN_DIR)/timing.log; exit 1; }
 	scripts/synth_report.py --reports $(SYN_REPORTS) --results $(SYN_RESULTS) | tee $(SYN_DIR)/summary.txt
+
+# LAYOUT
+# Each unit, and each part of the gate engine, is laid out as its own top from the same config and
+# SDC, because the full design is far over what the flow routes whole. Smallest first.
+PNR_DIR     := build/pnr
+PNR_CORES   ?= 3
+PNR_UNITS   := preempt_ctrl tx_select enqueue regfile shaper_bank gate_output gate_timebase \
+  gate_change gate_compiler gate_ram_arb buffer_mgr gate_executor
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/$(PNR_DIR)/$(UNIT)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT) \
+  TUL_UNIT=$(UNIT) TUL_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-unit
+pnr:
+ifeq ($(UNIT),)
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=1; \
+	done; \
+	scripts/pnr_report.py --pnr $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt; \
+	exit $$failed
+else
+	$(MAKE) --no-print-directory pnr-unit
+	scripts/pnr_report.py --pnr $(PNR_DIR) $(UNIT)
+endif
+
+pnr-unit:
+	@test -n "$(filter $(UNIT),$(PNR_UNITS))" || { echo "pnr: UNIT is one of $(PNR_UNITS)"; exit 2; }
+	rm -rf $(PNR_DIR)/$(UNIT)
+	mkdir -p $(PNR_DIR)/$(UNIT)
+	cp syn/config.mk syn/constraints.sdc $(PNR_DIR)/$(UNIT)/
+	@echo "pnr: $(UNIT) started $$(date +%T), log in $(PNR_DIR)/$(UNIT)/flow.log"
+	$(PNR_FLOW) route > $(PNR_DIR)/$(UNIT)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$(UNIT)/flow.log; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  > $(PNR_DIR)/$(UNIT)/report.log 2>&1 || { tail -30 $(PNR_DIR)/$(UNIT)/report.log; exit 1; }
+	@echo "pnr: $(UNIT) finished $$(date +%T)"
+
+# GATE LEVEL
+# The synthesized netlist of make synth replaces the RTL under the top-level testbench. Icarus
+# starts every net at X, and TUL_GATE_LEVEL adds the check that the control outputs are known.
+GATESIM_DIR     := build/gatesim
+GATESIM_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
+GATESIM_TEST     = $(or $(TEST),smoke_all_classes)
+GATESIM_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gatesim
+gatesim:
+	@test -f $(GATESIM_NETLIST) || { echo "gatesim: no netlist at $(GATESIM_NETLIST), run make synth"; exit 1; }
+	mkdir -p $(GATESIM_DIR)
+	@# The packages and macro models come from the RTL list, every module from the netlist.
+	{ grep -e '^+' -e '_pkg\.sv$$' -e '^rtl/macros/' $(FILELIST); \
+	  echo $(GATESIM_CELLS) $(GATESIM_NETLIST) | tr ' ' '\n'; \
+	  cat dv/tb/tul_tb.f; } > $(GATESIM_DIR)/files.f
+	iverilog -g2012 -DTUL_GATE_LEVEL -s tul_tb -o $(GATESIM_DIR)/tul_tb.vvp -c $(GATESIM_DIR)/files.f \
+	  > $(GATESIM_DIR)/build.log 2>&1 || { tail -30 $(GATESIM_DIR)/build.log; exit 1; }
+	@start=$$(date +%s); \
+	vvp -n $(GATESIM_DIR)/tul_tb.vvp +test=$(GATESIM_TEST) > $(GATESIM_DIR)/$(GATESIM_TEST).log 2>&1 || true; \
+	echo "gatesim: $(GATESIM_TEST) ran $$(( $$(date +%s) - start )) s, log in $(GATESIM_DIR)/$(GATESIM_TEST).log"; \
+	if grep -qE '^\s*(\[[^]]*\]\s*)?(ERROR|FATAL|VVP ERROR)' $(GATESIM_DIR)/$(GATESIM_TEST).log; then \
+	  grep -m5 -E '(ERROR|FATAL)' $(GATESIM_DIR)/$(GATESIM_TEST).log; exit 1; fi; \
+	grep -q '^\s*TEST PASSED' $(GATESIM_DIR)/$(GATESIM_TEST).log || { tail -20 $(GATESIM_DIR)/$(GATESIM_TEST).log; exit 1; }; \
+	echo "gatesim: $(GATESIM_TEST) passed"

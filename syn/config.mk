@@ -1,9 +1,14 @@
+# TUL_UNIT picks one unit or gate engine part as the top for make pnr, and is empty for the
+# full design of make synth.
+TUL_UNIT ?=
+
 export PLATFORM    = asap7
-export DESIGN_NAME = tul_sched_top
+export DESIGN_NAME = $(if $(TUL_UNIT),tul_$(TUL_UNIT),tul_sched_top)
 
 # SOURCES
-# make synth runs this file from a copy in build/syn, two levels below the repository.
-TUL_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
+# make synth runs this file from a copy in build/syn, two levels below the repository, and
+# make pnr passes TUL_ROOT.
+TUL_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
 # The fakeram7 simulation models are left out, so the macros come from their Liberty views.
 export SYNTH_HDL_FRONTEND   = slang
@@ -34,10 +39,21 @@ TUL_UNITS = enqueue buffer_mgr gate_engine shaper_bank tx_select preempt_ctrl re
 
 export SYNTH_ARGS              = -noabc
 export ADDER_MAP_FILE          =
+ifeq ($(TUL_UNIT),)
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 export SYNTH_KEEP_MODULES      = $(foreach unit,$(TUL_UNITS),tul_$(unit)$$tul_sched_top.u_$(unit))
+else
+export SYNTH_HIERARCHICAL      = 0
+endif
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+# A unit laid out alone has a pin on every net it shares with the others, and a small unit with
+# wide ports is pin-limited at 40%, so its core is made sparser until the edge holds the pins.
+TUL_UTILIZATION_preempt_ctrl = 25
+TUL_UTILIZATION_tx_select    = 25
+TUL_UTILIZATION_enqueue      = 30
+TUL_UTILIZATION_gate_output  = 5
+
+export CORE_UTILIZATION = $(or $(TUL_UTILIZATION_$(TUL_UNIT)),40)
 export PLACE_DENSITY    = 0.55

@@ -272,6 +272,23 @@ module tul_tb;
     end
   end
 
+`ifdef TUL_GATE_LEVEL
+  // KNOWN CONTROL OUTPUTS
+  // The netlist starts from X, so a control output that stays unknown after the reset has acted
+  // shows a flop that the reset misses or an X that leaks into control state. The reduction is
+  // used because Icarus evaluates $isunknown wrongly inside a condition.
+  always @(posedge clk_i) begin
+    if (tb_now() > 0 && (^{s_axis_tready_o, pready_o, pslverr_o, tx_valid_o, tx_last_o,
+                           tx_express_o, tx_start_o, tx_frame_cnt_o, tx_frag_cnt_o, tx_final_o,
+                           irq_o}) === 1'bx) begin
+      tb_error($sformatf("unknown control output: %b %b %b %b %b %b %b %b %b %b %b",
+                         s_axis_tready_o, pready_o, pslverr_o, tx_valid_o, tx_last_o,
+                         tx_express_o, tx_start_o, tx_frame_cnt_o, tx_frag_cnt_o, tx_final_o,
+                         irq_o));
+    end
+  end
+`endif
+
   // MODEL STEP
   // Port events of a cycle are sampled at its posedge and applied here in a fixed order.
   always @(negedge clk_i) begin

@@ -68,6 +68,8 @@ make mutants   # one-line faults against their tests
 make model     # Murphi models of the fragment stream and the controller pipeline (outside CI)
 make formal    # SymbiYosys proofs (outside CI)
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
+make pnr       # OpenROAD flow layout unit by unit, UNIT= for one (outside CI, hours)
+make gatesim   # the synthesized netlist from X in Icarus under one top-level test (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`
