@@ -200,15 +200,9 @@ Deviations and weaknesses:
   exactly in `gate_fit_64` (at 10, 5 and 2.5 Gb/s) and `gate_cancel_boundary` then wait as well,
   and the top-level eligibility monitor reports the port idle. The fit rule in selection and the
   fragment size before a close need the fraction of the instant next to the time left.
-- A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
-  so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
-  lead cancel the start (`make test TEST=gate_time_step`).
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
   planned start cancels it (`make test TEST=gate_step_lead`).
-- A write to the admin list window is checked against the list lock in its setup phase, so a list
-  write whose access phase falls in the release cycle R is refused. Register writes are checked in
-  the access phase (`make test TEST=gate_copyback`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
