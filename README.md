@@ -63,15 +63,24 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
 make lint      # Verilator -Wall and slang on the shipped build, and the register header check
 make elab      # Yosys read_slang: no latch, loop, undriven or multiply driven net
 make test      # unit and top-level tests on Verilator and Icarus (TEST=, SIM=, SEED=, JOBS=)
-make coverage  # the regression on Verilator with line and branch coverage of rtl/
+make coverage  # line and branch coverage of rtl/ and the test plan's cover points (Verilator)
 make mutants   # one-line faults against their tests
 make model     # Murphi models of the fragment stream and the controller pipeline (outside CI)
-make formal    # SymbiYosys proofs (outside CI)
+make formal    # SymbiYosys proofs in parallel, with a time limit each (outside CI)
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
+make pnr       # OpenROAD flow layout unit by unit, UNIT= for one (outside CI, hours)
+make gatesim   # the synthesized netlist from X in Icarus under one top-level test (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`
 and `make mutants`. The design builds and tests from this repository alone.
+
+Each testbench is built once per simulator, and a build whose sources, tool version and options
+are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
+leaves a coverage data file for every Verilator run and `make coverage` only runs again what has
+changed since. The mutant runs use the same build options and share its compiler cache. Runs start
+longest first, from the run times in `dv/tests/durations.tsv`, which
+`scripts/run_tests.py --record-durations LOG` rewrites from the output of a regression.
 
 ## Measured results
 
@@ -145,9 +154,6 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_cancel_boundary`: the gate executor's assertion next_ready_in_time stops the run when a
-  pending change that would cut a 20 us cycle is cancelled 3 cycles before the boundary (Verilator;
-  the cancels 1, 2 and 8 cycles before pass, and Icarus runs only 1 and 8).
 - `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
   63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
   close.
@@ -162,15 +168,19 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
 Targets and checks not met or not run:
 
-- Formal proofs are outside CI, because none is both decided and short enough. Cell conservation
-  (depth 14) and class order (depth 20) on the buffer manager took 18 and 20 minutes on a loaded
-  machine. The gate exclusion proof is bounded at depth 22, which stops before the first entry
-  boundary of the new list after a change, and took about 36 minutes. The credit-bounds proof
-  (k-induction, depth 6) passes its base case but its induction step had not finished after 30
-  minutes, so the lower credit bound is not proved, and the upper bound is neither proved nor
-  checked in a unit test. The preemption proofs (`formal/preempt`) are bounded at depths 38 to 50,
-  at 10 Gb/s only, with a stand-in for selection, and reach the first cut after reset but not the
-  final fragment of a cut frame. No proof is k-induction.
+- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not
+  decided within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1,
+  with strengthening invariants on the credit machine) passes its base case, but its induction
+  step did not finish in 10 minutes with bitwuzla. A single step of the 40-bit credit arithmetic
+  already takes 24 s to 150 s depending on the solver, so the lower bound is not proved. The
+  upper bound (hiCredit) is checked in the shaper unit testbench and not proved. The gate
+  exclusion proof is bounded at depth 22, stops before the first entry boundary of the new list
+  after a change, and took about 36 minutes.
+- The other proofs are bounded and pass: cell conservation (depth 14, 4 min 20 s) and class order
+  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
+  depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
+  selection, and reach the first cut after reset but not the final fragment of a cut frame. No
+  proof is k-induction.
 - `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
   yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
   with an ideal clock, no wires and no reset recovery checks. The admission path from the buffer
@@ -189,6 +199,13 @@ Deviations and weaknesses:
   one nanosecond longer than the specification's value when the instant has a fraction. In
   `gate_fit_fraction` a 63-byte fabric frame (60.0 ns at 10 Gb/s) starts in a 60 ns window whose
   first selection instant lies 0.6 ns after the opening, and its FCS ends 0.6 ns after the close.
+  No rule on a whole-nanosecond time left is exact at 10 Gb/s, because frame times there fall on a
+  0.8 ns grid. With 63.5 ns to the close a 63.2 ns frame fits and a 64.0 ns frame does not, and no
+  whole number of nanoseconds separates the two.
+  Taking 1 ns off when the instant has a fraction keeps that frame back, but the frames that fit
+  exactly in `gate_fit_64` (at 10, 5 and 2.5 Gb/s) and `gate_cancel_boundary` then wait as well,
+  and the top-level eligibility monitor reports the port idle. The fit rule in selection and the
+  fragment size before a close need the fraction of the instant next to the time left.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
   planned start cancels it (`make test TEST=gate_step_lead`).
@@ -225,9 +242,11 @@ Deviations and weaknesses:
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
   before the boundary) and the gate engine unit testbench (`+short`, design notes).
-- The duplicated stretches between the proof harnesses of cell conservation and class order, and
-  between the preemption and transmit path unit testbenches, have not been folded into shared
-  files.
+- The duplicated stretches between the proof harnesses of cell conservation and class order have
+  not been folded into shared files. The preemption and transmit path unit testbenches share their
+  DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
+  `dv/unit/tx_rules.svh`), and `duplicates` still pairs their `defaults` tasks (9 lines of the
+  same shape with other values) and their file lists.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
