@@ -88,12 +88,21 @@ Enqueue
 -------
 
 A fabric word accepted in cycle a is registered, and its checks and its cell decision are made in
-cycle a+1 on the registered cell counts of the buffer manager. A grant raises ``alloc_req`` in the
-same cycle and the buffer manager updates the counts at that edge, so the next word's decision
-already sees it. This gives the exact admission rule of the interface specification. The per-class
-unused reservations are computed in the decision cycle from the registered counts (one 10-bit
-subtract per class, then one masked sum and a compare), because registered copies would miss a
-return made in the cycle before.
+cycle a+1. The request and the abort leave the enqueue through a register, so the buffer manager
+acts on them in cycle a+2 and its counts show them from cycle a+3. The decision therefore adds back
+what is still in that register to the buffer manager's counts: one cell for the class of a request,
+and the cells of an aborted frame, which the enqueue counts itself while it receives the frame.
+This keeps the exact admission rule of the interface specification for every word, including a
+start word right behind a word that took or returned cells. The per-class unused reservations are
+computed in the decision cycle (an add and a subtract per class, then a balanced sum over the other
+classes and a compare), because registered copies would miss a return made in the cycle before.
+
+The register is there for timing. Without it the decision ran from the held-cell counts through
+the compare tree into the buffer manager's counters, class queues, free list and descriptor RAM
+address in one cycle. Now the decision stage ends at the enqueue's own registers, and the buffer
+manager starts from a registered request. The enqueue unit testbench checks the ports one cycle
+after its model's decision and has directed cases for decisions in consecutive cycles, on the
+class limits and on the free count.
 
 Words are gathered into a 256-bit row buffer. A row is written when it is full or the frame ends.
 A second row buffer holds the next row while a write waits for the RAM, so ``tready`` never drops.

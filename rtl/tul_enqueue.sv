@@ -3,6 +3,7 @@
 
 module tul_enqueue
   import tul_pkg::*;
+  import tul_buf_pkg::frame_cells_t;
 #(
     parameter int unsigned Classes = NumClasses
 ) (
@@ -245,15 +246,25 @@ module tul_enqueue
   assign orphan_word_o = word_q.orphan;
 
   // STAGE 1: ADMISSION
-  // Every term comes straight from a register, and the class select is a one-hot from stage 0,
-  // so the path to alloc_req_o is one narrow subtract and one masked sum with its compare.
-  logic        [       Classes-1:0] decide_hot;
-  logic        [       Classes-1:0] below_reserved;
-  logic        [       Classes-1:0] below_max;
-  cell_count_t                      shortfall       [Classes];
-  logic        [ShortfallWidth-1:0] other_shortfall;
-  logic                             shared_ok;
-  logic                             grant;
+  // The request and the abort reach the buffer manager through a register, so its counts trail
+  // by one cycle. The cells of that register are added back here, which keeps every decision on
+  // the counts that the buffer manager would have shown had the request gone straight to it.
+  logic         [       Classes-1:0] decide_hot;
+  logic         [       Classes-1:0] alloc_hot_q;  // class of the request in flight
+  logic         [       Classes-1:0] abort_hot_q;  // class of the abort in flight
+  frame_cells_t                      abort_cells_q;
+  frame_cells_t                      live_cells_q;  // cells requested by the live frame
+  cell_count_t                       free_now;
+  logic         [       Classes-1:0] below_reserved;
+  logic         [       Classes-1:0] below_max;
+  cell_count_t                       shortfall                                          [Classes];
+  logic         [ShortfallWidth-1:0] other_shortfall;
+  logic                              shared_ok;
+  logic                              grant;
+
+  assign decide_hot = word_q.class_hot;
+  assign free_now = cells_free_i - cell_count_t'(|alloc_hot_q) +
+      (|abort_hot_q ? cell_count_t'(abort_cells_q) : '0);
 
   for (genvar c = 0; c < Classes; c++) begin : g_admit
     /* verilator lint_off UNUSEDSIGNAL */
@@ -261,33 +272,46 @@ module tul_enqueue
     /* verilator lint_on UNUSEDSIGNAL */
     cell_count_t reserved;
     cell_count_t maximum;
+    cell_count_t held_now;
+    cell_count_t returned;
 
     assign cfg = class_cfg_i[c];
     assign reserved = cfg.cells_reserved;
     assign maximum = cfg.cells_max;
-    assign below_reserved[c] = cells_held_i[c] < reserved;
-    assign below_max[c] = cells_held_i[c] < maximum;
-    assign shortfall[c] = below_reserved[c] ? reserved - cells_held_i[c] : '0;
+    assign returned = abort_hot_q[c] ? cell_count_t'(abort_cells_q) : '0;
+    assign held_now = cells_held_i[c] + cell_count_t'(alloc_hot_q[c]) - returned;
+    assign below_reserved[c] = held_now < reserved;
+    assign below_max[c] = held_now < maximum;
+    assign shortfall[c] = below_reserved[c] && !decide_hot[c] ? reserved - held_now : '0;
   end
 
-  assign decide_hot = word_q.class_hot;
+  // Balanced sum of the shortfalls of the other classes
+  localparam int unsigned TreeLevels = $clog2(Classes);
+  localparam int unsigned TreeLeaves = 2 ** TreeLevels;
 
-  always_comb begin
-    other_shortfall = '0;
-    for (int c = 0; c < Classes; c++) begin
-      if (!decide_hot[c]) begin
-        other_shortfall += ShortfallWidth'(shortfall[c]);
+  for (genvar level = 0; level <= TreeLevels; level++) begin : g_tree
+    logic [ShortfallWidth-1:0] node[TreeLeaves>>level];
+
+    for (genvar i = 0; i < (TreeLeaves >> level); i++) begin : g_node
+      if (level == 0) begin : g_leaf
+        assign node[i] = (i < Classes) ? ShortfallWidth'(shortfall[i%Classes]) : '0;
+      end else begin : g_sum
+        assign node[i] = g_tree[level-1].node[2*i] + g_tree[level-1].node[2*i+1];
       end
     end
   end
 
-  assign shared_ok = ShortfallWidth'(cells_free_i) > other_shortfall;
-  assign grant = (cells_free_i != '0) &&
+  assign other_shortfall = g_tree[TreeLevels].node[0];
+  assign shared_ok = ShortfallWidth'(free_now) > other_shortfall;
+  assign grant = (free_now != '0) &&
       |(decide_hot & (below_reserved | (below_max & {Classes{shared_ok}})));
 
   // Frame state
   logic         live_q;  // frame in progress and not dropped
   class_t       live_class_q;
+  logic         abort;
+  alloc_req_t   alloc_q;
+  logic         abort_q;
   logic         frame_start;
   logic         frame_word;
   logic         old_abort;
@@ -310,7 +334,7 @@ module tul_enqueue
   assign alloc = cell_word && grant && !word_q.too_short;
 
   // A frame past its first word always holds a cell.
-  assign abort_o = old_abort || (drop_now && !word_q.start);
+  assign abort = old_abort || (drop_now && !word_q.start);
   assign row_done = frame_word && !drop_now && (word_q.last || word_q.slot == '1);
 
   always_comb begin
@@ -325,23 +349,46 @@ module tul_enqueue
     end
   end
 
-  always_comb begin
-    alloc_req_o        = '0;
-    alloc_req_o.valid  = alloc;
-    alloc_req_o.first  = word_q.start;
-    alloc_req_o.tclass = word_q.tclass;
+  // Request and abort register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q       <= '0;
+      abort_q       <= 1'b0;
+      alloc_hot_q   <= '0;
+      abort_hot_q   <= '0;
+      abort_cells_q <= '0;
+    end else begin
+      alloc_q.valid  <= alloc;
+      alloc_q.first  <= word_q.start;
+      alloc_q.tclass <= word_q.tclass;
+      abort_q        <= abort;
+      alloc_hot_q    <= alloc ? word_q.class_hot : '0;
+      for (int c = 0; c < Classes; c++) begin
+        abort_hot_q[c] <= abort && live_class_q == class_t'(c);
+      end
+      abort_cells_q <= live_cells_q;
+    end
   end
+
+  assign alloc_req_o = alloc_q;
+  assign abort_o = abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q       <= 1'b0;
       live_class_q <= '0;
+      live_cells_q <= '0;
     end else begin
       if (frame_word) begin
         live_q <= !drop_now && !word_q.last;
       end
       if (frame_start) begin
         live_class_q <= word_q.tclass;
+      end
+      if (frame_start || abort) begin
+        live_cells_q <= frame_cells_t'(alloc);
+      end else if (alloc) begin
+        live_cells_q <= live_cells_q + 1'b1;
       end
     end
   end
@@ -404,7 +451,7 @@ module tul_enqueue
   logic                           rsp_push_cur;
 
   assign rsp_cur = track_cur_q[track_head_q];
-  assign rsp_keep = alloc_rsp_i.valid && !track_dead_q[track_head_q] && !(rsp_cur && abort_o);
+  assign rsp_keep = alloc_rsp_i.valid && !track_dead_q[track_head_q] && !(rsp_cur && abort);
   assign rsp_push_cur = rsp_cur && !frame_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -415,10 +462,10 @@ module tul_enqueue
       track_tail_q  <= '0;
       track_count_q <= '0;
     end else begin
-      if (abort_o) begin
+      if (abort) begin
         track_dead_q <= track_dead_q | track_cur_q;
       end
-      if (abort_o || frame_start) begin
+      if (abort || frame_start) begin
         track_cur_q <= '0;
       end
       if (alloc) begin
@@ -454,7 +501,7 @@ module tul_enqueue
   end
 
   assign cell_all_cur   = (cell_valid_q & ~cell_cur_q) == '0;
-  assign cell_tail_kept = abort_o ? cell_tail_q - cell_slot_t'(cell_cur_count) : cell_tail_q;
+  assign cell_tail_kept = abort ? cell_tail_q - cell_slot_t'(cell_cur_count) : cell_tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -471,7 +518,7 @@ module tul_enqueue
       end
 
       // The aborted frame owns the newest entries
-      if (abort_o) begin
+      if (abort) begin
         for (int i = 0; i < CellSlots; i++) begin
           if (cell_cur_q[i]) begin
             cell_valid_q[i] <= 1'b0;
@@ -481,7 +528,7 @@ module tul_enqueue
           cell_head_q <= cell_tail_kept;
         end
       end
-      if (abort_o || frame_start) begin
+      if (abort || frame_start) begin
         cell_cur_q <= '0;
       end
 
@@ -528,7 +575,7 @@ module tul_enqueue
   end
 
   assign row_all_cur = row_cur_count == row_full_count;
-  assign ring_tail_kept = abort_o ? ring_back(ring_tail_q, row_cur_count) : ring_tail_q;
+  assign ring_tail_kept = abort ? ring_back(ring_tail_q, row_cur_count) : ring_tail_q;
 
   // Only the abort by a start word can meet a stored word, so the data path avoids the grant.
   assign gather_index = old_abort ? ring_back(ring_tail_q, row_cur_count) : ring_tail_q;
@@ -571,7 +618,7 @@ module tul_enqueue
       end
 
       // The aborted frame owns the newest rows, and a write of one of them is withdrawn
-      if (abort_o) begin
+      if (abort) begin
         for (int i = 0; i < RowBuffers; i++) begin
           if (row_cur_q[i]) begin
             row_full_q[i] <= 1'b0;
@@ -581,7 +628,7 @@ module tul_enqueue
           ring_head_q <= ring_tail_kept;
         end
       end
-      if (abort_o || frame_start) begin
+      if (abort || frame_start) begin
         row_cur_q <= '0;
       end
 
@@ -632,11 +679,12 @@ module tul_enqueue
   `TUL_ASSERT(ReadyHighAfterReset, $past(rst_ni) |-> s_axis_tready_o, clk_i, rst_ni)
   `TUL_ASSERT(
       RowWriteHeld,
-      row_wr_o.valid && !row_wr_ready_i && !(abort_o && head_cur) |=> row_wr_o.valid && $stable
+      row_wr_o.valid && !row_wr_ready_i && !(abort && head_cur) |=> row_wr_o.valid && $stable
       (row_wr_o), clk_i, rst_ni)
-  `TUL_ASSERT(AllocPerAcceptedWord,
-              alloc_req_o.valid |-> $past(s_axis_tvalid_i && s_axis_tready_o), clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(AllocWithoutFreeCell, alloc_req_o.valid && cells_free_i == '0, clk_i, rst_ni)
+  `TUL_ASSERT(AllocPerAcceptedWord, alloc_req_o.valid |-> $past(s_axis_tvalid_i && s_axis_tready_o,
+                                                                2), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(AllocWithoutFreeCell, alloc && free_now == '0, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(AbortWithoutCells, abort && live_cells_q == '0, clk_i, rst_ni)
   `TUL_ASSERT(CommitAfterLastRow, commit_o.valid |-> $past(row_wr_o.valid && row_wr_ready_i)
                                   && $past(row_wr_o.row) == commit_row, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(AllocTrackOverflow,
@@ -648,6 +696,6 @@ module tul_enqueue
                     rst_ni)
   `TUL_ASSERT_NEVER(DropEventOverflow, pend_q.valid && abort_event.valid && check_event.valid,
                     clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(AbortWithAlloc, abort_o && alloc && !word_q.start, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(AbortWithAlloc, abort && alloc && !word_q.start, clk_i, rst_ni)
 
 endmodule

@@ -621,6 +621,14 @@ module tb;
     end
   end
 
+  // The request and abort ports are registered, so they show the decision of the cycle before
+  logic pend_alloc = 1'b0;
+  logic pend_first = 1'b0;
+  int   pend_class = 0;
+  logic pend_abort = 1'b0;
+  int   pend_held[Classes];
+  int   pend_free = 0;
+
   // MODELS, ONE STEP PER CLOCK
   always @(posedge clk) begin
     logic exp_alloc;
@@ -628,6 +636,8 @@ module tb;
     int   exp_class;
     logic exp_abort;
     logic exp_orphan;
+    int   before_held[Classes];
+    int   before_free;
     logic accepted;
     int   frame;
     int   cell_num;
@@ -644,6 +654,12 @@ module tb;
         fail("tready high in reset");
       end
       model_reset();
+      pend_alloc = 1'b0;
+      pend_abort = 1'b0;
+      pend_free  = 0;
+      for (int c = 0; c < Classes; c++) begin
+        pend_held[c] = 0;
+      end
       alloc_rsp <= '0;
       row_wr_ready <= 1'b0;
       cells_free <= cell_count_t'(NumCells);
@@ -655,22 +671,34 @@ module tb;
         fail("tready low outside reset");
       end
 
-      // Decision of the word accepted in the previous cycle
+      // Decision of the word accepted in the previous cycle, seen at the ports one cycle later
+      for (int c = 0; c < Classes; c++) begin
+        before_held[c] = ref_held[c];
+      end
+      before_free = ref_free;
       ref_decide(exp_alloc, exp_first, exp_class, exp_abort, exp_orphan);
-      if (alloc_req.valid !== exp_alloc) begin
-        fail($sformatf("alloc_req.valid %0b, expected %0b", alloc_req.valid, exp_alloc));
-      end else if (exp_alloc && (alloc_req.first !== exp_first || alloc_req.tclass != exp_class)) begin
+      if (alloc_req.valid !== pend_alloc) begin
+        fail($sformatf("alloc_req.valid %0b, expected %0b", alloc_req.valid, pend_alloc));
+      end else if (pend_alloc && (alloc_req.first !== pend_first || alloc_req.tclass != pend_class)) begin
         fail($sformatf(
              "alloc_req first %0b class %0d, expected first %0b class %0d",
              alloc_req.first,
              alloc_req.tclass,
-             exp_first,
-             exp_class
+             pend_first,
+             pend_class
              ));
       end
-      if (abort !== exp_abort) begin
-        fail($sformatf("abort %0b, expected %0b", abort, exp_abort));
+      if (abort !== pend_abort) begin
+        fail($sformatf("abort %0b, expected %0b", abort, pend_abort));
       end
+      pend_alloc = exp_alloc;
+      pend_first = exp_first;
+      pend_class = exp_class;
+      pend_abort = exp_abort;
+      for (int c = 0; c < Classes; c++) begin
+        pend_held[c] = ref_held[c] - before_held[c];
+      end
+      pend_free = ref_free - before_free;
       if (orphan_word !== exp_orphan) begin
         fail($sformatf("orphan_word %0b, expected %0b", orphan_word, exp_orphan));
       end
@@ -854,21 +882,22 @@ module tb;
         release_queued(model_below(queued_count));
       end
 
-      // The models must agree on every count
-      if (bm_free != ref_free) begin
-        fail($sformatf("free cells %0d at the buffer manager, %0d in the model", bm_free, ref_free
-             ));
-        ref_free = bm_free;
+      // The models must agree on every count, the decision still in the port register aside
+      if (bm_free + pend_free != ref_free) begin
+        fail($sformatf("free cells %0d at the buffer manager and %0d in flight, %0d in the model",
+                       bm_free, pend_free, ref_free));
+        ref_free = bm_free + pend_free;
       end
       for (int c = 0; c < Classes; c++) begin
-        if (bm_held[c] != ref_held[c]) begin
+        if (bm_held[c] + pend_held[c] != ref_held[c]) begin
           fail($sformatf(
-               "class %0d holds %0d cells at the buffer manager, %0d in the model",
+               "class %0d holds %0d cells at the buffer manager and %0d in flight, %0d in the model",
                c,
                bm_held[c],
+               pend_held[c],
                ref_held[c]
                ));
-          ref_held[c] = bm_held[c];
+          ref_held[c] = bm_held[c] + pend_held[c];
         end
       end
       tclass = bm_free;
@@ -1227,6 +1256,35 @@ module tb;
     set_limits(2, 4, 4);
     send_frame(2, 512, Outcome_Commit);
     send_frame(2, 60, DropNoCell);
+    settle();
+
+    // Decisions in consecutive cycles: the 129-byte frame takes its second cell at its last word,
+    // and the start word right behind it must see that cell. The 1-word frame then aborts the
+    // cut frame, and the start word right behind it must see the cell returned.
+    return_frames(-1);
+    set_limits(2, 0, 2);
+    send_frame(2, 129, Outcome_Commit);
+    send_frame(2, 60, DropNoCell);
+    settle();
+    return_frames(-1);
+    set_limits(2, 0, 1);
+    send_frame(2, 100, DropAborted, -1, -1, 4'b0000, 3);
+    send_frame(2, 4, DropNoCell);
+    send_frame(2, 60, Outcome_Commit);
+    settle();
+
+    // The same two cases on the free count alone, with the pool nearly empty
+    return_frames(-1);
+    default_config();
+    add_phantom(0, NumCells - 2, PhantomTag + 3);
+    send_frame(1, 129, Outcome_Commit);
+    send_frame(1, 60, DropNoCell);
+    settle();
+    return_frames(-1);
+    add_phantom(0, NumCells - 1, PhantomTag + 4);
+    send_frame(1, 100, DropAborted, -1, -1, 4'b0000, 3);
+    send_frame(1, 4, DropNoCell);
+    send_frame(1, 60, Outcome_Commit);
     settle();
     return_frames(-1);
     default_config();
