@@ -352,39 +352,41 @@ module tul_buffer_mgr
   assign done_return[0] = chan_return[0];
   assign done_return[1] = chan_return[1];
 
+  // The returns of a cycle are summed per class first, so each count takes a single add.
+  localparam int unsigned ReturnSumWidth = FrameCellsWidth + 2;
+
+  typedef logic [ReturnSumWidth-1:0] return_sum_t;
+
+  return_sum_t return_cells[ReturnPorts];
+  class_t      return_class[ReturnPorts];
+
   always_comb begin
-    free_d = free_q;
-    if (alloc_req_i.valid) begin
-      free_d = free_d - 1'b1;
-    end
-    if (abort_i) begin
-      free_d = free_d + cell_count_t'(aborted.requested);
-    end
+    return_cells[0] = abort_i ? return_sum_t'(aborted.requested) : '0;
+    return_class[0] = aborted.tclass;
     for (int unsigned ch = 0; ch < 2; ch++) begin
-      if (done_return[ch].valid) begin
-        free_d = free_d + cell_count_t'(done_return[ch].count);
-      end
+      return_cells[1+ch] = done_return[ch].valid ? return_sum_t'(done_return[ch].count) : '0;
+      return_class[1+ch] = chan_return_class[ch];
     end
-    if (drop_return.valid) begin
-      free_d = free_d + cell_count_t'(drop_return.count);
+    return_cells[3] = drop_return.valid ? return_sum_t'(drop_return.count) : '0;
+    return_class[3] = drop_class;
+  end
+
+  always_comb begin
+    return_sum_t returned_all;
+    returned_all = '0;
+    for (int unsigned port = 0; port < ReturnPorts; port++) begin
+      returned_all = returned_all + return_cells[port];
     end
+    free_d = free_q + cell_count_t'(returned_all) - cell_count_t'(alloc_req_i.valid);
 
     for (int unsigned c = 0; c < Classes; c++) begin
-      held_d[c] = held_q[c];
-      if (alloc_req_i.valid && alloc_req_i.tclass == class_t'(c)) begin
-        held_d[c] = held_d[c] + 1'b1;
+      return_sum_t returned;
+      returned = '0;
+      for (int unsigned port = 0; port < ReturnPorts; port++) begin
+        returned = returned + (return_class[port] == class_t'(c) ? return_cells[port] : '0);
       end
-      if (abort_i && aborted.tclass == class_t'(c)) begin
-        held_d[c] = held_d[c] - cell_count_t'(aborted.requested);
-      end
-      for (int unsigned ch = 0; ch < 2; ch++) begin
-        if (done_return[ch].valid && chan_return_class[ch] == class_t'(c)) begin
-          held_d[c] = held_d[c] - cell_count_t'(done_return[ch].count);
-        end
-      end
-      if (drop_return.valid && drop_class == class_t'(c)) begin
-        held_d[c] = held_d[c] - cell_count_t'(drop_return.count);
-      end
+      held_d[c] = held_q[c] - cell_count_t'(returned) +
+          cell_count_t'(alloc_req_i.valid && alloc_req_i.tclass == class_t'(c));
     end
   end
 
