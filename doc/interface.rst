@@ -740,12 +740,13 @@ For the highest class in a CBS mode this gives hiCredit = f x (8 x (D + 24) + 13
 classes above it adds, as in IEEE 802.1Q Annex L, 8 x (D + 24) bits for each such class d and
 the bits that class d can send on its credit, hiCredit[d] / (1 - f[d]).
 
-The lower bound is the subject of a proof for four classes by k-induction at depth 6
+The lower bound is the subject of a proof for four classes by k-induction at depth 1
 (``formal/credit_bounds``), for every rate, mode, gate and head sequence and any mix of fragments
 that follows the selection contract: a new frame starts 12 or 13 cycles after a sample in which its
 class was eligible, and every fragment but the last carries at least 60 data bytes. The README
-gives the outcome of the last run. The upper bound is not proved, and the proof treats a cut
-fragment as one started with its cut length, which the shaper unit testbench checks.
+gives the outcome of the last run. The proof treats a cut fragment as one started with its cut
+length, which the shaper unit testbench checks. The upper bound is not proved. The shaper unit
+testbench checks it for the highest CBS class with no strict class above it.
 
 CQF
 ~~~
