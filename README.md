@@ -226,9 +226,8 @@ Deviations and weaknesses:
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
   before the boundary) and the gate engine unit testbench (`+short`, design notes).
-- The duplicated stretches between the proof harnesses of cell conservation and class order, and
-  between the preemption and transmit path unit testbenches, have not been folded into shared
-  files.
+- The duplicated stretch between the preemption and transmit path unit testbenches has not been
+  folded into a shared file.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
