@@ -359,9 +359,11 @@ so a boundary is crossed when a remaining time drops to the delta or below. A pl
 length of the current cycle (cut or extended by an armed change) and the plan of the next cycle.
 When a cycle starts from a plan that saw the current arming state, we only plan the cycle after it,
 which takes three cycles. After an arm or a disarm the whole plan is made again in six cycles. A
-disarm by a cancel drops an extension of the running cycle and the cut of the next cycle at once,
-because the boundary can fall inside the replanning. The prefetched next entry is kept when a plan
-does not move the end of the cycle.
+disarm by a cancel drops a cut or an extension of the running cycle and the cut of the next cycle at
+once, because a boundary can fall inside the replanning and the time left must follow the cancel.
+The prefetched next entry is kept through every replan. Whether it ends the cycle is worked out
+again in every cycle against the length the cycle will have next, so a cancel that lands at the end
+of a short entry still finds the successor ready.
 
 The change flow moves to the swap state, which refuses every cancel, once the executor reports the
 change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
@@ -372,14 +374,21 @@ Time steps
 ~~~~~~~~~~
 
 A step is detected twice. The full detector compares the converted 64-bit times and starts the
-resync of the executor 11 cycles after the 1588 inputs. An early detector applies the same rule to
-the raw fields (the nanosecond difference, or the difference plus one second when the seconds field
-advances by one) and drives ``step_o`` 4 cycles after the inputs. The gate state of a sample was
-computed from 1588 inputs 15 cycles older, so every sample up to 15 cycles after the step, and every
-reservation up to 17 cycles after it, still counted on the old time. ``step_o`` therefore stays high
-for 13 cycles, and the preemption controller cancels a planned start while it is high or when it
-rose during the reservation. A step in the last 4 cycles before a planned start is still not seen
-in time, and that frame starts.
+resync of the executor 11 cycles after the 1588 inputs. The early detector works on the input ports
+themselves and registers the step at the end of the cycle it arrives in. It keeps bounds from the
+previous cycle's inputs in registers (the nanoseconds and fraction plus the limit, and the same
+value less one second, with its limit, for a seconds field that advances by one), so the input path
+is one compare of about 48 bits against a register, behind the 30% input delay. In ``make synth``
+this path from ``ptp_frac_i`` to the step register is the worst one of the gate engine, with
++974 ps of setup slack at the slow corner (synthesized netlist, no wires).
+
+The early step goes straight to ``step_o`` in the next cycle, and ``tul_gate_output`` holds
+``step_o`` for 15 more cycles. The gate state of a sample was computed from 1588 inputs 15 cycles
+older, so every sample up to 14 cycles after the step, and every reservation up to 16 cycles after
+it, still counted on the old time. The preemption controller cancels a planned start while
+``step_o`` is high or when it rose during the reservation, so every planned start from 1 to 26
+cycles after the step is cancelled. A start in the cycle the step arrives in cannot be cancelled,
+because its first word is already at the port in that cycle.
 
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
@@ -393,8 +402,8 @@ The unit testbench (``make unit UNIT=gate_engine``) compiles every list it write
 and checks the gate state, time left, longest window and hold of every class in every cycle, and the
 delayed gate state one lead later. Icarus runs a shorter sequence (``+short``) that leaves out the
 long entries, the list of 1,024 entries, the compile boundary, two of the three cut entries, the
-cancel and replace sequence and six of the eight cancel distances, because it simulates about 1,500
-cycles a second.
+cancel and replace sequence, six of the eight cancel distances before a cut cycle and 31 of the 33
+cancels around a short entry 0, because it simulates about 1,500 cycles a second.
 
 .. list-table::
    :header-rows: 1
@@ -418,6 +427,10 @@ cycles a second.
      - a change that extends a cycle, changes that truncate a cycle at the end of entry 0 and
        inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a
        cancel early in an extended cycle (taken) and 1 to 8 cycles before its own end (refused)
+   * - cancels from 8 cycles before to 24 cycles after the start of a cycle that the change cuts
+       inside entry 1, after an entry 0 of 62 ns
+     - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut
+       dropped at once
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation
