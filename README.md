@@ -89,7 +89,7 @@ and `make mutants`. The design builds and tests from this repository alone.
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +75 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +163 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -106,42 +106,64 @@ a report that is missing or cannot be parsed.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 6,798 | |
-| buffer manager | 29,684 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 57,715 | 8 `fakeram7_256x256` |
-| shaper | 23,257 | |
-| selection | 6,005 | |
-| preemption controller | 4,947 | |
-| register file | 18,935 | |
+| enqueue | 6,967 | |
+| buffer manager | 29,446 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 58,102 | 8 `fakeram7_256x256` |
+| shaper | 26,662 | |
+| selection | 5,599 | |
+| preemption controller | 5,492 | |
+| register file | 19,229 | |
 | top level | 5 | |
-| total | 147,346 | 20 |
+| total | 151,502 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +75 ps | 0 of 24,048 |
-| hold | BC | +14 ps | 0 of 24,048 |
+| setup | WC | +163 ps | 0 of 24,481 |
+| hold | BC | +14 ps | 0 of 24,481 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 1,220 endpoints, worst +75 ps. The admission decision in `tul_enqueue` runs
-  from the held-cell counts to `alloc_req_o` in about 1.75 ns, and the buffer manager uses the
+- Buffer manager, 1,221 endpoints, worst +163 ps. The admission decision in `tul_enqueue` runs
+  from the held-cell counts to `alloc_req_o` in about 1.85 ns, and the buffer manager uses the
   request in the same cycle for its counters, class queues, free list and descriptor RAM address
-  (63 cells in all). An earlier run on the same logic of these two units gave +177 ps, so the
-  mapping alone moves this path by about 100 ps.
-- Preemption controller, 174 endpoints, worst +720 ps, all from `tx_ready_i`, which the
+  (60 cells in all).
+- Register file, 53 endpoints, worst +786 ps, from `paddr_i`.
+- Preemption controller, 8 endpoints, worst +900 ps, all from `tx_ready_i`, which the
   constraints let arrive at half the period.
-- Register file, 55 endpoints, worst +677 ps, from `paddr_i` into the reservation total check.
-- One port path, `penable_i` to `pslverr_o`, +384 ps.
+- One port path, `penable_i` to `pslverr_o`, +393 ps.
 
-At about 147,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
-will therefore go unit by unit, each unit as the top of its own run from the same config and SDC.
-The gate engine is over the limit on its own, so its executor (with the resync and time-left
-blocks, about 33,000 cells) will be laid out apart from the rest of the engine (about 30,000
-cells with the list RAM). These two figures come from the same flow run with every module above
-1,000 gates kept (`SYNTH_MINIMUM_KEEP_SIZE=1000` in place of the unit list).
+### Layout
+
+At about 151,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
+lays it out unit by unit in `build/pnr`, each unit as the top of its own run from the same
+`syn/config.mk` and `syn/constraints.sdc` (`TUL_UNIT` picks the top). The gate engine is over the
+limit on its own, and its six submodules are laid out apart: the executor with the resync and
+time-left blocks (about 33,000 cells), the compiler, the change logic, the list RAM arbiter with
+its eight macros, the time base and the output stage. The registers of `tul_gate_engine` itself and
+the reset synchronizer of the top level are in no layout.
+
+Every run goes through floorplan, placement, clock tree, global and detailed routing on three
+threads. `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
+recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints one line per unit.
+A unit passes with every net routed, no router DRC violation and no negative slack, and the
+script fails on anything else, including a report that is missing or cannot be parsed.
+
+The SDC applies to a unit as follows:
+
+- Every input and output gets the same budgets as the ports of the full design (30% of the
+  period, 50% for the APB inputs and `tx_ready_i`), with the minimum delays for hold.
+- `rst_ni` of a unit is the output of the reset synchronizer, so it is timed like data, and
+  recovery and removal are checked at every flop. At the top level it is a false path.
+- A path that crosses two units through logic on both sides is split by these budgets. The
+  admission path uses about 1.85 ns in `tul_enqueue` and 1.2 ns in the buffer manager, inside
+  both budgets, and it is timed whole only on the netlist of `make synth`.
+- A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
+  controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
+
+PNR_TABLE
 
 ## Known issues
 
