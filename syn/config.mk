@@ -37,9 +37,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # parameters after its instance path, hence the long names.
 TUL_UNITS = enqueue buffer_mgr gate_engine shaper_bank tx_select preempt_ctrl regfile
 
-# A gate engine part laid out alone gets the parameters that tul_gate_engine passes to it, here
-# the time base lead of TxLeadCycles plus the engine latency. The other parts use their defaults.
+# A gate engine part laid out alone gets the parameters that tul_gate_engine passes to it: the
+# time base lead of TxLeadCycles plus the engine latency, and the cycles the output stage holds a
+# step. They are copied from tul_gate_engine and must follow it.
 TUL_PARAMS_gate_timebase = LeadCycles 27
+TUL_PARAMS_gate_output   = StepCycles 15
 
 export VERILOG_TOP_PARAMS      = $(TUL_PARAMS_$(TUL_UNIT))
 export SYNTH_ARGS              = -noabc

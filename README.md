@@ -170,7 +170,20 @@ The SDC applies to a unit as follows:
 - A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
   controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
 
-PNR_TABLE
+| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
+| --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
+| preemption controller | | | not run | | | | `make pnr UNIT=preempt_ctrl` |
+| selection | | | not run | | | | `make pnr UNIT=tx_select` |
+| enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
+| register file | | | not run | | | | `make pnr UNIT=regfile` |
+| shaper | | | not run | | | | `make pnr UNIT=shaper_bank` |
+| gate output stage | | | not run | | | | `make pnr UNIT=gate_output` |
+| gate time base | | | not run | | | | `make pnr UNIT=gate_timebase` |
+| gate change logic | | | not run | | | | `make pnr UNIT=gate_change` |
+| gate compiler | | | not run | | | | `make pnr UNIT=gate_compiler` |
+| gate list RAM arbiter | | | not run | | | | `make pnr UNIT=gate_ram_arb` |
+| buffer manager | | | not run | | | | `make pnr UNIT=buffer_mgr` |
+| gate executor | | | not run | | | | `make pnr UNIT=gate_executor` |
 
 ## Known issues
 
