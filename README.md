@@ -97,6 +97,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +400 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +163 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -127,6 +128,20 @@ a report that is missing or cannot be parsed.
 | --- | --- | ---: | --- |
 | setup | WC | +400 ps | 0 of 24,513 |
 | hold | BC | +14 ps | 0 of 24,513 |
+| enqueue | 6,967 | |
+| buffer manager | 29,446 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 58,102 | 8 `fakeram7_256x256` |
+| shaper | 26,662 | |
+| selection | 5,599 | |
+| preemption controller | 5,492 | |
+| register file | 19,229 | |
+| top level | 5 | |
+| total | 151,502 | 20 |
+
+| check | corner | worst slack | failing endpoints |
+| --- | --- | ---: | --- |
+| setup | WC | +163 ps | 0 of 24,481 |
+| hold | BC | +14 ps | 0 of 24,481 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
@@ -152,6 +167,57 @@ The gate engine is over the limit on its own, so its executor (with the resync a
 blocks, about 33,000 cells) will be laid out apart from the rest of the engine (about 30,000
 cells with the list RAM). These two figures come from the same flow run with every module above
 1,000 gates kept (`SYNTH_MINIMUM_KEEP_SIZE=1000` in place of the unit list).
+- Buffer manager, 1,221 endpoints, worst +163 ps. The admission decision in `tul_enqueue` runs
+  from the held-cell counts to `alloc_req_o` in about 1.85 ns, and the buffer manager uses the
+  request in the same cycle for its counters, class queues, free list and descriptor RAM address
+  (60 cells in all).
+- Register file, 53 endpoints, worst +786 ps, from `paddr_i`.
+- Preemption controller, 8 endpoints, worst +900 ps, all from `tx_ready_i`, which the
+  constraints let arrive at half the period.
+- One port path, `penable_i` to `pslverr_o`, +393 ps.
+
+### Layout
+
+At about 151,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
+lays it out unit by unit in `build/pnr`, each unit as the top of its own run from the same
+`syn/config.mk` and `syn/constraints.sdc` (`TUL_UNIT` picks the top). The gate engine is over the
+limit on its own, and its six submodules are laid out apart: the executor with the resync and
+time-left blocks (about 33,000 cells), the compiler, the change logic, the list RAM arbiter with
+its eight macros, the time base and the output stage. The registers of `tul_gate_engine` itself and
+the reset synchronizer of the top level are in no layout.
+
+Every run goes through floorplan, placement, clock tree, global and detailed routing on three
+threads. `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
+recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints one line per unit.
+A unit passes with every net routed, no router DRC violation and no negative slack, and the
+script fails on anything else, including a report that is missing or cannot be parsed.
+
+The SDC applies to a unit as follows:
+
+- Every input and output gets the same budgets as the ports of the full design (30% of the
+  period, 50% for the APB inputs and `tx_ready_i`), with the minimum delays for hold.
+- `rst_ni` of a unit is the output of the reset synchronizer, so it is timed like data, and
+  recovery and removal are checked at every flop. At the top level it is a false path.
+- A path that crosses two units through logic on both sides is split by these budgets. The
+  admission path uses about 1.85 ns in `tul_enqueue` and 1.2 ns in the buffer manager, inside
+  both budgets, and it is timed whole only on the netlist of `make synth`.
+- A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
+  controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
+
+| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
+| --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
+| preemption controller | | | not run | | | | `make pnr UNIT=preempt_ctrl` |
+| selection | | | not run | | | | `make pnr UNIT=tx_select` |
+| enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
+| register file | | | not run | | | | `make pnr UNIT=regfile` |
+| shaper | | | not run | | | | `make pnr UNIT=shaper_bank` |
+| gate output stage | | | not run | | | | `make pnr UNIT=gate_output` |
+| gate time base | | | not run | | | | `make pnr UNIT=gate_timebase` |
+| gate change logic | | | not run | | | | `make pnr UNIT=gate_change` |
+| gate compiler | | | not run | | | | `make pnr UNIT=gate_compiler` |
+| gate list RAM arbiter | | | not run | | | | `make pnr UNIT=gate_ram_arb` |
+| buffer manager | | | not run | | | | `make pnr UNIT=buffer_mgr` |
+| gate executor | | | not run | | | | `make pnr UNIT=gate_executor` |
 
 ## Known issues
 
