@@ -11,4 +11,5 @@ dv/tb/tul_tb_monitors.sv
 dv/tb/tul_tb_cbs.sv
 dv/tb/tul_tb_preempt_mon.sv
 dv/tb/tul_tb_preempt_sva.sv
+dv/tb/tul_tb_gate_sva.sv
 dv/tb/tul_tb.sv

@@ -17,4 +17,5 @@ rtl/tul_gate_timeleft.sv
 rtl/tul_gate_executor.sv
 rtl/tul_gate_output.sv
 rtl/tul_gate_engine.sv
+dv/tb/tul_tb_gate_sva.sv
 dv/unit/gate_engine/tb.sv
