@@ -1,95 +1,129 @@
-// Formal harness: a gate reported open stays open for the time left it reports.
+// Proof harness: a gate reported open stays open for the time left it reports.
 module fv_gate_exclusion
   import tul_pkg::*;
   import tul_gate_pkg::*;
 (
     input logic clk_i,
-    input logic advance_four_i  // free each step: the time advances 4 ns, else 3 ns
+    input logic advance_four_i,  // the time advances 4 ns in this step, else 3 ns
+    input logic publish_i        // the second change may be published in this step
 );
 
   `include "tul_assert.svh"
 
   localparam int unsigned Classes = 4;
   localparam int unsigned Entries = 16;
-  localparam int unsigned Latency = 3;  // executor state to its outputs
+  localparam int unsigned Latency = 3;  // time input to the outputs that describe it
+  localparam int unsigned CheckedClass = 0;
+  localparam int unsigned EndWidth = 10;  // offsets in the lists, cycle times up to 1,008 ns
+  localparam int unsigned LengthWidth = 6;  // entry lengths up to 63 ns
 
-  // The engine publishes a change time at least the wire time of the longest frame ahead, and a
-  // gate is promised open for at most that wire time. Both are scaled down here to keep the
-  // trace short: frames of up to FrameNs, change times at least ChangeLeadNs ahead of the start.
+  // The specification publishes a change time at least the wire time of the longest frame plus
+  // the load time ahead, and a promise made before the change is known covers one frame at most.
+  // Both are scaled down so that the trace stays short.
   localparam int unsigned FrameNs = 16;
   localparam int unsigned ChangeLeadNs = 48;
+  localparam int unsigned PublishGap = 2;  // cycles from the first swap to the next publication
 
   // RESET
+  // From reset the executor installs list A. Started while running, the executor is not reset and
+  // its first state is any state that satisfies the running state invariants below, and only the
+  // harness and the checker are reset in the first step.
   logic [1:0] reset_q = '0;
   logic       rst_n;
+  logic       exec_rst_n;
+  logic       first_step;
 
   always_ff @(posedge clk_i) reset_q <= {reset_q[0], 1'b1};
-  assign rst_n = reset_q[1];
+  assign first_step = reset_q == 2'b00;
+`ifdef RUNNING
+  assign rst_n      = reset_q[0];
+  assign exec_rst_n = 1'b1;
+`else
+  assign rst_n      = reset_q[1];
+  assign exec_rst_n = rst_n;
+`endif
 
-  // FREE LIST
-  // Any list of up to 16 entries that satisfies the compiled form: contiguous offsets ending at
-  // the cycle time, and close times that follow from the successor of each entry. The values are
-  // registers without reset or initial value that hold themselves, so the solver picks them once.
-  logic [NumClasses-1:0]                 rom_gates    [Entries];
-  logic                                  rom_hold     [Entries];
-  logic [NumClasses-1:0][CloseWidth-1:0] rom_close    [Entries];
-  logic [          15:0]                 rom_end      [Entries];
-  logic [           4:0]                 effective;
-  logic [NumClasses-1:0]                 admin_states;
-  logic [           7:0]                 change_after;
-  logic [          15:0]                 start_time;
+  // FREE LISTS
+  // List A is installed into bank 1 by the first change, list B into bank 0 by the second. Each is
+  // any list of up to 16 entries in compiled form. The values are registers without reset or
+  // initial value that hold themselves, so the solver picks them once.
+  logic [NumClasses-1:0] list_gates[2][Entries];
+  logic list_hold[2][Entries];
+  logic [NumClasses-1:0][CloseWidth-1:0] list_close[2][Entries];
+  logic [LengthWidth-1:0] list_length[2][Entries];
+  logic [4:0] list_effective[2];
+  logic [EndWidth-1:0] ext_a;  // cycle time extension of list A
+  logic [NumClasses-1:0] admin_states;
+  logic [7:0] start_time;
+  logic [7:0] first_lead;
+  logic [7:0] second_lead;
 
   always_ff @(posedge clk_i) begin
-    rom_gates    <= rom_gates;
-    rom_hold     <= rom_hold;
-    rom_close    <= rom_close;
-    rom_end      <= rom_end;
-    effective    <= effective;
-    admin_states <= admin_states;
-    change_after <= change_after;
-    start_time   <= start_time;
+    list_gates     <= list_gates;
+    list_hold      <= list_hold;
+    list_close     <= list_close;
+    list_length    <= list_length;
+    list_effective <= list_effective;
+    ext_a          <= ext_a;
+    admin_states   <= admin_states;
+    start_time     <= start_time;
+    first_lead     <= first_lead;
+    second_lead    <= second_lead;
   end
 
-  list_entry_t rom[Entries];
+  logic [EndWidth-1:0] list_end[2][Entries];
 
   always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      rom[i]              = '0;
-      rom[i].gates        = rom_gates[i];
-      rom[i].hold         = rom_hold[i];
-      rom[i].hold_known   = 1'b1;
-      rom[i].close        = rom_close[i];
-      rom[i].start_offset = (i == 0) ? '0 : interval_t'(rom_end[i-1]);
-      rom[i].end_offset   = interval_t'(rom_end[i]);
-      rom[i].last         = 5'(i) == effective - 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      list_end[b][0] = EndWidth'(list_length[b][0]);
+      for (int i = 1; i < Entries; i++)
+      list_end[b][i] = list_end[b][i-1] + EndWidth'(list_length[b][i]);
     end
   end
 
-  function automatic logic [CloseWidth-1:0] close_after(int i, int c);
-    int j;
-    logic [16:0] sum;
-    j   = (5'(i) == effective - 1'b1) ? 0 : i + 1;
-    sum = 17'(rom_end[j]) - 17'(rom[j].start_offset) + 17'(rom_close[j][c]);
-    if (!rom_gates[j][c]) return '0;
-    return (sum > 17'(CloseMax)) ? CloseMax : sum[CloseWidth-1:0];
+  list_entry_t list_rom[2][Entries];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < Entries; i++) begin
+        list_rom[b][i]              = '0;
+        list_rom[b][i].gates        = list_gates[b][i];
+        list_rom[b][i].hold         = list_hold[b][i];
+        list_rom[b][i].hold_known   = 1'b1;
+        list_rom[b][i].close        = list_close[b][i];
+        list_rom[b][i].start_offset = (i == 0) ? '0 : interval_t'(list_end[b][i-1]);
+        list_rom[b][i].end_offset   = interval_t'(list_end[b][i]);
+        list_rom[b][i].last         = 5'(i) == list_effective[b] - 1'b1;
+      end
+    end
+  end
+
+  // Close time of entry i from its end, as the compiler derives it from the successor
+  function automatic logic [CloseWidth-1:0] close_after(int b, int i, int c);
+    logic [3:0] j;
+    logic [CloseWidth:0] sum;
+    j   = (5'(i) == list_effective[b] - 1'b1) ? 4'd0 : 4'(i + 1);
+    sum = (CloseWidth + 1)'(list_length[b][j]) + (CloseWidth + 1)'(list_close[b][j][c]);
+    if (!list_gates[b][j][c]) return '0;
+    return (sum > (CloseWidth + 1)'(CloseMax)) ? CloseMax : sum[CloseWidth-1:0];
   endfunction
 
+  // LEGAL COMPILED LISTS
   always_comb begin
-    `TUL_ASSUME(effective >= 5'd1 && effective <= 5'(Entries))
-    for (int i = 0; i < Entries; i++) begin
-      if (5'(i) < effective) begin
-        `TUL_ASSUME(
-            rom_end[i] >= ((i == 0) ? 16'd0 : rom_end[i-1]) + 16'(MinIntervalNs) || 5'(i) == effective - 1'b1)
-        `TUL_ASSUME(rom_end[i] > ((i == 0) ? 16'd0 : rom_end[i-1]))
-        for (int c = 0; c < Classes; c++) begin
-          `TUL_ASSUME(rom_close[i][c] == close_after(i, c))
+    for (int b = 0; b < 2; b++) begin
+      `TUL_ASSUME(list_effective[b] >= 5'd1 && list_effective[b] <= 5'(Entries))
+      for (int i = 0; i < Entries; i++) begin
+        if (5'(i) < list_effective[b]) begin
+          `TUL_ASSUME(list_length[b][i] != '0)
+          if (5'(i) != list_effective[b] - 1'b1) begin
+            `TUL_ASSUME(list_length[b][i] >= LengthWidth'(MinIntervalNs))
+          end
+          `TUL_ASSUME(list_close[b][i][CheckedClass] == close_after(b, i, CheckedClass))
         end
       end
-      if (i > 0 && 5'(i) < effective) begin
-        `TUL_ASSUME(rom_end[i] > rom_end[i-1])
-      end
     end
-    `TUL_ASSUME(change_after >= 8'(ChangeLeadNs))
+    `TUL_ASSUME(first_lead >= 8'(ChangeLeadNs))
+    `TUL_ASSUME(second_lead >= 8'(ChangeLeadNs))
   end
 
   // LIST RAM, READ DATA ONE CYCLE AFTER THE REQUEST
@@ -98,55 +132,94 @@ module fv_gate_exclusion
   list_entry_t ram_rdata_q;
 
   always_ff @(posedge clk_i) begin
-    if (ram_req) ram_rdata_q <= rom[ram_addr[3:0]];
+    if (ram_req) ram_rdata_q <= list_rom[ram_addr[ListIndexWidth]][ram_addr[3:0]];
   end
 
   // TIME, ADVANCING 3 OR 4 NS PER CYCLE
-  time_ns_t  time_q;
+  logic [15:0] now_q;
   interval_t delta_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      time_q  <= TimeWidth'(start_time);
+`ifndef RUNNING
+      now_q   <= 16'(start_time);
       delta_q <= '0;
+`else
+      now_q   <= now_q + (advance_four_i ? 16'd4 : 16'd3);
+      delta_q <= advance_four_i ? 32'd4 : 32'd3;
+`endif
     end else begin
-      time_q  <= time_q + (advance_four_i ? 64'd4 : 64'd3);
+      now_q   <= now_q + (advance_four_i ? 16'd4 : 16'd3);
       delta_q <= advance_four_i ? 32'd4 : 32'd3;
     end
   end
 
-  // CHANGE FROM NO LIST TO THE FREE LIST
-  logic     near;
-  logic     swap;
-  logic     swapped_q;
-  logic     swap_ok_q;
-  logic     bank_q;
-  time_ns_t change_time;
+  // CHANGES
+  // The first change replaces no list with list A. The second is published a few cycles after the
+  // first swap and replaces list A with list B, usually inside a cycle of list A.
+  typedef enum logic [1:0] {
+    StFirst,
+    StGap,
+    StSecond,
+    StDone
+  } stage_e;
 
-  assign change_time = TimeWidth'(start_time) + TimeWidth'(change_after);
+  stage_e        stage_q;
+  logic   [ 1:0] gap_q;
+  logic   [15:0] publish_time_q;
+  logic          swap_ok_q;
+  logic          bank_q;
+  logic          near;
+  logic          swap;
+  logic          pend_valid;
+  logic          pend_bank;
+  logic   [15:0] change_time;
+  logic   [ 3:0] last_index;
+
+  assign pend_valid = stage_q == StFirst || stage_q == StSecond;
+  assign pend_bank = stage_q == StFirst || stage_q == StGap;
+  assign last_index = 4'(list_effective[pend_bank] - 1'b1);
+  assign change_time = (stage_q == StFirst || stage_q == StGap)
+                     ? 16'(start_time) + 16'(first_lead) : publish_time_q + 16'(second_lead);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      swapped_q <= 1'b0;
-      swap_ok_q <= 1'b0;
-      bank_q    <= 1'b0;
+`ifdef RUNNING
+      stage_q <= StGap;
+      gap_q   <= 2'(PublishGap);
+      bank_q  <= 1'b1;
+`else
+      stage_q <= StFirst;
+      gap_q   <= '0;
+      bank_q  <= 1'b0;
+`endif
+      publish_time_q <= '0;
+      swap_ok_q      <= 1'b0;
     end else begin
-      if (near && !swapped_q) swap_ok_q <= 1'b1;
+      if (pend_valid && near && !swap) swap_ok_q <= 1'b1;
       if (swap) begin
-        swapped_q <= 1'b1;
         swap_ok_q <= 1'b0;
         bank_q    <= !bank_q;
+        stage_q   <= (stage_q == StFirst) ? StGap : StDone;
+      end
+      if (stage_q == StGap) begin
+        if (gap_q != 2'(PublishGap)) begin
+          gap_q <= gap_q + 1'b1;
+        end else if (publish_i) begin
+          publish_time_q <= now_q;
+          stage_q        <= StSecond;
+        end
       end
     end
   end
 
   // EXECUTOR
   logic       [Classes-1:0] open;
-  time_left_t               time_left[Classes];
+  time_left_t               time_left  [   Classes];
   logic                     hold;
-  time_left_t               longest_in[NumClasses];  // not watched
+  time_left_t               longest_in [NumClasses];  // not watched
   /* verilator lint_off UNUSEDSIGNAL */
-  time_left_t               longest_out[Classes];
+  time_left_t               longest_out[   Classes];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -157,20 +230,20 @@ module fv_gate_exclusion
       .Classes(Classes)
   ) u_executor (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .time_valid_i    (rst_n),
-      .time_i          (time_q),
+      .rst_ni          (exec_rst_n),
+      .time_valid_i    (exec_rst_n),
+      .time_i          (time_ns_t'(now_q)),
       .delta_i         (delta_q),
       .step_i          (1'b0),
       .enabled_i       (1'b1),
       .admin_states_i  (admin_states),
       .oper_bank_i     (bank_q),
-      .pend_valid_i    (!swapped_q),
-      .pend_time_i     (change_time),
-      .pend_cycle_i    (interval_t'(rom_end[effective-1'b1])),
-      .pend_ext_i      ('0),
-      .pend_base_i     (change_time),
-      .pend_effective_i(ListLenWidth'(effective)),
+      .pend_valid_i    (pend_valid),
+      .pend_time_i     (time_ns_t'(change_time)),
+      .pend_cycle_i    (interval_t'(list_end[pend_bank][last_index])),
+      .pend_ext_i      (pend_bank ? interval_t'(ext_a) : '0),
+      .pend_base_i     (time_ns_t'(change_time)),
+      .pend_effective_i(ListLenWidth'(list_effective[pend_bank])),
       .pend_longest_i  (longest_in),
       .swap_ok_i       (swap_ok_q),
       .install_i       (swap),
@@ -185,60 +258,144 @@ module fv_gate_exclusion
       .hold_o          (hold)
   );
 
-  function automatic time_ns_t frame_span(time_left_t left);
-    return (left > time_left_t'(FrameNs)) ? TimeWidth'(FrameNs) : TimeWidth'(left);
-  endfunction
+  // RUNNING STATE INVARIANTS
+  // List A in force and no change armed, in a settled state: planner, arming, fetch and resync
+  // idle, the next entry prefetched. Every time is relative to the instant of the previous cycle.
+  // The position lies inside the entry in force, or up to 3 ns past the end of a last entry cut
+  // shorter than one time step. The install task proves these relations in every settled state
+  // it reaches, and the running task assumes them in its first state.
+  localparam logic [2:0] ExRun = 3'd2;  // exec_mode_e, arm_state_e and plan_state_e encodings
+  localparam logic [2:0] Idle = 3'd0;
 
-  // HELPER STATE
-  // Instant described by the outputs, and per class the instant until which the gate was promised
-  // to stay open. Tracking starts once the enable has reached the outputs, because the disabled
-  // state reports every gate open.
-  time_ns_t       out_time_q[Latency];
-  time_ns_t       promise_q [Classes];
-  logic     [2:0] settle_q;
-  logic           tracking;
+  logic        settled;
+  logic        running_ok;
+  list_entry_t entry_now;
+  list_entry_t entry_next;
+  rem_t        position;
+  rem_t        cycle_a;
 
-  assign tracking = settle_q == 3'd7;
+  assign entry_now = list_rom[1][u_executor.cur_index_q[3:0]];
+  assign entry_next = list_rom[1][u_executor.cur_index_q[3:0]+1'b1];
+  assign position = u_executor.pos_q;
+  assign cycle_a = rem_t'(list_end[1][4'(list_effective[1]-1'b1)]);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      settle_q <= '0;
-    end else if (!tracking) begin
-      settle_q <= settle_q + 1'b1;
+  assign settled = stage_q == StGap && u_executor.mode_q == ExRun
+                && u_executor.arm_state_q == Idle && !u_executor.armed_q
+                && u_executor.plan_state_q == Idle && u_executor.fetch_state_q == 2'd0
+                && (u_executor.next_valid_q || u_executor.cur_cycle_end_q);
+
+  always_comb begin
+    running_ok = u_executor.list_valid_q && !u_executor.lead_in_q
+        && u_executor.list_cycle_q == interval_t'(cycle_a)
+        && u_executor.list_cycle_ext_q == (IntervalWidth + 1)'(cycle_a) + (IntervalWidth + 1)'(ext_a)
+        && u_executor.list_effective_q == ListLenWidth'(list_effective[1])
+        && u_executor.list_single_q == (list_effective[1] == 5'd1)
+        && u_executor.endless_q == (list_effective[1] == 5'd1) && u_executor.first_q == list_rom[1][0]
+        && u_executor.cur_index_q < list_index_t'(list_effective[1])
+        && u_executor.cur_gates_q == entry_now.gates && u_executor.cur_hold_q == entry_now.hold
+        && u_executor.cur_close_q == entry_now.close
+        && u_executor.cur_end_q == entry_now.end_offset && u_executor.cur_last_q == entry_now.last
+        && u_executor.cur_cycle_end_q == entry_now.last
+        && u_executor.cycle_len_q == (IntervalWidth + 1)'(cycle_a)
+        && u_executor.plan_ready_q && !u_executor.plan_cut_q
+        && !u_executor.late_swap_q && !u_executor.resync_load_q
+        && u_executor.u_resync.state_q == '0 && !u_executor.u_resync.done_q;
+    if (!u_executor.endless_q) begin
+      running_ok = running_ok && u_executor.plan_current_q
+          && position >= rem_t'(entry_now.start_offset)
+          && position < rem_t'(entry_now.end_offset) + rem_t'(4)
+          && u_executor.rem_end_q == rem_t'(entry_now.end_offset) - position
+          && u_executor.rem_cycle_q == cycle_a - position
+          && u_executor.rem_free_cycle_q == cycle_a - position;
+    end
+    if (!u_executor.endless_q && !u_executor.cur_cycle_end_q) begin
+      running_ok = running_ok && u_executor.next_q == entry_next
+          && u_executor.next_cycle_end_q == entry_next.last
+          && u_executor.rem_next_q == rem_t'(entry_next.end_offset) - position;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    out_time_q[0] <= time_q;
-    for (int i = 1; i < Latency; i++) out_time_q[i] <= out_time_q[i-1];
-    if (!rst_n || !tracking) begin
-      for (int c = 0; c < Classes; c++) promise_q[c] <= '0;
-    end else begin
-      for (int c = 0; c < Classes; c++) begin
-        if (open[c] && out_time_q[Latency-1] + frame_span(time_left[c]) > promise_q[c]) begin
-          promise_q[c] <= out_time_q[Latency-1] + frame_span(time_left[c]);
-        end
-      end
+`ifdef RUNNING
+    if (first_step) begin
+      `TUL_ASSUME(stage_q == StGap && gap_q == 2'(PublishGap) && bank_q && !swap_ok_q)
+      `TUL_ASSUME(settled && running_ok)
+      `TUL_ASSUME(u_executor.cur_index_q == '0)
+      `TUL_ASSUME(delta_q == 32'd3 || delta_q == 32'd4)
+      `TUL_ASSUME(now_q < 16'hf000)
     end
+`else
+    if (rst_n && settled) begin
+      `TUL_PROVE(running_ok)
+    end
+`endif
   end
 
   // GATE EXCLUSION
+  // Only the checked class is watched. Every class runs through the same per-class logic and the
+  // lists are free, so any gate pattern of another class can be presented to this one, and the
+  // other datapaths fall out of the cone of the property.
+  time_left_t checked_left[1];
+
+  assign checked_left[0] = time_left[CheckedClass];
+
+  tul_tb_gate_sva #(
+      .Classes (1),
+      .SpanNs  (FrameNs),
+      .Latency (Latency),
+      .TimeBits(20)
+  ) u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .time_valid_i(1'b1),
+      .time_i      (time_ns_t'(now_q)),
+      .step_i      (1'b0),
+      .enabled_i   (1'b1),
+      .exact_i     (1'b0),
+      .open_i      (open[CheckedClass]),
+      .time_left_i (checked_left)
+  );
+
+  // REACHED EVENTS
+  logic first_list;
+  logic second_list;
+  logic cut;
+  logic second_wrap_q;
+  logic [15:0] wrap_time_q;
+  logic checked_after_wrap;
+
+  assign first_list = stage_q == StGap || stage_q == StSecond;
+  assign second_list = stage_q == StDone;
+  assign cut = swap && stage_q == StSecond && u_executor.rem_free_cycle_q > u_executor.delta;
+
   always_ff @(posedge clk_i) begin
-    if (rst_n && tracking) begin
-      for (int c = 0; c < Classes; c++) begin
-        if (out_time_q[Latency-1] < promise_q[c]) begin
-          `TUL_PROVE(open[c])
-        end
-      end
+    if (!rst_n) begin
+      second_wrap_q <= 1'b0;
+    end else if (second_list && u_executor.do_cycle && !second_wrap_q) begin
+      second_wrap_q <= 1'b1;
+      wrap_time_q   <= now_q;
     end
   end
 
-  // The change must happen and the new list must move on within the depth for the proof to mean
-  // something.
+  // A promise still open at an instant after the wrap of list B
+  assign checked_after_wrap = second_wrap_q && u_check.tracking
+      && u_check.out_time_q[Latency-1] > 20'(wrap_time_q)
+      && u_check.out_time_q[Latency-1] < u_check.promise_q[0];
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
-      cover (swapped_q && promise_q[0] > out_time_q[Latency-1]);
-      cover (swapped_q && u_executor.do_next);
+`ifndef RUNNING
+      cover (stage_q == StFirst && swap);
+      cover (settled);
+`else
+      cover (first_list && u_executor.do_next);
+      cover (first_list && u_executor.do_cycle);
+      cover (cut);
+      cover (swap && stage_q == StSecond && u_executor.extended);
+      cover (second_list && u_executor.do_next);
+      cover (second_list && u_executor.do_cycle);
+      cover (checked_after_wrap);
+`endif
     end
   end
 

@@ -1,20 +1,25 @@
 [tasks]
-bmc
-cover
+install bmc
+running bmc
+install_cover install cover
+running_cover running cover
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+install: depth 22
+running: depth 12
 cover: mode cover
-cover: depth 24
+install_cover: depth 30
+running_cover: depth 36
 multiclock off
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv fv_gate_exclusion.sv
+install: read_slang -DFORMAL -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
+running: read_slang -DFORMAL -DRUNNING -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
 prep -top fv_gate_exclusion
 
 [files]
@@ -25,4 +30,5 @@ prep -top fv_gate_exclusion
 ../../rtl/tul_gate_resync.sv
 ../../rtl/tul_gate_timeleft.sv
 ../../rtl/tul_gate_executor.sv
+../../dv/tb/tul_tb_gate_sva.sv
 fv_gate_exclusion.sv
