@@ -128,20 +128,6 @@ a report that is missing or cannot be parsed.
 | --- | --- | ---: | --- |
 | setup | WC | +400 ps | 0 of 24,513 |
 | hold | BC | +14 ps | 0 of 24,513 |
-| enqueue | 6,967 | |
-| buffer manager | 29,446 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 58,102 | 8 `fakeram7_256x256` |
-| shaper | 26,662 | |
-| selection | 5,599 | |
-| preemption controller | 5,492 | |
-| register file | 19,229 | |
-| top level | 5 | |
-| total | 151,502 | 20 |
-
-| check | corner | worst slack | failing endpoints |
-| --- | --- | ---: | --- |
-| setup | WC | +163 ps | 0 of 24,481 |
-| hold | BC | +14 ps | 0 of 24,481 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
@@ -161,20 +147,6 @@ the buffer manager's counters, class queues, free list and descriptor RAM addres
 with +75 ps. The enqueue now registers the request and the abort, and the worst enqueue endpoint
 is +1,322 ps, on the path from the held-cell counts through the decision into its own state.
 
-At about 153,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
-will therefore go unit by unit, each unit as the top of its own run from the same config and SDC.
-The gate engine is over the limit on its own, so its executor (with the resync and time-left
-blocks, about 33,000 cells) will be laid out apart from the rest of the engine (about 30,000
-cells with the list RAM). These two figures come from the same flow run with every module above
-1,000 gates kept (`SYNTH_MINIMUM_KEEP_SIZE=1000` in place of the unit list).
-- Buffer manager, 1,221 endpoints, worst +163 ps. The admission decision in `tul_enqueue` runs
-  from the held-cell counts to `alloc_req_o` in about 1.85 ns, and the buffer manager uses the
-  request in the same cycle for its counters, class queues, free list and descriptor RAM address
-  (60 cells in all).
-- Register file, 53 endpoints, worst +786 ps, from `paddr_i`.
-- Preemption controller, 8 endpoints, worst +900 ps, all from `tx_ready_i`, which the
-  constraints let arrive at half the period.
-- One port path, `penable_i` to `pslverr_o`, +393 ps.
 
 ### Layout
 
