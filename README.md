@@ -66,8 +66,10 @@ make test      # unit and top-level tests on Verilator and Icarus (TEST=, SIM=, 
 make coverage  # line and branch coverage of rtl/ and the test plan's cover points (Verilator)
 make mutants   # one-line faults against their tests
 make model     # Murphi models of the fragment stream and the controller pipeline (outside CI)
-make formal    # SymbiYosys proofs (outside CI)
+make formal    # SymbiYosys proofs in parallel, with a time limit each (outside CI)
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
+make pnr       # OpenROAD flow layout unit by unit, UNIT= for one (outside CI, hours)
+make gatesim   # the synthesized netlist from X in Icarus under one top-level test (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`
@@ -95,7 +97,8 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +75 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +400 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +163 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -112,73 +115,119 @@ a report that is missing or cannot be parsed.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 6,798 | |
-| buffer manager | 29,684 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 57,715 | 8 `fakeram7_256x256` |
-| shaper | 23,257 | |
-| selection | 6,005 | |
-| preemption controller | 4,947 | |
-| register file | 18,935 | |
+| enqueue | 8,379 | |
+| buffer manager | 29,663 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 57,864 | 8 `fakeram7_256x256` |
+| shaper | 26,662 | |
+| selection | 5,675 | |
+| preemption controller | 5,492 | |
+| register file | 18,992 | |
 | top level | 5 | |
-| total | 147,346 | 20 |
+| total | 152,732 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +75 ps | 0 of 24,048 |
-| hold | BC | +14 ps | 0 of 24,048 |
+| setup | WC | +400 ps | 0 of 24,513 |
+| hold | BC | +14 ps | 0 of 24,513 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 1,220 endpoints, worst +75 ps. The admission decision in `tul_enqueue` runs
-  from the held-cell counts to `alloc_req_o` in about 1.75 ns, and the buffer manager uses the
-  request in the same cycle for its counters, class queues, free list and descriptor RAM address
-  (63 cells in all). An earlier run on the same logic of these two units gave +177 ps, so the
-  mapping alone moves this path by about 100 ps.
-- Preemption controller, 174 endpoints, worst +720 ps, all from `tx_ready_i`, which the
-  constraints let arrive at half the period.
-- Register file, 55 endpoints, worst +677 ps, from `paddr_i` into the reservation total check.
-- One port path, `penable_i` to `pslverr_o`, +384 ps.
+- Buffer manager, 29 endpoints in the two read channels (FIFO count and pointers, frame records
+  and word index), worst +603 ps on a path from `tx_ready_i`, which the constraints let arrive at
+  half the period.
+- Register file, 52 endpoints, 46 of them on `list_req_o`, worst +841 ps from `paddr_i` into the
+  reservation total check.
+- Preemption controller, 8 endpoints, worst +900 ps from `tx_ready_i`.
+- One port path, `penable_i` to `pslverr_o`, +400 ps.
 
-At about 147,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
-will therefore go unit by unit, each unit as the top of its own run from the same config and SDC.
-The gate engine is over the limit on its own, so its executor (with the resync and time-left
-blocks, about 33,000 cells) will be laid out apart from the rest of the engine (about 30,000
-cells with the list RAM). These two figures come from the same flow run with every module above
-1,000 gates kept (`SYNTH_MINIMUM_KEEP_SIZE=1000` in place of the unit list).
+The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
+the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
+with +75 ps. The enqueue now registers the request and the abort, and the worst enqueue endpoint
+is +1,322 ps, on the path from the held-cell counts through the decision into its own state.
+
+
+### Layout
+
+At about 151,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
+lays it out unit by unit in `build/pnr`, each unit as the top of its own run from the same
+`syn/config.mk` and `syn/constraints.sdc` (`TUL_UNIT` picks the top). The gate engine is over the
+limit on its own, and its six submodules are laid out apart: the executor with the resync and
+time-left blocks (about 33,000 cells), the compiler, the change logic, the list RAM arbiter with
+its eight macros, the time base and the output stage. The registers of `tul_gate_engine` itself and
+the reset synchronizer of the top level are in no layout.
+
+Every run goes through floorplan, placement, clock tree, global and detailed routing on three
+threads. `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
+recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints one line per unit.
+A unit passes with every net routed, no router DRC violation and no negative slack, and the
+script fails on anything else, including a report that is missing or cannot be parsed.
+
+The SDC applies to a unit as follows:
+
+- Every input and output gets the same budgets as the ports of the full design (30% of the
+  period, 50% for the APB inputs and `tx_ready_i`), with the minimum delays for hold.
+- `rst_ni` of a unit is the output of the reset synchronizer, so it is timed like data, and
+  recovery and removal are checked at every flop. At the top level it is a false path.
+- A path that crosses two units through logic on both sides is split by these budgets. The
+  admission path uses about 1.85 ns in `tul_enqueue` and 1.2 ns in the buffer manager, inside
+  both budgets, and it is timed whole only on the netlist of `make synth`.
+- A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
+  controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
+
+| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
+| --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
+| preemption controller | | | not run | | | | `make pnr UNIT=preempt_ctrl` |
+| selection | | | not run | | | | `make pnr UNIT=tx_select` |
+| enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
+| register file | | | not run | | | | `make pnr UNIT=regfile` |
+| shaper | | | not run | | | | `make pnr UNIT=shaper_bank` |
+| gate output stage | | | not run | | | | `make pnr UNIT=gate_output` |
+| gate time base | | | not run | | | | `make pnr UNIT=gate_timebase` |
+| gate change logic | | | not run | | | | `make pnr UNIT=gate_change` |
+| gate compiler | | | not run | | | | `make pnr UNIT=gate_compiler` |
+| gate list RAM arbiter | | | not run | | | | `make pnr UNIT=gate_ram_arb` |
+| buffer manager | | | not run | | | | `make pnr UNIT=buffer_mgr` |
+| gate executor | | | not run | | | | `make pnr UNIT=gate_executor` |
 
 ## Known issues
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_cancel_boundary`: the gate executor's assertion next_ready_in_time stops the run when a
-  pending change that would cut a 20 us cycle is cancelled 3 cycles before the boundary (Verilator;
-  the cancels 1, 2 and 8 cycles before pass, and Icarus runs only 1 and 8).
 - `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
   63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
   close.
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
+- `gate_copyback_short_early` (Verilator only): the gate executor's assertion next_ready_in_time
+  stops the run about 250 cycles after `CONFIG_CHANGE` of a list of four entries, the first four of
+  the running 1,024-entry list with its 200 us cycle, when it follows two 1,024-entry changes.
+- `gate_copyback_short_late` (Verilator only): after four 1,024-entry changes, the same change to
+  four entries refuses an admin entry write whose access phase begins in its release cycle
+  R = S + 4 x 4 + 64.
 
 Targets and checks not met or not run:
 
-- Formal proofs are outside CI, because none is both decided and short enough. Cell conservation
-  (depth 14) and class order (depth 20) on the buffer manager took 18 and 20 minutes on a loaded
-  machine. The gate exclusion proof is bounded at depth 22, which stops before the first entry
-  boundary of the new list after a change, and took about 36 minutes. The credit-bounds proof
-  (k-induction, depth 6) passes its base case but its induction step had not finished after 30
-  minutes, so the lower credit bound is not proved, and the upper bound is neither proved nor
-  checked in a unit test. The preemption proofs (`formal/preempt`) are bounded at depths 38 to 50,
-  at 10 Gb/s only, with a stand-in for selection, and reach the first cut after reset but not the
-  final fragment of a cut frame. No proof is k-induction.
+- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not
+  decided within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1,
+  with strengthening invariants on the credit machine) passes its base case, but its induction
+  step did not finish in 10 minutes with bitwuzla. A single step of the 40-bit credit arithmetic
+  already takes 24 s to 150 s depending on the solver, so the lower bound is not proved. The
+  upper bound (hiCredit) is checked in the shaper unit testbench and not proved. The gate
+  exclusion proof is bounded at depth 22, stops before the first entry boundary of the new list
+  after a change, and took about 36 minutes.
+- The other proofs are bounded and pass: cell conservation (depth 14, 4 min 20 s) and class order
+  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
+  depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
+  selection, and reach the first cut after reset but not the final fragment of a cut frame. No
+  proof is k-induction.
 - `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
   yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
-  with an ideal clock, no wires and no reset recovery checks. The admission path from the buffer
-  manager's held-cell counts through `tul_enqueue` and back has 75 ps of slack there and will
-  likely fail once wires are added. The design has about 147,000 cells against 20,000 to 45,000 in
-  the plan, most of them in the gate engine (58,000), buffer manager (30,000) and shaper (23,000).
+  with an ideal clock, no wires and no reset recovery checks. The design has about 153,000 cells
+  against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer manager
+  (30,000) and shaper (27,000).
 - The cover points are counted on Verilator only, because Icarus has no covergroups. A run that
   an assertion stops (`gate_cancel_boundary`) leaves no coverage data, so `make coverage` runs it
   again and counts nothing from it.
@@ -189,8 +238,9 @@ Targets and checks not met or not run:
   below that. With 8 jobs the recorded run times give about 24 minutes longest first against 34
   in list order, a figure computed from those times and not measured. `make coverage` used to
   build the Verilator testbench again and repeat every Verilator run (an 11-minute build and 14
-  minutes of runs with 2 jobs, timed apart). After `make test` on the same sources it now builds and runs nothing
-  (10 seconds with `make coverage JOBS=2`). A whole `.ci/run` has not been timed since.
+  minutes of runs with 2 jobs, timed apart). After `make test` on the same sources it now builds
+  and runs nothing (10 seconds with `make coverage JOBS=2`). A whole `.ci/run` has not been timed
+  since.
 
 Deviations and weaknesses:
 
@@ -198,12 +248,16 @@ Deviations and weaknesses:
   one nanosecond longer than the specification's value when the instant has a fraction. In
   `gate_fit_fraction` a 63-byte fabric frame (60.0 ns at 10 Gb/s) starts in a 60 ns window whose
   first selection instant lies 0.6 ns after the opening, and its FCS ends 0.6 ns after the close.
-- A time step in the last 4 cycles before a planned start is seen too late to cancel the start,
-  so that frame can leave into a gate that is closed at the stepped time. Steps earlier in the
-  lead cancel the start (`make test TEST=gate_time_step`).
-- A write to the admin list window is checked against the list lock in its setup phase, so a list
-  write whose access phase falls in the release cycle R is refused. Register writes are checked in
-  the access phase (`make test TEST=gate_copyback`).
+  No rule on a whole-nanosecond time left is exact at 10 Gb/s, because frame times there fall on a
+  0.8 ns grid. With 63.5 ns to the close a 63.2 ns frame fits and a 64.0 ns frame does not, and no
+  whole number of nanoseconds separates the two.
+  Taking 1 ns off when the instant has a fraction keeps that frame back, but the frames that fit
+  exactly in `gate_fit_64` (at 10, 5 and 2.5 Gb/s) and `gate_cancel_boundary` then wait as well,
+  and the top-level eligibility monitor reports the port idle. The fit rule in selection and the
+  fragment size before a close need the fraction of the instant next to the time left.
+- A time step that arrives in the cycle of a planned start is not seen for that frame, which can
+  then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
+  planned start cancels it (`make test TEST=gate_step_lead`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
@@ -237,11 +291,10 @@ Deviations and weaknesses:
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
   before the boundary) and the gate engine unit testbench (`+short`, design notes).
-- The duplicated stretches between the proof harnesses of cell conservation and class order have
-  not been folded into shared files. The preemption and transmit path unit testbenches share their
-  DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
-  `dv/unit/tx_rules.svh`), and `duplicates` still pairs their `defaults` tasks (9 lines of the
-  same shape with other values) and their file lists.
+- The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
+  class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and
+  `duplicates` still pairs their `defaults` tasks (9 lines of the same shape with other values)
+  and their file lists.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
