@@ -229,7 +229,7 @@ Targets and checks not met or not run:
   against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer manager
   (30,000) and shaper (27,000).
 - The cover points are counted on Verilator only, because Icarus has no covergroups. A run that
-  an assertion stops (`gate_cancel_boundary`) leaves no coverage data, so `make coverage` runs it
+  an assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it
   again and counts nothing from it.
 - `make test` is far over the ten-minute aim for lint, elab and test. Its runs add up to 143
   minutes on this machine (8 cores at a load average of 27 to 55 from other work), and
