@@ -96,7 +96,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +400 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +469 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -113,20 +113,20 @@ a report that is missing or cannot be parsed.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 8,379 | |
-| buffer manager | 29,663 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 57,864 | 8 `fakeram7_256x256` |
-| shaper | 26,662 | |
-| selection | 5,675 | |
-| preemption controller | 5,492 | |
-| register file | 18,992 | |
+| enqueue | 7,961 | |
+| buffer manager | 29,216 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 60,014 | 8 `fakeram7_256x256` |
+| shaper | 25,786 | |
+| selection | 5,470 | |
+| preemption controller | 5,381 | |
+| register file | 19,135 | |
 | top level | 5 | |
-| total | 152,732 | 20 |
+| total | 152,968 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +400 ps | 0 of 24,513 |
-| hold | BC | +14 ps | 0 of 24,513 |
+| setup | WC | +469 ps | 0 of 24,467 |
+| hold | BC | +14 ps | 0 of 24,467 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
@@ -134,17 +134,17 @@ a share of every margin, and we therefore also count the setup endpoints with le
 slack, which hold more than about two adder delays of logic:
 
 - Buffer manager, 29 endpoints in the two read channels (FIFO count and pointers, frame records
-  and word index), worst +603 ps on a path from `tx_ready_i`, which the constraints let arrive at
+  and word index), worst +574 ps on a path from `tx_ready_i`, which the constraints let arrive at
   half the period.
-- Register file, 52 endpoints, 46 of them on `list_req_o`, worst +841 ps from `paddr_i` into the
-  reservation total check.
-- Preemption controller, 8 endpoints, worst +900 ps from `tx_ready_i`.
-- One port path, `penable_i` to `pslverr_o`, +400 ps.
+- Register file, 54 endpoints, 46 of them on `list_req_o`, worst +821 ps from `paddr_i`.
+- Preemption controller, 16 endpoints, worst +862 ps from `tx_ready_i`.
+- Shaper, 35 endpoints, 33 of them credit registers, worst +988 ps from `mac_link_rate_i`.
+- Two port paths, worst `penable_i` to `pslverr_o` with +469 ps.
 
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
-with +75 ps. The enqueue now registers the request and the abort, and the worst enqueue endpoint
-is +1,322 ps, on the path from the held-cell counts through the decision into its own state.
+with +75 ps. The enqueue now registers the request and the abort, no enqueue endpoint has less
+than 1 ns of slack, and the worst one (+1,381 ps) is a fabric input path.
 
 At about 153,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
 will therefore go unit by unit, each unit as the top of its own run from the same config and SDC.
@@ -181,8 +181,8 @@ Targets and checks not met or not run:
 - `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
   yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
   with an ideal clock, no wires and no reset recovery checks. The design has about 153,000 cells
-  against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer manager
-  (30,000) and shaper (27,000).
+  against 20,000 to 45,000 in the plan, most of them in the gate engine (60,000), buffer manager
+  (29,000) and shaper (26,000).
 - The test plan's cover points are prose. No cover property counts them, so `make coverage`
   measures lines and branches only.
 - `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
