@@ -162,21 +162,22 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
 Targets and checks not met or not run:
 
-- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not
-  decided within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1,
-  with strengthening invariants on the credit machine) passes its base case, but its induction
-  step did not finish in 10 minutes alone or in 900 s within the whole run. A single step of the 40-bit credit arithmetic
-  already takes 24 s to 150 s depending on the solver, so the lower bound is not proved. The
-  upper bound (hiCredit) is checked in the shaper unit testbench and not proved. The gate
-  exclusion proof is bounded at depth 22, stops before the first entry boundary of the new list
-  after a change, and took about 36 minutes.
+- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not decided
+  within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1, with
+  strengthening invariants on the credit machine) passes its base case, but its induction step did
+  not finish in 10 minutes alone or in 900 s within the whole run. A single step of the 40-bit
+  credit arithmetic already takes 24 s to 150 s depending on the solver, so the lower bound is not
+  proved and is checked in simulation only (`make unit UNIT=shaper`). The upper bound (hiCredit) is
+  checked in the shaper unit testbench and not proved. The gate exclusion proof is bounded at depth
+  22, stops before the first entry boundary of the new list after a change, and reached the 900 s
+  limit in the whole run below.
 - The other proofs are bounded and pass: cell conservation (depth 14, 4 min 20 s) and class order
-  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
-  depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
-  selection, and reach the first cut after reset but not the final fragment of a cut frame. No
-  proof is k-induction. These times are of one job at a time (`make formal PROOF=name`). A whole
-  run with `make formal FORMAL_JOBS=3` at a load average near 50 took 32 minutes, with
-  cell conservation at 575 s and class order at 760 s, and ended with the two failures above.
+  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`, depths
+  38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for selection, and
+  reach the first cut after reset but not the final fragment of a cut frame. No proof is
+  k-induction. These times are of one job at a time (`make formal PROOF=name`). A whole run with
+  `make formal FORMAL_JOBS=3` at a load average near 50 took 32 minutes, with cell conservation at
+  575 s and class order at 760 s, and ended with the two failures above.
 - `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
   yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
   with an ideal clock, no wires and no reset recovery checks. The admission path from the buffer
