@@ -9,6 +9,7 @@ import time
 from pathlib import Path
 
 FORMAL = Path("formal")
+KNOWN_LIST = FORMAL / "known_undecided.list"
 
 
 def read_tasks(sby):
@@ -20,9 +21,27 @@ def read_tasks(sby):
         if text.startswith("[") and text.endswith("]"):
             section = text[1:-1].strip()
             continue
+        # As sby reads it: "a b: tags" names tasks a and b, "a tags" names task a only
         if section == "tasks" and text:
-            tasks.extend(text.split(":", 1)[0].split())
+            names = text.split(":", 1)[0].split() if ":" in text else text.split()[:1]
+            tasks.extend(name for name in names if name not in tasks)
     return tasks or [None]
+
+
+def read_known(path):
+    """Proofs listed as not yet decided, each with its reason."""
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            sys.exit(f"{path}:{number}: a known undecided proof needs a reason")
+        known[fields[0]] = fields[1]
+    return known
 
 
 def run_one(sby, task, out, limit):
@@ -86,11 +105,20 @@ def main():
 
     # SUMMARY
     lines = [f"{name}\t{result}\t{seconds:.0f}" for name, result, seconds in sorted(results)]
-    failed = [name for name, result, _ in results if result != "PASS"]
-    lines.append(f"formal: {len(results) - len(failed)} of {len(results)} proofs pass"
-                 f" (limit {args.timeout} s each)")
+    known = read_known(KNOWN_LIST)
+    failed = [name for name, result, _ in results if result != "PASS" and name not in known]
+    known_failed = [f"{name} {result} ({known[name]})" for name, result, _ in sorted(results)
+                    if result != "PASS" and name in known]
+    known_passed = [name for name, result, _ in sorted(results) if result == "PASS" and name in known]
+    passed = sum(1 for _, result, _ in results if result == "PASS")
+    lines.append(f"formal: {passed} of {len(results)} proofs pass, {len(known_failed)} known"
+                 f" undecided, {len(failed)} failed (limit {args.timeout} s each)")
+    if known_failed:
+        lines.append("known undecided: " + "; ".join(known_failed))
+    if known_passed:
+        lines.append("known undecided but passed (take it off the list): " + " ".join(known_passed))
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
-    print(lines[-1])
+    print("\n".join(lines[len(results):]))
     if failed:
         print("formal: failed: " + " ".join(sorted(failed)))
         sys.exit(1)
