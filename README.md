@@ -241,7 +241,9 @@ Deviations and weaknesses:
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
-  before the boundary) and the gate engine unit testbench (`+short`, design notes).
+  before the boundary), `gate_copyback` (the admin entry writes around the release cycle, without
+  the register writes) and the gate engine unit testbench (`+short`, design notes). The two
+  `gate_copyback_short_` tests run on Verilator only.
 - The duplicated stretches between the proof harnesses of cell conservation and class order have
   not been folded into shared files. The preemption and transmit path unit testbenches share their
   DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
