@@ -159,12 +159,10 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   close.
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
-- `gate_copyback_short_early` (Verilator only): the gate executor's assertion next_ready_in_time
-  stops the run about 250 cycles after `CONFIG_CHANGE` of a list of four entries, the first four of
-  the running 1,024-entry list with its 200 us cycle, when it follows two 1,024-entry changes.
-- `gate_copyback_short_late` (Verilator only): after four 1,024-entry changes, the same change to
-  four entries refuses an admin entry write whose access phase begins in its release cycle
-  R = S + 4 x 4 + 64.
+- `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
+  1,024-entry changes, a change to a list of four entries (the first four of the running list, with
+  its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
+  R = S + 4 x 4 + 64, so the list is still locked in R.
 
 Targets and checks not met or not run:
 
