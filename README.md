@@ -200,12 +200,10 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   close.
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
-- `gate_copyback_short_early` (Verilator only): the gate executor's assertion next_ready_in_time
-  stops the run about 250 cycles after `CONFIG_CHANGE` of a list of four entries, the first four of
-  the running 1,024-entry list with its 200 us cycle, when it follows two 1,024-entry changes.
-- `gate_copyback_short_late` (Verilator only): after four 1,024-entry changes, the same change to
-  four entries refuses an admin entry write whose access phase begins in its release cycle
-  R = S + 4 x 4 + 64.
+- `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
+  1,024-entry changes, a change to a list of four entries (the first four of the running list, with
+  its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
+  R = S + 4 x 4 + 64, so the list is still locked in R.
 
 Targets and checks not met or not run:
 
@@ -289,6 +287,14 @@ Deviations and weaknesses:
   class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and
   `duplicates` still pairs their `defaults` tasks (9 lines of the same shape with other values)
   and their file lists.
+  before the boundary), `gate_copyback` (the admin entry writes around the release cycle, without
+  the register writes) and the gate engine unit testbench (`+short`, design notes). The two
+  `gate_copyback_short_` tests run on Verilator only.
+- The duplicated stretches between the proof harnesses of cell conservation and class order have
+  not been folded into shared files. The preemption and transmit path unit testbenches share their
+  DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
+  `dv/unit/tx_rules.svh`), and `duplicates` still pairs their `defaults` tasks (9 lines of the
+  same shape with other values) and their file lists.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
