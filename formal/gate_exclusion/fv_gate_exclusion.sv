@@ -357,30 +357,12 @@ module fv_gate_exclusion
   );
 
   // REACHED EVENTS
+  // The cut is a swap before the cycle of list A reaches its own end.
   logic first_list;
-  logic second_list;
   logic cut;
-  logic second_wrap_q;
-  logic [15:0] wrap_time_q;
-  logic checked_after_wrap;
 
   assign first_list = stage_q == StGap || stage_q == StSecond;
-  assign second_list = stage_q == StDone;
   assign cut = swap && stage_q == StSecond && u_executor.rem_free_cycle_q > u_executor.delta;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      second_wrap_q <= 1'b0;
-    end else if (second_list && u_executor.do_cycle && !second_wrap_q) begin
-      second_wrap_q <= 1'b1;
-      wrap_time_q   <= now_q;
-    end
-  end
-
-  // A promise still open at an instant after the wrap of list B
-  assign checked_after_wrap = second_wrap_q && u_check.tracking
-      && u_check.out_time_q[Latency-1] > 20'(wrap_time_q)
-      && u_check.out_time_q[Latency-1] < u_check.promise_q[0];
 
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
@@ -390,11 +372,8 @@ module fv_gate_exclusion
 `else
       cover (first_list && u_executor.do_next);
       cover (first_list && u_executor.do_cycle);
+      cover (stage_q == StSecond && u_executor.armed_q);
       cover (cut);
-      cover (swap && stage_q == StSecond && u_executor.extended);
-      cover (second_list && u_executor.do_next);
-      cover (second_list && u_executor.do_cycle);
-      cover (checked_after_wrap);
 `endif
     end
   end

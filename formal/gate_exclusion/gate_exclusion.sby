@@ -1,25 +1,31 @@
 [tasks]
-install bmc
-running bmc
-install_cover install cover
-running_cover running cover
+install
+running
+install_cover
+running_cover
 
 [options]
-bmc: mode bmc
+install: mode bmc
+running: mode bmc
 install: depth 22
 running: depth 12
-cover: mode cover
-install_cover: depth 30
-running_cover: depth 36
+install_cover: mode cover
+running_cover: mode cover
+install_cover: depth 22
+running_cover: depth 16
 multiclock off
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+install: abc bmc3
+running: abc bmc3
+install_cover: smtbmc yices
+running_cover: smtbmc yices
 
 [script]
 install: read_slang -DFORMAL -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
+install_cover: read_slang -DFORMAL -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
 running: read_slang -DFORMAL -DRUNNING -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
+running_cover: read_slang -DFORMAL -DRUNNING -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
 prep -top fv_gate_exclusion
 
 [files]

@@ -174,8 +174,11 @@ Targets and checks not met or not run:
   step did not finish in 10 minutes with bitwuzla. A single step of the 40-bit credit arithmetic
   already takes 24 s to 150 s depending on the solver, so the lower bound is not proved. The
   upper bound (hiCredit) is checked in the shaper unit testbench and not proved. The gate
-  exclusion proof is bounded at depth 22, stops before the first entry boundary of the new list
-  after a change, and took about 36 minutes.
+  exclusion proof (`formal/gate_exclusion`) is bounded and checks class 0 only, by symmetry. From
+  reset it reaches the change from no list and the first entry of the new list (depth 22, 2 min
+  9 s). From a running list it reaches entry boundaries, a wrap and the arming of a change, but not
+  the swap that cuts the cycle or any entry of the list after it (depth 12, 2 min 50 s). k-induction
+  was not tried to the end.
 - The other proofs are bounded and pass: cell conservation (depth 14, 4 min 20 s) and class order
   (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
   depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for

@@ -31,8 +31,8 @@ property. Simulation checks all eight classes.
 
 | task | start | events |
 | --- | --- | --- |
-| `install` | reset, no list, a change to list A pending | arming, the swap to list A, the first entries of list A |
-| `running` | a settled state in entry 0 of list A (below), a change to list B published at a free cycle | boundaries and wraps of list A, arming, the swap to list B with the cycle of A cut, boundaries and a wrap of list B |
+| `install` | reset, no list, a change to list A pending | arming, the swap to list A, the first settled state of list A |
+| `running` | a settled state in entry 0 of list A (below), a change to list B published at a free cycle | boundaries and a wrap of list A, arming, the swap to list B inside a cycle of list A |
 
 A settled state of list A is one in which the executor runs list A with no change armed, and the
 planner, the arming, the fetch and the resync are idle with the next entry prefetched. In it the
@@ -44,7 +44,8 @@ executor state follows from the entry in force and the position in the cycle:
 - the remaining times to the entry end and the cycle end are the entry end and the cycle time
   minus the position, and the cycle has its own length,
 - the prefetched entry is the next one, with its end relative to the same position,
-- the plan of the next cycle is ready and has no cut.
+- the plan of the next cycle is ready, has no cut and, for a list of more than one entry, was made
+  with no change armed.
 
 The `install` task asserts these relations in every settled state it reaches, and the `running`
 task assumes them in its first state. The time-left pipeline and every register that the executor
@@ -72,17 +73,46 @@ every later list read a 16-way choice and the solver no longer finishes a step i
 
 ## Results
 
-Both tasks use `abc bmc3`, and the cover tasks `smtbmc yices`.
+The proofs use `abc bmc3` and the cover tasks `smtbmc yices`. Each was run with `make formal
+PROOF=...` on a shared machine with about 40 processes competing for 8 cores. Time is wall-clock
+time of the whole task, model build included.
 
 | task | depth | result | time |
 | --- | ---: | --- | ---: |
+| `install` | 22 | pass | 2 min 9 s |
+| `running` | 12 | pass | 2 min 50 s |
+| `install_cover` | 22 | pass | 28 s |
+| `running_cover` | 16 | pass | 37 s |
+
+The covers show where each event first occurs:
+
+| task | event | step |
+| --- | --- | ---: |
+| `install_cover` | swap from no list to list A | 15 |
+| `install_cover` | first settled state of list A | 17 |
+| `running_cover` | entry boundary of list A | 2 |
+| `running_cover` | wrap of list A | 2 |
+| `running_cover` | second change armed | 9 |
+| `running_cover` | swap to list B that cuts a cycle of list A | 14 |
+
+The `install` proof covers the change from no list and the first entry of list A, and the
+`running` proof covers boundaries and wraps of a running list and the arming of a change. The
+`running` proof stops before the swap to list B, which needs 14 steps. A run of `running` at depth 16 did not
+finish within ... minutes, the last steps taking over a minute each. No entry boundary of list B is
+reached.
 
 ## Faults
 
-Each proof and the unit testbench were run against a copy of the RTL with one line changed:
+Each fault was applied to a copy of the RTL in `build/`:
 
 | fault | proof | simulation |
 | --- | --- | --- |
+| `tul_gate_executor`: `cross_end` true 4 ns early, so an entry ends before its time | `running` fails at step 7 | unit testbench stopped by `GateExclusion` |
+| `tul_gate_executor`: time left beyond a change counted for a class closed in entry 0 of the new list | `install` fails at step 18 (`TimeLeftSteady`) | unit testbench stopped by its own time left check first |
+| `tul_gate_timeleft`: time left 8 ns too long | `running` fails at step 7 | `gate_ext_change` stopped by `GateExclusion`, unit testbench stopped by its own time left check first |
+
+The simulation runs of the fault table used the executor from before the cancel fix, and the proof
+runs the present one.
 
 ## Not covered
 
