@@ -172,7 +172,7 @@ The SDC applies to a unit as follows:
 
 | unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
 | --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
-| preemption controller | | | not run | | | | `make pnr UNIT=preempt_ctrl` |
+| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | `make pnr UNIT=preempt_ctrl` |
 | selection | | | not run | | | | `make pnr UNIT=tx_select` |
 | enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
 | register file | | | not run | | | | `make pnr UNIT=regfile` |
@@ -210,12 +210,13 @@ Targets and checks not met or not run:
   depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
   selection, and reach the first cut after reset but not the final fragment of a cut frame. No
   proof is k-induction.
-- `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
-  yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
-  with an ideal clock, no wires and no reset recovery checks. The admission path from the buffer
-  manager's held-cell counts through `tul_enqueue` and back has 75 ps of slack there and will
-  likely fail once wires are added. The design has about 147,000 cells against 20,000 to 45,000 in
-  the plan, most of them in the gate engine (58,000), buffer manager (30,000) and shaper (23,000).
+- `make pnr` has been run to the end for the preemption controller only, which passes. Layout of
+  one unit took 85 minutes on a shared machine, so the other eleven units and gate engine parts
+  were not run, and the admission path, the largest units and the macro placement of the buffer
+  manager and the gate list RAM have not been through layout. The cells counted per unit in the
+  layout table include the buffers and hold cells that the flow adds. The design has about 151,000
+  cells against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer
+  manager (29,000) and shaper (27,000).
 - The test plan's cover points are prose. No cover property counts them, so `make coverage`
   measures lines and branches only.
 - `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
