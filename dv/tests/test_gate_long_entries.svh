@@ -3,8 +3,8 @@
 longint gate_long_open  [3];
 longint gate_long_close [3];
 
-task automatic gate_feed(input int class_index, input int words);
-  while (fabric_pending() < words) void'(fabric_frame(class_index, 60 + $urandom_range(1440), $urandom));
+task automatic gate_feed(input int class_index, input int words, input int longest);
+  while (fabric_pending() < words) void'(fabric_frame(class_index, 60 + $urandom_range(longest - 60), $urandom));
 endtask
 
 // Frames of `class_index` sent with a port instant in [open, close), and the tail left unused
@@ -60,6 +60,7 @@ task automatic test_gate_long_entries();
   longint window_start;
   longint next_start;
   longint offset;
+  int longest;
 
   if (!$value$plusargs("scale=%d", scale)) scale = 1;
   cycle_ns = 0;
@@ -67,6 +68,13 @@ task automatic test_gate_long_entries();
     lengths_ns[i] = lengths_ns[i] / scale;
     cycle_ns += lengths_ns[i];
   end
+
+  // Every frame must fit the shortest window at 1 Gb/s from a selection instant up to two cycles
+  // after its opening, or a long head frame skips that window and the check that a frame leaves
+  // in it fails. Scaled windows of 10 us hold 1,237 bytes.
+  longest = 1500;
+  if (gate_need_ps(longest, 0) > lengths_ns[0] * 1000 - 2 * ClockPs)
+    longest = int'((lengths_ns[0] * 1000 - 2 * ClockPs) / gate_byte_ps(0)) - 12;
   tb_set_budget(200000 + 3 * cycle_ns * 1000 / ClockPs);
   mac_ready_always();
   gate_start_clock();
@@ -91,7 +99,7 @@ task automatic test_gate_long_entries();
     window_start = change_ns * 1000 + longint'(w / 3) * cycle_ns * 1000;
     next_start = change_ns * 1000 + longint'((w + 1) / 3) * cycle_ns * 1000 + gate_long_open[(w + 1) % 3];
     while (gate_now_ps() < next_start + 20000000) begin
-      if (w < 5 || gate_now_ps() < window_start + gate_long_close[w % 3]) gate_feed(4, 1200);
+      if (w < 5 || gate_now_ps() < window_start + gate_long_close[w % 3]) gate_feed(4, 1200, longest);
       if (w == 2 && gate_now_ps() >= window_start + gate_long_close[2] + lengths_ns[5] * 500 &&
           mac_rate_now != 2'(rates[1]))
         mac_set_rate(rates[1]);

@@ -151,8 +151,6 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 - `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
   63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
   close.
-- `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
-  at 1 Gb/s.
 
 Targets and checks not met or not run:
 
@@ -220,8 +218,9 @@ Deviations and weaknesses:
   `random_traffic` (300 frames a phase), `preempt_random` (60 frames a rate), `cbs_bandwidth` and
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
-  `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
-  before the boundary) and the gate engine unit testbench (`+short`, design notes).
+  `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
+  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary) and the gate engine unit
+  testbench (`+short`, design notes).
 - The duplicated stretches between the proof harnesses of cell conservation and class order, and
   between the preemption and transmit path unit testbenches, have not been folded into shared
   files.
