@@ -139,12 +139,13 @@ wire always make 512. The buffer manager asserts this every cycle. It also asser
 pool (the cells the fill counter has not handed out, the prefetch, the linked list and the return
 queue) holds exactly the free count plus one cell for each allocation request still waiting.
 
-We prove two properties of the buffer manager at 4 classes with ``make formal``. The harness drives
-legal enqueue and transmit traffic from free inputs: one frame in reception at a time with 1 to 3
-cells, and any mix of commits, aborts, reservations, starts, cancels, word reads, discards and head
-drops. The data macros return free values, because no property depends on the data. Both proofs
-are bounded, and a 1-cell frame takes about 12 cycles from its first cell request to the return of
-its chain, so each depth covers several overlapping frame lifetimes.
+We prove two properties of the buffer manager at 4 classes with ``make formal``. Both harnesses
+use the same bench (``formal/cell_conservation/fv_buf_env.sv``), which holds the reset, the buffer
+manager and legal enqueue and transmit traffic from free inputs: one frame in reception at a time
+with 1 to 3 cells, and any mix of commits, aborts, reservations, starts, cancels, word reads,
+discards and head drops. The data macros return free values, because no property depends on the
+data. Both proofs are bounded, and a 1-cell frame takes about 12 cycles from its first cell request
+to the return of its chain, so each depth covers several overlapping frame lifetimes.
 
 .. list-table::
    :header-rows: 1
@@ -158,17 +159,24 @@ its chain, so each depth covers several overlapping frame lifetimes.
      - the counters sum to 512, the free pool holds the free count plus the waiting requests, and
        each class's held count equals a count kept from the port traffic alone
      - 14 cycles
-     - 15 to 18 minutes
+     - 4 min 20 s
    * - class order
      - of two consecutive frames of one class, picked at their commit, the second never leaves
        its queue (start or head drop) before the first
      - 20 cycles
-     - 11 to 20 minutes
+     - 9 min 6 s
 
-Run times are wall-clock times of the bounded task on a shared 8-core machine, and each proof also
-has a cover task that reaches an abort, a head drop, a done, a discard and a cancel within its
-depth. The same checks run as concurrent assertions in the unit testbench: ``Conservation`` and
-``FreePool`` in the buffer manager, and the order watch of the proof armed at random commits.
+Run times are wall-clock times of the bounded task alone (``make formal PROOF=name_bmc``) on a
+shared 8-core machine, and each proof also has a cover task that reaches an abort, a head drop, a
+done, a discard and a cancel within its depth. The same checks run as concurrent assertions in the
+unit testbench (``make unit UNIT=buffer_mgr`` on Verilator): ``Conservation`` and ``FreePool`` in
+the buffer manager, and the order watch of the proof armed at random commits. The per-class held
+count is compared with the testbench model in a procedural check, not in a concurrent assertion.
+
+Neither proof is k-induction. A 2-step induction of the two counter properties alone failed within
+seconds, with a counterexample that starts from an arbitrary state of the records, channels and
+free list, and we have not written the invariants that would exclude such states. Cutting the state is not possible from the harness either,
+because the cell count is a package constant of 512 and not a parameter of the buffer manager.
 
 Selection and the lead
 ----------------------
@@ -351,9 +359,11 @@ so a boundary is crossed when a remaining time drops to the delta or below. A pl
 length of the current cycle (cut or extended by an armed change) and the plan of the next cycle.
 When a cycle starts from a plan that saw the current arming state, we only plan the cycle after it,
 which takes three cycles. After an arm or a disarm the whole plan is made again in six cycles. A
-disarm by a cancel drops an extension of the running cycle and the cut of the next cycle at once,
-because the boundary can fall inside the replanning. The prefetched next entry is kept when a plan
-does not move the end of the cycle.
+disarm by a cancel drops a cut or an extension of the running cycle and the cut of the next cycle at
+once, because a boundary can fall inside the replanning and the time left must follow the cancel.
+The prefetched next entry is kept through every replan. Whether it ends the cycle is worked out
+again in every cycle against the length the cycle will have next, so a cancel that lands at the end
+of a short entry still finds the successor ready.
 
 The change flow moves to the swap state, which refuses every cancel, once the executor reports the
 change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
@@ -364,14 +374,21 @@ Time steps
 ~~~~~~~~~~
 
 A step is detected twice. The full detector compares the converted 64-bit times and starts the
-resync of the executor 11 cycles after the 1588 inputs. An early detector applies the same rule to
-the raw fields (the nanosecond difference, or the difference plus one second when the seconds field
-advances by one) and drives ``step_o`` 4 cycles after the inputs. The gate state of a sample was
-computed from 1588 inputs 15 cycles older, so every sample up to 15 cycles after the step, and every
-reservation up to 17 cycles after it, still counted on the old time. ``step_o`` therefore stays high
-for 13 cycles, and the preemption controller cancels a planned start while it is high or when it
-rose during the reservation. A step in the last 4 cycles before a planned start is still not seen
-in time, and that frame starts.
+resync of the executor 11 cycles after the 1588 inputs. The early detector works on the input ports
+themselves and registers the step at the end of the cycle it arrives in. It keeps bounds from the
+previous cycle's inputs in registers (the nanoseconds and fraction plus the limit, and the same
+value less one second, with its limit, for a seconds field that advances by one), so the input path
+is one compare of about 48 bits against a register, behind the 30% input delay. In ``make synth``
+this path from ``ptp_frac_i`` to the step register is the worst one of the gate engine, with
++974 ps of setup slack at the slow corner (synthesized netlist, no wires).
+
+The early step goes straight to ``step_o`` in the next cycle, and ``tul_gate_output`` holds
+``step_o`` for 15 more cycles. The gate state of a sample was computed from 1588 inputs 15 cycles
+older, so every sample up to 14 cycles after the step, and every reservation up to 16 cycles after
+it, still counted on the old time. The preemption controller cancels a planned start while
+``step_o`` is high or when it rose during the reservation, so every planned start from 1 to 26
+cycles after the step is cancelled. A start in the cycle the step arrives in cannot be cancelled,
+because its first word is already at the port in that cycle.
 
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
@@ -385,8 +402,8 @@ The unit testbench (``make unit UNIT=gate_engine``) compiles every list it write
 and checks the gate state, time left, longest window and hold of every class in every cycle, and the
 delayed gate state one lead later. Icarus runs a shorter sequence (``+short``) that leaves out the
 long entries, the list of 1,024 entries, the compile boundary, two of the three cut entries, the
-cancel and replace sequence and six of the eight cancel distances, because it simulates about 1,500
-cycles a second.
+cancel and replace sequence, six of the eight cancel distances before a cut cycle and 31 of the 33
+cancels around a short entry 0, because it simulates about 1,500 cycles a second.
 
 .. list-table::
    :header-rows: 1
@@ -410,6 +427,10 @@ cycles a second.
      - a change that extends a cycle, changes that truncate a cycle at the end of entry 0 and
        inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a
        cancel early in an extended cycle (taken) and 1 to 8 cycles before its own end (refused)
+   * - cancels from 8 cycles before to 24 cycles after the start of a cycle that the change cuts
+       inside entry 1, after an entry 0 of 62 ns
+     - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut
+       dropped at once
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation
@@ -452,6 +473,73 @@ Invariants
      - controller assertion, preemption unit testbench
 
 The credit bounds belong to the shaper and are listed in the test plan.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``formal/*/*.sby`` file as its own SymbiYosys job,
+``FORMAL_JOBS`` at a time (the number of cores by default). A job that has not finished after
+``FORMAL_TIMEOUT`` seconds (900 by default) is stopped and counts as failed, and so does any
+result other than a pass. The summary goes to ``build/formal/summary.txt``. Every proof runs at 4
+classes, and its properties are written again as concurrent assertions for Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 14 20 26
+
+   * - proof
+     - method
+     - run time
+     - concurrent assertions
+     - Verilator run
+   * - cell conservation
+     - BMC, depth 14, pass
+     - 4 min 20 s
+     - ``Conservation``, ``FreePool``
+     - ``make unit UNIT=buffer_mgr``
+   * - class order
+     - BMC, depth 20, pass
+     - 9 min 6 s
+     - ``ClassOrder`` (order watch)
+     - ``make unit UNIT=buffer_mgr``
+   * - credit bounds (loCredit)
+     - k-induction, depth 1, not decided
+     - over 10 min
+     - ``CreditAboveLo``, ``RemainingDebit``, ``DebitTailLegal``
+     - ``make unit UNIT=shaper``
+   * - preemption (three proofs)
+     - BMC, depths 38 to 50, pass
+     - 2 to 3 min each
+     - ``tul_tb_preempt_sva``
+     - ``make unit UNIT=preempt``
+
+Run times are those of one job on a shared 8-core machine. The buffer manager proofs are described
+with the buffer manager above, the preemption proofs in ``formal/preempt/README.md`` and the gate
+exclusion proof with the gate engine.
+
+The credit-bounds induction carries these strengthening invariants for every class, each of them
+an assertion of the same proof:
+
+- the debit still owed matches the remaining cycle count, tail and 1 Gb/s phase (in
+  ``tul_shaper_credit``),
+- every held increment is at most the 10 Gb/s one, and the registered lead gain at most 13 times
+  it,
+- the credit is 0 outside the CBS modes,
+- for every cycle of the selection lead since an eligible result with no start of the class, and
+  for the eligible result itself, the credit less the debit still owed is at least minus the lead
+  gain,
+- the fragments still to come of a preempted frame carry at least 60 bytes each, and the debit
+  owed plus their charge is at most the charge of the largest frame cut into the most fragments.
+
+With them, the property to prove is that the credit less the debit owed less the charge to come
+is at least loCredit in every cycle. The solvers do not decide its induction step, because it is 40-bit arithmetic through the saturating
+credit update for four classes. The same step written alone as a one-cycle lemma takes 24 s with
+yices and 150 s with bitwuzla, and 3 s at 20 bits. The lower bound is therefore checked by
+simulation only (``CreditAboveLo`` in the shaper unit testbench and the top-level credit monitor).
+The upper bound is not proved either. The shaper unit testbench checks hiCredit of the highest CBS
+class in every cycle of its bound phases, including one in which a lower frame of the largest size
+is put on the wire each time the class becomes eligible (peak 4,048 bits against a hiCredit of
+4,240 bits, ``make unit UNIT=shaper``).
 
 Protocol models
 ---------------
