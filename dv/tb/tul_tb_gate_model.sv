@@ -15,6 +15,7 @@ package tul_tb_gate_model_pkg;
   localparam int     SegmentDepth    = 4096;
   localparam int     DeferDepth      = 4096;
   localparam int     WalkLimit       = 8192;
+  localparam longint StepCancelCycles = 26;  // planned starts cancelled after a step
 
   // Lists: the one before the last change, the operational one and the pending one
   localparam int SlotPrevious = 0;
@@ -60,6 +61,7 @@ package tul_tb_gate_model_pkg;
   longint      segment_ps    [SegmentDepth];
   int          segment_count;
   longint      step_cycle    [SegmentDepth];
+  bit          step_listed   [SegmentDepth];  // the list was enabled at the step
   int          step_count;
 
   // DEFERRED CHECKS
@@ -79,6 +81,9 @@ package tul_tb_gate_model_pkg;
   int unsigned changes_taken;
   int unsigned cancels_seen;
   int unsigned steps_seen;
+  int unsigned step_exempt;      // fragments on the wire at a step or started right after one
+  int unsigned entries_run;
+  longint      entry_end_ps;     // end of the entry in force, 0 to look it up again
 
   // RESET
   function automatic void gm_reset();
@@ -106,6 +111,9 @@ package tul_tb_gate_model_pkg;
     changes_taken     = 0;
     cancels_seen      = 0;
     steps_seen        = 0;
+    step_exempt       = 0;
+    entries_run       = 0;
+    entry_end_ps      = 0;
     gm_reset();
   endfunction
 
@@ -141,6 +149,15 @@ package tul_tb_gate_model_pkg;
 
   function automatic longint gm_last_step();
     return step_count > 0 ? step_cycle[step_count - 1] : -1000000;
+  endfunction
+
+  // A step with the list enabled cancels every planned start from the next cycle to 26 cycles on
+  function automatic bit gm_start_cancelled(input longint at_cycle);
+    for (int s = step_count - 1; s >= 0; s--) begin
+      if (step_cycle[s] < at_cycle - StepCancelCycles) return 1'b0;
+      if (step_cycle[s] < at_cycle && step_listed[s]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // FOLLOWING THE LIST
@@ -200,14 +217,16 @@ package tul_tb_gate_model_pkg;
     end
   endfunction
 
-  // Entry in force at offset `offset` of a cycle of `length`, with its window in the cycle
+  // Entry in force at offset `offset` of a cycle of `length`, with its window in the cycle. The
+  // entry that reaches the cycle time is the last one of the cycle, also when the cycle is
+  // stretched by a change in its extension.
   function automatic int entry_at(input int slot, input longint offset, input longint length);
     longint acc;
     longint stop;
     acc = 0;
     for (int i = 0; i < list_length[slot]; i++) begin
       stop = acc + list_interval[slot][i];
-      if (i == list_length[slot] - 1 || stop > length) stop = length;
+      if (i == list_length[slot] - 1 || stop >= list_cycle[slot] || stop > length) stop = length;
       if (offset < stop) begin
         found_from = acc;
         found_stop = stop;
@@ -341,6 +360,27 @@ package tul_tb_gate_model_pkg;
     return window < longint'(8 + length + FcsBytes) * byte_ps;
   endfunction
 
+  // ENTRY COUNT
+  // Entries of the operational list entered while the list is enabled. A step or a change enters
+  // the entry in force at once.
+  function automatic void count_entries(input longint now_ps);
+    int     slot;
+    longint finish;
+    if (!gate_enabled) begin
+      entry_end_ps = 0;
+      return;
+    end
+    if (entry_end_ps != 0 && now_ps < entry_end_ps) return;
+    slot = slot_at(now_ps);
+    if (slot < 0) return;
+    entries_run++;
+    cycle_at(slot, now_ps);
+    void'(entry_at(slot, now_ps - found_start, found_length));
+    entry_end_ps = found_start + found_stop;
+    finish = list_end(slot);
+    if (finish < entry_end_ps) entry_end_ps = finish;
+  endfunction
+
   // CHANGE FLOW
   function automatic longint admin_base_ps();
     return (admin_base_sec * 64'd1000000000 + admin_base_nsec) * 1000;
@@ -447,6 +487,8 @@ package tul_tb_gate_model_pkg;
     list_valid[SlotPending] = 1'b0;
     pending_known = 1'b0;
     lock_free = 1'b0;
+    entry_end_ps = 0;
+    tb_note($sformatf("gate model: new list in force at %0d ns", now_ps / 1000));
   endfunction
 
   // Outcome of a write to a locked address: 0 accepted, 1 refused, -1 not predictable
@@ -520,8 +562,14 @@ package tul_tb_gate_model_pkg;
       if (now_ps != expected) begin
         delta = now_ps - gm_time_at(now_cycle - 1);
         if (delta < 0 || delta > ClockPs + StepThresholdPs) begin
-          if (step_count < SegmentDepth) step_cycle[step_count++] = now_cycle;
+          if (step_count < SegmentDepth) begin
+            step_cycle[step_count]  = now_cycle;
+            step_listed[step_count] = gate_enabled;
+            step_count++;
+          end
           steps_seen++;
+          entry_end_ps = 0;
+          tb_note($sformatf("gate model: step of %0d ps to %0d ns", delta - ClockPs, now_ps / 1000));
         end
         if (segment_count == SegmentDepth) begin
           for (int s = 1; s < SegmentDepth; s++) begin
@@ -536,6 +584,7 @@ package tul_tb_gate_model_pkg;
       end
     end
     promote(now_ps);
+    count_entries(now_ps);
   endfunction
 
   // FRAGMENT CHECKS
@@ -548,6 +597,20 @@ package tul_tb_gate_model_pkg;
     longint close;
     longint first_byte;
     longint wire_end;
+    longint end_cycle;
+    longint selected;
+
+    // A start in the cycle a step arrives in cannot be cancelled, and a fragment on the wire at a
+    // step finishes, so neither is judged. A start that a step inside the lead should have
+    // cancelled is reported by gm_start_cancelled, and judged here at its port instant.
+    end_cycle = port_cycle + ((8 + bytes + 4) * byte_ps + ClockPs - 1) / ClockPs;
+    if (step_between(port_cycle - 1, port_cycle) || step_between(port_cycle, end_cycle)) begin
+      step_exempt++;
+      return;
+    end
+    selected = instant;
+    if (step_between(port_cycle - TxLeadCycles, port_cycle - 1)) selected = port;
+
     fragments_checked++;
     first_byte = port + 8 * byte_ps;
     wire_end   = port + (8 + bytes + 4) * byte_ps;
@@ -557,14 +620,14 @@ package tul_tb_gate_model_pkg;
                          cls, port_cycle, close / 1000, wire_end / 1000));
     if (!fit) return;
     fits_checked++;
-    if (!gm_open(cls, instant))
+    if (!gm_open(cls, selected))
       tb_error($sformatf("gate: class %0d frame at cycle %0d selected for %0d ps while its gate is closed",
-                         cls, port_cycle, instant));
+                         cls, port_cycle, selected));
     else begin
-      close = gm_close_after(cls, instant);
-      if (close != NeverPs && close - instant < (8 + bytes + 4) * byte_ps - TolerancePs)
+      close = gm_close_after(cls, selected);
+      if (close != NeverPs && close - selected < (8 + bytes + 4) * byte_ps - TolerancePs)
         tb_error($sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
-                           cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - instant));
+                           cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - selected));
     end
   endfunction
 
@@ -603,8 +666,9 @@ package tul_tb_gate_model_pkg;
     if (defer_count > 0)
       tb_error($sformatf("gate model: %0d fragments never checked, CHANGE_TIME was not read back",
                          defer_count));
-    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps",
-                      fragments_checked, fits_checked, changes_taken, cancels_seen, steps_seen));
+    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d fragments not judged at a step, %0d entries run",
+                      fragments_checked, fits_checked, changes_taken, cancels_seen, steps_seen,
+                      step_exempt, entries_run));
   endfunction
 
 endpackage

@@ -210,6 +210,7 @@ package tul_tb_model_pkg;
   // to spare. The margin is the gate accuracy target, so an opening later than that is an error.
   localparam longint GateSettleCycles = 3;
   localparam longint GateResyncCycles = 480;  // gated classes read closed up to 1.5 us after a step
+  localparam longint StepCancelCycles = 26;
 
   function automatic bit gate_certainly_open(input int cls, input longint sample, input int len);
     longint instant;
@@ -623,6 +624,9 @@ package tul_tb_model_pkg;
     // rate change can move up to the lead away from the change itself.
     if (longint'(cycle) < mac_last_refusal + CancelRestartCycles) return;
     if (longint'(cycle) <= mac_last_rate_change + TxLeadCycles + CancelRestartCycles) return;
+    // A step cancels the planned starts of every class that follow it within 26 cycles
+    if (gate_enabled && longint'(cycle) <= gm_last_step() + StepCancelCycles + CancelRestartCycles +
+        TxLeadCycles) return;
     // A cut may free the wire shortly before the express frame that caused it, and no other
     // preemptable frame is sampled until the last word of a preempted frame has left
     if (mac_open_class >= 0 || longint'(cycle) <= mac_remainder_end + TxLeadCycles) return;

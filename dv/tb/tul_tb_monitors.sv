@@ -705,6 +705,9 @@ module tul_tb_monitors (
 
     // first word
     if (!tx_valid_o) return;
+    if (gm_start_cancelled(cycle))
+      report($sformatf("fragment starts at cycle %0d, %0d cycles after a time step that cancels it",
+                       cycle, cycle - gm_last_step()));
     if (!tx_ready_i) begin
       frag_refused = 1'b1;
       refused_starts++;
