@@ -59,6 +59,19 @@ task automatic test_gate_base_past();
   gate_wait_until(change_ns * 1000 + 2000000);
   for (int i = 0; i < 6; i++) void'(fabric_frame(2, 60, $urandom));
   gate_wait_until(change_ns * 1000 + 4000000);
+  gate_wait_unlocked("just inside");
+
+  // INSIDE THE CHANGE MARGIN
+  // 1 us short of the margin after CONFIG_CHANGE, so the change time must be a later cycle
+  base_ns = gate_now_ns() + tul_tb_gate_model_pkg::ChangeMarginNs - 1000;
+  apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
+  apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
+  gate_change(change_ns);
+  if (change_ns <= base_ns || (change_ns - base_ns) % 102400 != 0)
+    tb_error($sformatf("change time %0d ns for a base time %0d ns inside the change margin", change_ns, base_ns));
+  $display("MEASURED gate_base_past: base time 1 us inside the change margin, change time %0d cycles after it",
+           (change_ns - base_ns) / 102400);
+  gate_wait_until(change_ns * 1000 + 2000000);
 
   gate_release_all();
   finish_test();

@@ -7,6 +7,7 @@ task automatic test_gate_last_entry_cut();
   longint base_ns;
   longint cycle_start;
   int unsigned tag;
+  int unsigned closed_tag;
 
   tb_set_budget(400000);
   mac_ready_always();
@@ -40,16 +41,22 @@ task automatic test_gate_last_entry_cut();
   end
 
   // LIST OF ONE ENTRY
-  // A 1 us cycle that keeps class 2 open: a frame longer than the cycle still leaves
+  // A 1 us cycle that keeps class 2 open: a frame longer than the cycle still leaves. Class 3 is
+  // closed in the only entry, so its frame fits no window and is dropped.
   base_ns = gate_round_us(gate_now_ns() + 100000);
   gate_list(1, 1000, 0, base_ns);
-  gate_entry(0, 8'hFF, 1000);
+  gate_entry(0, 8'hF7, 1000);
   gate_change_at(base_ns, "one entry");
   gate_wait_until(base_ns * 1000 + 3000000);
   tag = fabric_frame(2, 1500, $urandom);
   void'(fabric_frame(2, 60, $urandom));
+  closed_tag = fabric_frame(3, 100, $urandom);
   gate_wait_until(base_ns * 1000 + 8000000);
   if (gate_port_of(tag) < 0) tb_error("one entry: a frame longer than the cycle did not leave");
+  expect_equal("one entry: class 3 frame under a gate that never opens, fate", model_fate(closed_tag),
+               FateDropUnfit);
+  if (gate_port_of(closed_tag) >= 0) tb_error("one entry: the class 3 frame left under a closed gate");
+  expect_read(class_register(3, RegDropNowindow), 32'd1, "one entry: DROP_NOWINDOW of class 3");
 
   gate_release_all();
   finish_test();

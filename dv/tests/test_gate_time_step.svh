@@ -1,5 +1,6 @@
 // Time steps while class 2 follows a 10 us cycle that opens it for the first 5 us
 localparam longint GateStepCycleNs = 10000;
+localparam longint GateStepResyncCycles = 469;  // 1.5 us, rounded up to whole cycles
 
 function automatic longint gate_step_cycle_start(input longint base_ns, input longint instant);
   longint base = base_ns * 1000;
@@ -47,6 +48,11 @@ task automatic test_gate_time_step();
   else
     $display("MEASURED gate_time_step: backward step, first word %0d cycles after the step (window closes %0d cycles after it)",
              port - step_cycle, gate_cycle_of(start + 5000000) - step_cycle);
+
+  // gated classes follow the list again no later than 1.5 us after the step
+  if (port > step_cycle + GateStepResyncCycles + GateAccuracyCycles)
+    tb_error($sformatf("backward step: first word %0d cycles after the step, allowed %0d (1.5 us and the accuracy target)",
+                       port - step_cycle, GateStepResyncCycles + GateAccuracyCycles));
 
   // FORWARD STEP
   // From 1 us to 7 us into a cycle while class 2 is backlogged: nothing starts until 10 us
