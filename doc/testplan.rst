@@ -53,7 +53,8 @@ id in their first word, which the fabric model makes unique in a run.
        ``tul_tb_gate_model`` holds the admin, operational and pending lists, the change time read
        back from CHANGE_TIME, the extension or cut of the last old cycle, cancels and time steps.
        Fragments that may fall after a change time not yet read back are checked once it is read
-       or the change is cancelled, and any left unchecked at the end are an error.
+       or the change is cancelled, and any left unchecked at the end are an error. No fragment
+       starts 1 to 26 cycles after a step that arrives while the list is enabled.
      - Gate control list, Time of day
    * - gate timing
      - A head frame whose gate has been open for 3 cycles before its sample instant and which fits
@@ -483,7 +484,8 @@ set back to strict before the final drain.
      - Eligibility
    * - ``gate_long_entries``
      - Class 4 backlogged through windows of 100 us, 1 ms and 250 us, at 10 and then 1 Gb/s
-       (a tenth of that on Icarus).
+       (a tenth of that on Icarus, with frames of at most 1,237 bytes so that every frame fits the
+       10 us window at 1 Gb/s).
      - No byte past a close, and the frame after the last one in each window did not fit. Prints
        the unused tail of each window.
      - Eligibility
@@ -496,14 +498,30 @@ set back to strict before the final drain.
    * - ``gate_time_step``
      - A backward step of 3 us in mid-cycle, a forward step of 6 us with class 2 backlogged, and
        steps of 4.5 us in both directions 10 cycles before a planned start.
-     - The reopened window is used, nothing starts in the skipped closed time, the next opening is
-       met, and the planned starts are cancelled.
+     - The reopened window is used no later than 1.5 us and 2 cycles after the step, nothing
+       starts in the skipped closed time, the next opening is met, and the planned starts are
+       cancelled.
      - Time of day
+   * - ``gate_step_lead``
+     - Steps of exactly one cycle time, forward and backward, 0 to 6 cycles before the planned
+       start of a class 2 frame, so that the gate state at the stepped time is unchanged.
+     - The start in the step's own cycle goes ahead, and every start 1 to 6 cycles after a step is
+       cancelled and the frame leaves in the same window.
+     - Time of day
+   * - ``gate_step_range``
+     - Steps of 2 us, alternately forward and backward, 0, 1, 2, 12, 25, 26, 27 and 40 cycles
+       before the planned start of a strict class 0 frame that waits behind a 1,500-byte frame,
+       with the list enabled.
+     - The frame starts at its planned cycle for distances 0, 27 and 40. Otherwise it starts at
+       the first retry, 16 cycles apart, that lies more than 26 cycles after the step.
+     - Time of day, Transmit output
    * - ``gate_base_past``
      - A base time 10 s in the past with a 12,345 ns cycle, then a list of 1,024 entries with base
-       times 1 us outside and 6 us inside the compile bound plus the change margin.
+       times 1 us outside and 6 us inside the compile bound plus the change margin, and 1 us
+       inside the change margin alone.
      - CHANGE_TIME against the base time, an opening three cycles after the change, and frames
-       in 100 ns windows of the long list.
+       in 100 ns windows of the long list. The base time inside the margin moves by whole
+       cycles.
      - List change
    * - ``gate_copyback``
      - A 1,024-entry list whose entry 0 lasts 32 ns. Admin, window and CONFIG_CHANGE writes 1 us
@@ -512,9 +530,11 @@ set back to strict before the final drain.
        R or R + 1, the write in R - 1 is refused and the one in R accepted.
      - List change
    * - ``gate_last_entry_cut``
-     - The last entry cut by the cycle time to 3, 6 and 10 ns, then a list of one 1 us entry.
-     - Class 2 opening in the cut entry and class 3 opening at the next cycle start are met, and a
-       1,500-byte frame leaves under the single entry.
+     - The last entry cut by the cycle time to 3, 6 and 10 ns, then a list of one 1 us entry
+       that closes class 3.
+     - Class 2 opening in the cut entry and class 3 opening at the next cycle start are met, a
+       1,500-byte class 2 frame leaves under the single entry, and a class 3 frame is dropped and
+       counted in DROP_NOWINDOW.
      - Gate control list
    * - ``gate_reset_mid``
      - Reset while class 2 frames wait on a running list, with two reads and a start word in the
@@ -541,6 +561,23 @@ set back to strict before the final drain.
      - Both long frames are dropped and counted in DROP_NOWINDOW, and the short frames meet their
        openings.
      - Eligibility
+   * - ``gate_fit_fraction``
+     - A 60 ns window whose first selection instant lies 0.6 ns after the opening, and a 63-byte
+       fabric frame that needs 60.0 ns at 10 Gb/s.
+     - The frame does not leave in the window and is not dropped.
+     - Eligibility
+   * - ``gate_random``
+     - Twelve phases (one on Icarus), each with a random link rate, random modes (strict, CBS,
+       gated, gated with CBS) and a random list: 1 to 32 entries, one phase with 1,024, intervals
+       from 32 ns to 15 us, random gates with hold and release entries, and a cycle time that cuts
+       the last entry, stretches it or truncates the list. Base times ahead, some aimed into the
+       extension of the running list, and many cycles or 10 s in the past. Cancels by an admin
+       write, replacements by a second CONFIG_CHANGE, forward and backward steps of 9 ns to 30 us,
+       and rate changes under random traffic on all eight classes with runts among the frames.
+     - Change times, the operational registers and one operational entry after each change,
+       STATUS after a cancel, CHANGE_ERRORS, DROP_NOWINDOW 0, and the monitors on every frame.
+       Prints ``MEASURED gate_random`` with the entries run, changes, cancels, steps and frames.
+     - Gate control list, List change, Time of day
    * - ``gate_pending_replace``
      - A change one second ahead, then the time set back a day. A new CONFIG_CHANGE, then two
        pending changes cancelled by an admin write of a new value and of the same value.
@@ -795,3 +832,12 @@ Where the specification leaves a detail open, the monitors and tests take this r
   time.
 - The old list is cut or stretched by the change time alone, whichever cycle the CONFIG_CHANGE fell
   in. The tests write the change well before the cycle that ends at the change time.
+- A fragment that starts in the cycle a step arrives in, or which is on the wire at a step, is not
+  judged by the gate checks, because the specification lets such a frame start or finish under a
+  closed gate.
+- The specification does not say which list is in force when a backward step lands before the
+  change time of the operational list. The tests keep every backward step after that change time.
+- The credit monitor sees a new list from the change time read back, and it does not model the
+  closure of gated classes for up to 1.5 us after a step, whose length the specification leaves
+  open. ``gate_random`` therefore puts no class in gated with CBS mode in a phase with a base time
+  in the past or with time steps.

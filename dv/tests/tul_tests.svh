@@ -145,6 +145,8 @@ endfunction
 `include "test_gate_change_on_wire.svh"
 `include "test_gate_head_drop.svh"
 `include "test_gate_pending_replace.svh"
+`include "test_gate_random.svh"
+`include "test_gate_step_range.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -215,6 +217,8 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_change_on_wire)
 `TUL_TEST_PROCESS(gate_head_drop)
 `TUL_TEST_PROCESS(gate_pending_replace)
+`TUL_TEST_PROCESS(gate_random)
+`TUL_TEST_PROCESS(gate_step_range)
 
 task automatic run_test(input string name);
   -> test_start;

@@ -179,6 +179,11 @@ Targets and checks not met or not run:
   manager's held-cell counts through `tul_enqueue` and back has 75 ps of slack there and will
   likely fail once wires are added. The design has about 147,000 cells against 20,000 to 45,000 in
   the plan, most of them in the gate engine (58,000), buffer manager (30,000) and shaper (23,000).
+- `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
+  that mode when the base time lies in the past, because the credit monitor does not model the
+  closure of up to 1.5 us after a step and sees a new list only from the change time read back.
+  Steps with preemption active, steps while a change is pending and backward steps to before the
+  change time of the running list are not generated either.
 - The test plan's cover points are prose. No cover property counts them, so `make coverage`
   measures lines and branches only.
 - `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
@@ -200,7 +205,8 @@ Deviations and weaknesses:
   fragment size before a close need the fraction of the instant next to the time left.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
-  planned start cancels it (`make test TEST=gate_step_lead`).
+  planned start cancels it (`make test TEST=gate_step_lead`), and so does a step 26 cycles before
+  it, while one 27 cycles before it does not (`make test TEST=gate_step_range`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
@@ -233,8 +239,9 @@ Deviations and weaknesses:
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
-  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary) and the gate engine unit
-  testbench (`+short`, design notes).
+  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_random` (one phase,
+  with the 1,024-entry list, against twelve) and the gate engine unit testbench (`+short`, design
+  notes).
 - The duplicated stretches between the proof harnesses of cell conservation and class order have
   not been folded into shared files. The preemption and transmit path unit testbenches share their
   DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
