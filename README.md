@@ -250,6 +250,17 @@ Targets and checks not met or not run:
   layout table include the buffers and hold cells that the flow adds. The design has about 151,000
   cells against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer
   manager (29,000) and shaper (27,000).
+- `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
+  yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
+  with an ideal clock, no wires and no reset recovery checks. The admission path from the buffer
+  manager's held-cell counts through `tul_enqueue` and back has 75 ps of slack there and will
+  likely fail once wires are added. The design has about 147,000 cells against 20,000 to 45,000 in
+  the plan, most of them in the gate engine (58,000), buffer manager (30,000) and shaper (23,000).
+- `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
+  that mode when the base time lies in the past, because the credit monitor does not model the
+  closure of up to 1.5 us after a step and sees a new list only from the change time read back.
+  Steps with preemption active, steps while a change is pending and backward steps to before the
+  change time of the running list are not generated either.
 - The test plan's cover points are prose. No cover property counts them, so `make coverage`
   measures lines and branches only.
 - `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
@@ -271,7 +282,8 @@ Deviations and weaknesses:
   fragment size before a close need the fraction of the instant next to the time left.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
-  planned start cancels it (`make test TEST=gate_step_lead`).
+  planned start cancels it (`make test TEST=gate_step_lead`), and so does a step 26 cycles before
+  it, while one 27 cycles before it does not (`make test TEST=gate_step_range`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
@@ -312,6 +324,10 @@ Deviations and weaknesses:
   before the boundary), `gate_copyback` (the admin entry writes around the release cycle, without
   the register writes) and the gate engine unit testbench (`+short`, design notes). The two
   `gate_copyback_short_` tests run on Verilator only.
+  `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
+  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_random` (one phase,
+  with the 1,024-entry list, against twelve) and the gate engine unit testbench (`+short`, design
+  notes).
 - The duplicated stretches between the proof harnesses of cell conservation and class order have
   not been folded into shared files. The preemption and transmit path unit testbenches share their
   DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
