@@ -746,12 +746,13 @@ For the highest class in a CBS mode this gives hiCredit = f x (8 x (D + 24) + 13
 classes above it adds, as in IEEE 802.1Q Annex L, 8 x (D + 24) bits for each such class d and
 the bits that class d can send on its credit, hiCredit[d] / (1 - f[d]).
 
-The lower bound is the subject of a proof for four classes by k-induction at depth 6
+The lower bound is the subject of a proof for four classes by k-induction at depth 1
 (``formal/credit_bounds``), for every rate, mode, gate and head sequence and any mix of fragments
 that follows the selection contract: a new frame starts 12 or 13 cycles after a sample in which its
 class was eligible, and every fragment but the last carries at least 60 data bytes. The README
-gives the outcome of the last run. The upper bound is not proved, and the proof treats a cut
-fragment as one started with its cut length, which the shaper unit testbench checks.
+gives the outcome of the last run. The proof treats a cut fragment as one started with its cut
+length, which the shaper unit testbench checks. The upper bound is not proved. The shaper unit
+testbench checks it for the highest CBS class with no strict class above it.
 
 CQF
 ~~~
@@ -1130,6 +1131,10 @@ Gate list windows
 
 The index i runs from 0 to 1023.
 
+An admin entry write is refused while ``LIST_LOCKED`` is set (see List change). The lock is
+checked in the first cycle of the access phase, so a write whose access phase begins in cycle R - 1
+is refused, and one whose access phase begins in the release cycle R is accepted.
+
 Requests that meet
 ------------------
 
@@ -1162,6 +1167,8 @@ Requests that meet
      - the remainder waits, the hold being in force at its instant
    * - a time step and a planned start
      - the start is cancelled when the step arrives 1 to 26 cycles before it (see Time of day)
+   * - an admin entry write and the release of the list lock
+     - the lock in the first access cycle decides (see Gate list windows)
    * - the data RAM, the list RAM and the link memories
      - internal, with a fixed priority. No access at any port ever waits for them except the
        gate list windows, which take wait states.

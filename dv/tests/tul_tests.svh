@@ -145,6 +145,8 @@ endfunction
 `include "test_gate_change_on_wire.svh"
 `include "test_gate_head_drop.svh"
 `include "test_gate_pending_replace.svh"
+`include "test_gate_random.svh"
+`include "test_gate_step_range.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -209,12 +211,16 @@ bit   test_done;
 `TUL_TEST_PROCESS(preempt_random)
 `TUL_TEST_PROCESS(gate_base_past)
 `TUL_TEST_PROCESS(gate_copyback)
+`TUL_TEST_PROCESS(gate_copyback_short_early)
+`TUL_TEST_PROCESS(gate_copyback_short_late)
 `TUL_TEST_PROCESS(gate_last_entry_cut)
 `TUL_TEST_PROCESS(gate_reset_mid)
 `TUL_TEST_PROCESS(gate_cancel_boundary)
 `TUL_TEST_PROCESS(gate_change_on_wire)
 `TUL_TEST_PROCESS(gate_head_drop)
 `TUL_TEST_PROCESS(gate_pending_replace)
+`TUL_TEST_PROCESS(gate_random)
+`TUL_TEST_PROCESS(gate_step_range)
 
 task automatic run_test(input string name);
   -> test_start;

@@ -1,20 +1,31 @@
 [tasks]
-bmc
-cover
+install
+running
+install_cover
+running_cover
 
 [options]
-bmc: mode bmc
-bmc: depth 22
-cover: mode cover
-cover: depth 24
+install: mode bmc
+running: mode bmc
+install: depth 22
+running: depth 12
+install_cover: mode cover
+running_cover: mode cover
+install_cover: depth 22
+running_cover: depth 16
 multiclock off
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+install: abc bmc3
+running: abc bmc3
+install_cover: smtbmc yices
+running_cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv fv_gate_exclusion.sv
+install: read_slang -DFORMAL -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
+install_cover: read_slang -DFORMAL -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
+running: read_slang -DFORMAL -DRUNNING -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
+running_cover: read_slang -DFORMAL -DRUNNING -I . --top fv_gate_exclusion tul_pkg.sv tul_gate_pkg.sv tul_gate_modreduce.sv tul_gate_resync.sv tul_gate_timeleft.sv tul_gate_executor.sv tul_tb_gate_sva.sv fv_gate_exclusion.sv
 prep -top fv_gate_exclusion
 
 [files]
@@ -25,4 +36,5 @@ prep -top fv_gate_exclusion
 ../../rtl/tul_gate_resync.sv
 ../../rtl/tul_gate_timeleft.sv
 ../../rtl/tul_gate_executor.sv
+../../dv/tb/tul_tb_gate_sva.sv
 fv_gate_exclusion.sv

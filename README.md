@@ -96,7 +96,8 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +469 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +163 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -146,12 +147,49 @@ the buffer manager's counters, class queues, free list and descriptor RAM addres
 with +75 ps. The enqueue now registers the request and the abort, no enqueue endpoint has less
 than 1 ns of slack, and the worst one (+1,381 ps) is a fabric input path.
 
-At about 153,000 cells the design is well over the 40,000 that `make pnr` takes whole. Layout
-will therefore go unit by unit, each unit as the top of its own run from the same config and SDC.
-The gate engine is over the limit on its own, so its executor (with the resync and time-left
-blocks, about 33,000 cells) will be laid out apart from the rest of the engine (about 30,000
-cells with the list RAM). These two figures come from the same flow run with every module above
-1,000 gates kept (`SYNTH_MINIMUM_KEEP_SIZE=1000` in place of the unit list).
+
+### Layout
+
+At about 151,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
+lays it out unit by unit in `build/pnr`, each unit as the top of its own run from the same
+`syn/config.mk` and `syn/constraints.sdc` (`TUL_UNIT` picks the top). The gate engine is over the
+limit on its own, and its six submodules are laid out apart: the executor with the resync and
+time-left blocks (about 33,000 cells), the compiler, the change logic, the list RAM arbiter with
+its eight macros, the time base and the output stage. The registers of `tul_gate_engine` itself and
+the reset synchronizer of the top level are in no layout.
+
+Every run goes through floorplan, placement, clock tree, global and detailed routing on three
+threads. `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
+recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints one line per unit.
+A unit passes with every net routed, no router DRC violation and no negative slack, and the
+script fails on anything else, including a report that is missing or cannot be parsed.
+
+The SDC applies to a unit as follows:
+
+- Every input and output gets the same budgets as the ports of the full design (30% of the
+  period, 50% for the APB inputs and `tx_ready_i`), with the minimum delays for hold.
+- `rst_ni` of a unit is the output of the reset synchronizer, so it is timed like data, and
+  recovery and removal are checked at every flop. At the top level it is a false path.
+- A path that crosses two units through logic on both sides is split by these budgets. The
+  admission path uses about 1.85 ns in `tul_enqueue` and 1.2 ns in the buffer manager, inside
+  both budgets, and it is timed whole only on the netlist of `make synth`.
+- A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
+  controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
+
+| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
+| --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
+| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | `make pnr UNIT=preempt_ctrl` |
+| selection | | | not run | | | | `make pnr UNIT=tx_select` |
+| enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
+| register file | | | not run | | | | `make pnr UNIT=regfile` |
+| shaper | | | not run | | | | `make pnr UNIT=shaper_bank` |
+| gate output stage | | | not run | | | | `make pnr UNIT=gate_output` |
+| gate time base | | | not run | | | | `make pnr UNIT=gate_timebase` |
+| gate change logic | | | not run | | | | `make pnr UNIT=gate_change` |
+| gate compiler | | | not run | | | | `make pnr UNIT=gate_compiler` |
+| gate list RAM arbiter | | | not run | | | | `make pnr UNIT=gate_ram_arb` |
+| buffer manager | | | not run | | | | `make pnr UNIT=buffer_mgr` |
+| gate executor | | | not run | | | | `make pnr UNIT=gate_executor` |
 
 ## Known issues
 
@@ -162,32 +200,79 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   close.
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
+- `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
+  1,024-entry changes, a change to a list of four entries (the first four of the running list, with
+  its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
+  R = S + 4 x 4 + 64, so the list is still locked in R.
 
 Targets and checks not met or not run:
 
+- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not decided
+  within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1, with
+  strengthening invariants on the credit machine) passes its base case, but its induction step did
+  not finish in 10 minutes alone or in 900 s within the whole run. A single step of the 40-bit
+  credit arithmetic already takes 24 s to 150 s depending on the solver, so the lower bound is not
+  proved and is checked in simulation only (`make unit UNIT=shaper`). The upper bound (hiCredit) is
+  checked in the shaper unit testbench and not proved. The gate exclusion proof is bounded at depth
+  22, stops before the first entry boundary of the new list after a change, and reached the 900 s
+  limit in the whole run below.
 - `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not
   decided within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1,
   with strengthening invariants on the credit machine) passes its base case, but its induction
   step did not finish in 10 minutes with bitwuzla. A single step of the 40-bit credit arithmetic
   already takes 24 s to 150 s depending on the solver, so the lower bound is not proved. The
   upper bound (hiCredit) is checked in the shaper unit testbench and not proved. The gate
-  exclusion proof is bounded at depth 22, stops before the first entry boundary of the new list
-  after a change, and took about 36 minutes.
+  exclusion proof (`formal/gate_exclusion`) is bounded and checks class 0 only, by symmetry. From
+  reset it reaches the change from no list and the first entry of the new list (depth 22, 2 min
+  9 s). From a running list it reaches entry boundaries, a wrap and the arming of a change, but not
+  the swap that cuts the cycle or any entry of the list after it (depth 12, 2 min 50 s). k-induction
+  was not tried to the end.
 - The other proofs are bounded and pass: cell conservation (depth 14, 4 min 20 s) and class order
+  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`, depths
+  38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for selection, and
+  reach the first cut after reset but not the final fragment of a cut frame. No proof is
+  k-induction. These times are of one job at a time (`make formal PROOF=name`). A whole run with
+  `make formal FORMAL_JOBS=3` at a load average near 50 took 32 minutes, with cell conservation at
+  575 s and class order at 760 s, and ended with the two failures above.
+- `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
+  yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
+  with an ideal clock, no wires and no reset recovery checks. The design has about 153,000 cells
+  against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer manager
+  (30,000) and shaper (27,000).
   (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
   depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
   selection, and reach the first cut after reset but not the final fragment of a cut frame. No
   proof is k-induction.
-- `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
-  yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
-  with an ideal clock, no wires and no reset recovery checks. The design has about 153,000 cells
-  against 20,000 to 45,000 in the plan, most of them in the gate engine (60,000), buffer manager
-  (29,000) and shaper (26,000).
+- `make pnr` has been run to the end for the preemption controller only, which passes. Layout of
+  one unit took 85 minutes on a shared machine, so the other eleven units and gate engine parts
+  were not run, and the admission path, the largest units and the macro placement of the buffer
+  manager and the gate list RAM have not been through layout. The cells counted per unit in the
+  layout table include the buffers and hold cells that the flow adds. The design has about 151,000
+  cells against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer
+  manager (29,000) and shaper (27,000).
+- `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
+  that mode when the base time lies in the past, because the credit monitor does not model the
+  closure of up to 1.5 us after a step and sees a new list only from the change time read back.
+  Steps with preemption active, steps while a change is pending and backward steps to before the
+  change time of the running list are not generated either.
 - The test plan's cover points are prose. No cover property counts them, so `make coverage`
   measures lines and branches only.
 - `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
   work, against the ten-minute aim for lint, elab and test. The longest single run is
   `gate_copyback` on Icarus (a 1,024-entry list and its copy-back), about 20 minutes.
+- The cover points are counted on Verilator only, because Icarus has no covergroups. A run that
+  an assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it
+  again and counts nothing from it.
+- `make test` is far over the ten-minute aim for lint, elab and test. Its runs add up to 143
+  minutes on this machine (8 cores at a load average of 27 to 55 from other work), and
+  `make test JOBS=2` took 75 minutes in list order. The longest run, `gate_copyback` on Icarus (a
+  1,024-entry list and its copy-back), took 24 minutes, so no order of the runs brings `make test`
+  below that. With 8 jobs the recorded run times give about 24 minutes longest first against 34
+  in list order, a figure computed from those times and not measured. `make coverage` used to
+  build the Verilator testbench again and repeat every Verilator run (an 11-minute build and 14
+  minutes of runs with 2 jobs, timed apart). After `make test` on the same sources it now builds
+  and runs nothing (10 seconds with `make coverage JOBS=2`). A whole `.ci/run` has not been timed
+  since.
 
 Deviations and weaknesses:
 
@@ -204,7 +289,8 @@ Deviations and weaknesses:
   fragment size before a close need the fraction of the instant next to the time left.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
-  planned start cancels it (`make test TEST=gate_step_lead`).
+  planned start cancels it (`make test TEST=gate_step_lead`), and so does a step 26 cycles before
+  it, while one 27 cycles before it does not (`make test TEST=gate_step_range`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
@@ -238,6 +324,17 @@ Deviations and weaknesses:
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
   before the boundary) and the gate engine unit testbench (`+short`, design notes).
+- The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
+  class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and
+  `duplicates` still pairs their `defaults` tasks (9 lines of the same shape with other values)
+  and their file lists.
+  before the boundary), `gate_copyback` (the admin entry writes around the release cycle, without
+  the register writes) and the gate engine unit testbench (`+short`, design notes). The two
+  `gate_copyback_short_` tests run on Verilator only.
+  `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
+  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_random` (one phase,
+  with the 1,024-entry list, against twelve) and the gate engine unit testbench (`+short`, design
+  notes).
 - The duplicated stretches between the proof harnesses of cell conservation and class order have
   not been folded into shared files. The preemption and transmit path unit testbenches share their
   DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
