@@ -97,9 +97,14 @@ The covers show where each event first occurs:
 
 The `install` proof covers the change from no list and the first entry of list A, and the
 `running` proof covers boundaries and wraps of a running list and the arming of a change. The
-`running` proof stops before the swap to list B, which needs 14 steps. A run of `running` at depth 16 did not
-finish within ... minutes, the last steps taking over a minute each. No entry boundary of list B is
-reached.
+`running` proof stops before the swap to list B, which comes at step 14. A run of `running` at
+depth 16 passed every step up to 14 in 16 min 21 s and was stopped during step 15, so even that
+run does not reach the outputs of list B, which appear two cycles after the swap. No entry
+boundary of list B is reached.
+
+Every task fails the run on anything but a pass, an unreached cover included. After `abc bmc3`
+reports a failure, sby ends with an error rather than a failure because it cannot write the
+witness, and the task still fails. The `smtbmc yices` engine names the failed assertion.
 
 ## Faults
 
