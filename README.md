@@ -214,9 +214,12 @@ Targets and checks not met or not run:
   not finish in 10 minutes alone or in 900 s within the whole run. A single step of the 40-bit
   credit arithmetic already takes 24 s to 150 s depending on the solver, so the lower bound is not
   proved and is checked in simulation only (`make unit UNIT=shaper`). The upper bound (hiCredit) is
-  checked in the shaper unit testbench and not proved. The gate exclusion proof is bounded at depth
-  22, stops before the first entry boundary of the new list after a change, and reached the 900 s
-  limit in the whole run below.
+  checked in the shaper unit testbench and not proved. The gate exclusion proof (`formal/gate_exclusion`)
+  is bounded and checks class 0 only, by symmetry. From reset it reaches the change from no list
+  and the first entry of the new list (depth 22, 2 min 9 s). From a running list it reaches entry
+  boundaries, a wrap and the arming of a change, but not the swap that cuts the cycle or any entry
+  of the list after it (depth 12, 2 min 50 s). Its cover tasks pass, and k-induction was not tried
+  to the end.
 - `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not
   decided within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1,
   with strengthening invariants on the credit machine) passes its base case, but its induction
