@@ -97,7 +97,6 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.7% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +400 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +163 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
@@ -115,20 +114,20 @@ a report that is missing or cannot be parsed.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 8,379 | |
-| buffer manager | 29,663 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 57,864 | 8 `fakeram7_256x256` |
-| shaper | 26,662 | |
-| selection | 5,675 | |
-| preemption controller | 5,492 | |
-| register file | 18,992 | |
+| enqueue | 7,961 | |
+| buffer manager | 29,216 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 60,014 | 8 `fakeram7_256x256` |
+| shaper | 25,786 | |
+| selection | 5,470 | |
+| preemption controller | 5,381 | |
+| register file | 19,135 | |
 | top level | 5 | |
-| total | 152,732 | 20 |
+| total | 152,968 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +400 ps | 0 of 24,513 |
-| hold | BC | +14 ps | 0 of 24,513 |
+| setup | WC | +469 ps | 0 of 24,467 |
+| hold | BC | +14 ps | 0 of 24,467 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
@@ -136,17 +135,17 @@ a share of every margin, and we therefore also count the setup endpoints with le
 slack, which hold more than about two adder delays of logic:
 
 - Buffer manager, 29 endpoints in the two read channels (FIFO count and pointers, frame records
-  and word index), worst +603 ps on a path from `tx_ready_i`, which the constraints let arrive at
+  and word index), worst +574 ps on a path from `tx_ready_i`, which the constraints let arrive at
   half the period.
-- Register file, 52 endpoints, 46 of them on `list_req_o`, worst +841 ps from `paddr_i` into the
-  reservation total check.
-- Preemption controller, 8 endpoints, worst +900 ps from `tx_ready_i`.
-- One port path, `penable_i` to `pslverr_o`, +400 ps.
+- Register file, 54 endpoints, 46 of them on `list_req_o`, worst +821 ps from `paddr_i`.
+- Preemption controller, 16 endpoints, worst +862 ps from `tx_ready_i`.
+- Shaper, 35 endpoints, 33 of them credit registers, worst +988 ps from `mac_link_rate_i`.
+- Two port paths, worst `penable_i` to `pslverr_o` with +469 ps.
 
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
-with +75 ps. The enqueue now registers the request and the abort, and the worst enqueue endpoint
-is +1,322 ps, on the path from the held-cell counts through the decision into its own state.
+with +75 ps. The enqueue now registers the request and the abort, no enqueue endpoint has less
+than 1 ns of slack, and the worst one (+1,381 ps) is a fabric input path.
 
 
 ### Layout
@@ -179,7 +178,7 @@ The SDC applies to a unit as follows:
 
 | unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
 | --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
-| preemption controller | | | not run | | | | `make pnr UNIT=preempt_ctrl` |
+| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | `make pnr UNIT=preempt_ctrl` |
 | selection | | | not run | | | | `make pnr UNIT=tx_select` |
 | enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
 | register file | | | not run | | | | `make pnr UNIT=regfile` |
@@ -201,33 +200,69 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   close.
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
-- `gate_copyback_short_early` (Verilator only): the gate executor's assertion next_ready_in_time
-  stops the run about 250 cycles after `CONFIG_CHANGE` of a list of four entries, the first four of
-  the running 1,024-entry list with its 200 us cycle, when it follows two 1,024-entry changes.
-- `gate_copyback_short_late` (Verilator only): after four 1,024-entry changes, the same change to
-  four entries refuses an admin entry write whose access phase begins in its release cycle
-  R = S + 4 x 4 + 64.
+- `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
+  1,024-entry changes, a change to a list of four entries (the first four of the running list, with
+  its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
+  R = S + 4 x 4 + 64, so the list is still locked in R.
 
 Targets and checks not met or not run:
 
+- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not decided
+  within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1, with
+  strengthening invariants on the credit machine) passes its base case, but its induction step did
+  not finish in 10 minutes alone or in 900 s within the whole run. A single step of the 40-bit
+  credit arithmetic already takes 24 s to 150 s depending on the solver, so the lower bound is not
+  proved and is checked in simulation only (`make unit UNIT=shaper`). The upper bound (hiCredit) is
+  checked in the shaper unit testbench and not proved. The gate exclusion proof (`formal/gate_exclusion`)
+  is bounded and checks class 0 only, by symmetry. From reset it reaches the change from no list
+  and the first entry of the new list (depth 22, 2 min 9 s). From a running list it reaches entry
+  boundaries, a wrap and the arming of a change, but not the swap that cuts the cycle or any entry
+  of the list after it (depth 12, 2 min 50 s). Its cover tasks pass, and k-induction was not tried
+  to the end.
 - `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not
   decided within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1,
   with strengthening invariants on the credit machine) passes its base case, but its induction
   step did not finish in 10 minutes with bitwuzla. A single step of the 40-bit credit arithmetic
   already takes 24 s to 150 s depending on the solver, so the lower bound is not proved. The
   upper bound (hiCredit) is checked in the shaper unit testbench and not proved. The gate
-  exclusion proof is bounded at depth 22, stops before the first entry boundary of the new list
-  after a change, and took about 36 minutes.
+  exclusion proof (`formal/gate_exclusion`) is bounded and checks class 0 only, by symmetry. From
+  reset it reaches the change from no list and the first entry of the new list (depth 22, 2 min
+  9 s). From a running list it reaches entry boundaries, a wrap and the arming of a change, but not
+  the swap that cuts the cycle or any entry of the list after it (depth 12, 2 min 50 s). k-induction
+  was not tried to the end.
 - The other proofs are bounded and pass: cell conservation (depth 14, 4 min 20 s) and class order
-  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
-  depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
-  selection, and reach the first cut after reset but not the final fragment of a cut frame. No
-  proof is k-induction.
+  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`, depths
+  38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for selection, and
+  reach the first cut after reset but not the final fragment of a cut frame. No proof is
+  k-induction. These times are of one job at a time (`make formal PROOF=name`). A whole run with
+  `make formal FORMAL_JOBS=3` at a load average near 50 took 32 minutes, with cell conservation at
+  575 s and class order at 760 s, and ended with the two failures above.
 - `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
   yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
   with an ideal clock, no wires and no reset recovery checks. The design has about 153,000 cells
   against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer manager
   (30,000) and shaper (27,000).
+  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
+  depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
+  selection, and reach the first cut after reset but not the final fragment of a cut frame. No
+  proof is k-induction.
+- `make pnr` has been run to the end for the preemption controller only, which passes. Layout of
+  one unit took 85 minutes on a shared machine, so the other eleven units and gate engine parts
+  were not run, and the admission path, the largest units and the macro placement of the buffer
+  manager and the gate list RAM have not been through layout. The cells counted per unit in the
+  layout table include the buffers and hold cells that the flow adds. The design has about 151,000
+  cells against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer
+  manager (29,000) and shaper (27,000).
+- `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
+  that mode when the base time lies in the past, because the credit monitor does not model the
+  closure of up to 1.5 us after a step and sees a new list only from the change time read back.
+  Steps with preemption active, steps while a change is pending and backward steps to before the
+  change time of the running list are not generated either.
+- The test plan's cover points are prose. No cover property counts them, so `make coverage`
+  measures lines and branches only.
+- `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
+  work, against the ten-minute aim for lint, elab and test. The longest single run is
+  `gate_copyback` on Icarus (a 1,024-entry list and its copy-back), about 20 minutes.
 - The cover points are counted on Verilator only, because Icarus has no covergroups. A run that
   an assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it
   again and counts nothing from it.
@@ -257,7 +292,8 @@ Deviations and weaknesses:
   fragment size before a close need the fraction of the instant next to the time left.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
-  planned start cancels it (`make test TEST=gate_step_lead`).
+  planned start cancels it (`make test TEST=gate_step_lead`), and so does a step 26 cycles before
+  it, while one 27 cycles before it does not (`make test TEST=gate_step_range`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
@@ -295,6 +331,18 @@ Deviations and weaknesses:
   class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and
   `duplicates` still pairs their `defaults` tasks (9 lines of the same shape with other values)
   and their file lists.
+  before the boundary), `gate_copyback` (the admin entry writes around the release cycle, without
+  the register writes) and the gate engine unit testbench (`+short`, design notes). The two
+  `gate_copyback_short_` tests run on Verilator only.
+  `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
+  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_random` (one phase,
+  with the 1,024-entry list, against twelve) and the gate engine unit testbench (`+short`, design
+  notes).
+- The duplicated stretches between the proof harnesses of cell conservation and class order have
+  not been folded into shared files. The preemption and transmit path unit testbenches share their
+  DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
+  `dv/unit/tx_rules.svh`), and `duplicates` still pairs their `defaults` tasks (9 lines of the
+  same shape with other values) and their file lists.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
