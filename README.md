@@ -258,11 +258,6 @@ Targets and checks not met or not run:
   closure of up to 1.5 us after a step and sees a new list only from the change time read back.
   Steps with preemption active, steps while a change is pending and backward steps to before the
   change time of the running list are not generated either.
-- The test plan's cover points are prose. No cover property counts them, so `make coverage`
-  measures lines and branches only.
-- `.ci/run` took 28 minutes on a clean clone with an empty HOME, on 8 cores shared with other
-  work, against the ten-minute aim for lint, elab and test. The longest single run is
-  `gate_copyback` on Icarus (a 1,024-entry list and its copy-back), about 20 minutes.
 - The cover points are counted on Verilator only, because Icarus has no covergroups. A run that
   an assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it
   again and counts nothing from it.
