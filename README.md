@@ -333,11 +333,11 @@ Deviations and weaknesses:
   `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_random` (one phase,
   with the 1,024-entry list, against twelve) and the gate engine unit testbench (`+short`, design
   notes).
-- The duplicated stretches between the proof harnesses of cell conservation and class order have
-  not been folded into shared files. The preemption and transmit path unit testbenches share their
-  DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
-  `dv/unit/tx_rules.svh`), and `duplicates` still pairs their `defaults` tasks (9 lines of the
-  same shape with other values) and their file lists.
+- The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
+  class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`). `duplicates`
+  still pairs short stretches of them (their parameter lists and `defaults` tasks, alike in shape
+  with other values, and their file lists) and 8 lines of the cell conservation and class order
+  proof harnesses.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
