@@ -567,7 +567,7 @@ set back to strict before the final drain.
      - The frame does not leave in the window and is not dropped.
      - Eligibility
    * - ``gate_random``
-     - Twelve phases (one on Icarus), each with a random link rate, random modes (strict, CBS,
+     - Twelve phases (two short ones on Icarus), each with a random link rate, random modes (strict, CBS,
        gated, gated with CBS) and a random list: 1 to 32 entries, one phase with 1,024, intervals
        from 32 ns to 15 us, random gates with hold and release entries, and a cycle time that cuts
        the last entry, stretches it or truncates the list. Base times ahead, some aimed into the

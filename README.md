@@ -199,8 +199,6 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 - `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
   63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
   close.
-- `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
-  at 1 Gb/s.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   1,024-entry changes, a change to a list of four entries (the first four of the running list, with
   its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
@@ -329,19 +327,11 @@ Deviations and weaknesses:
   `random_traffic` (300 frames a phase), `preempt_random` (60 frames a rate), `cbs_bandwidth` and
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
-  `gate_long_entries` (windows of 10 to 100 us), `gate_cancel_boundary` (cancels 1 and 8 cycles
-  before the boundary) and the gate engine unit testbench (`+short`, design notes).
-- The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
-  class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and
-  `duplicates` still pairs their `defaults` tasks (9 lines of the same shape with other values)
-  and their file lists.
-  before the boundary), `gate_copyback` (the admin entry writes around the release cycle, without
-  the register writes) and the gate engine unit testbench (`+short`, design notes). The two
-  `gate_copyback_short_` tests run on Verilator only.
   `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
-  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_random` (one phase,
-  with the 1,024-entry list, against twelve) and the gate engine unit testbench (`+short`, design
-  notes).
+  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the admin
+  entry writes around the release cycle, without the register writes), `gate_random` (two phases
+  with cycles of at most 20 us and no 1,024-entry list, against twelve) and the gate engine unit
+  testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only.
 - The duplicated stretches between the proof harnesses of cell conservation and class order have
   not been folded into shared files. The preemption and transmit path unit testbenches share their
   DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
