@@ -432,6 +432,9 @@ cancels around a short entry 0, because it simulates about 1,500 cycles a second
      - cancel by a window write and by the register strobe, replacement
    * - lock release cycle
      - entry 0 of 32 ns right after the swap, a write refused in R - 1 and accepted in R
+   * - four entries after a list of 1,024
+     - the first four entries of a running 200 us list of 1,024, changed inside a cycle after a
+       change at a cycle start, a write refused in R - 1 and accepted in R (left out by ``+short``)
    * - changes and cancels near a boundary
      - a change that extends a cycle, changes that truncate a cycle at the end of entry 0 and
        inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a

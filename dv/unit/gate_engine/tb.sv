@@ -1071,11 +1071,12 @@ module tb;
     list_req = '0;
   endtask
 
-  task automatic change_with_release(input int len, input bit write_at_release);
+  task automatic change_with_release(input int len, input bit write_at_release,
+                                     input longint signed cycle_ns = 1000);
     longint unsigned swap_seen;
     longint unsigned release_at;
     bit error;
-    set_admin(len, 1000, 0, now_instant() + 40_000);
+    set_admin(len, cycle_ns, 0, now_instant() + 40_000);
     request_change(1'b0);
     while (now_instant() < m_change) @(negedge clk);
     swap_seen = cycle;
@@ -1117,6 +1118,29 @@ module tb;
     set_entry(3, 8'h81, 2'd0, 200);
     write_list(4);
     change_with_release(4, 1'b1);
+  endtask
+
+  // SHORT LIST AFTER A FULL ONE
+  // The first four entries of a running 1,024-entry list become a list of their own, with the
+  // change inside a cycle of the long list. The lock release counts the four entries only.
+  task automatic test_short_after_full();
+    localparam longint signed CycleNs = 200_000;
+    $display("test: four entries after a list of 1024, lock release cycle");
+    for (int i = 0; i < Entries; i++) begin
+      set_entry(i, (i % 2 == 0) ? 8'hFF : 8'h5A, 2'd0, (i == 0) ? 32 : (i == 3) ? 200 : 150 + i % 5);
+    end
+    for (int round = 0; round < 2; round++) begin
+      write_list(Entries);
+      set_admin(Entries, CycleNs, 0, now_instant() + 300_000);
+      request_change(1'b0);
+      wait_change_done(8);
+
+      // the same list again from one of its own cycle starts
+      set_admin(Entries, CycleNs, 0, m_change + CycleNs);
+      request_change(1'b0);
+      wait_change_done(8);
+      change_with_release(4, round == 1, CycleNs);
+    end
   endtask
 
   // SAME-VALUE ADMIN WRITE
@@ -1397,6 +1421,7 @@ module tb;
     if (!short_run) test_long_entries();
     test_steps_long_entries();
     if (!short_run) test_full_list();
+    if (!short_run) test_short_after_full();
     test_reset_mid_schedule();
 
     if (time_checks < 400) fail("time base checked too few times");

@@ -200,12 +200,16 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   close.
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
-- `gate_copyback_short_early` (Verilator only): the gate executor's assertion next_ready_in_time
-  stops the run about 250 cycles after `CONFIG_CHANGE` of a list of four entries, the first four of
-  the running 1,024-entry list with its 200 us cycle, when it follows two 1,024-entry changes.
+- `gate_copyback_short_early` (Verilator only): after two 1,024-entry changes, a change to a list
+  of four entries (the first four of the running list, 200 us cycle, change inside a cycle) refuses
+  an admin entry write whose access phase begins in its release cycle R = S + 4 x 4 + 64. On an
+  earlier build the executor's assertion next_ready_in_time stopped the run about 250 cycles after
+  `CONFIG_CHANGE` instead. Seed 59 no longer hits the assertion, and its cause is not known.
 - `gate_copyback_short_late` (Verilator only): after four 1,024-entry changes, the same change to
   four entries refuses an admin entry write whose access phase begins in its release cycle
-  R = S + 4 x 4 + 64.
+  R = S + 4 x 4 + 64. The unit testbench case of the same sequence (four entries after a list of
+  1,024) releases the lock exactly in R, so the cause lies in what the top level adds and is not
+  yet found.
 
 Targets and checks not met or not run:
 
