@@ -183,8 +183,20 @@ Selection and the lead
 
 Selection is two registered stages. Stage 1 computes per class whether the head frame is present,
 its gate is open, its shaper allows it, it is not already reserved, no hold blocks it, and it fits
-the time left. The fit compare is ``10 x time_left >= (length + 12) x tenths of a ns per byte``,
-with constant multiplies. Stage 2 picks the highest eligible class.
+the time left. The fit compare is ``tenths_left >= (length + 12) x tenths of a ns per byte``,
+with constant shifts. At 1 Gb/s it compares ``time_left`` with ``(length + 12) x 8``, strictly
+greater when ``frac_tenths`` is not 0, which gives the same result. Stage 2 picks the highest
+eligible class.
+
+The gate engine sends ``frac_tenths`` (the fraction of the instant, rounded up to tenths of a ns)
+and ``tenths_left`` (``10 x time_left - frac_tenths``) next to the time left. We need both because
+the time left counts from the whole ns of the instant. Taking 1 ns off whenever the instant has a
+fraction is too coarse, because frame times at 10 Gb/s lie on a 0.8 ns grid and frames that fit
+exactly would then wait. The fraction is taken from ``ptp_frac_i`` plus the fraction of the lead,
+as in the time base, scaled by 10 and rounded up in two registered steps, and delayed to meet the
+executor output. The output stage forms ``tenths_left`` beside the gate state mux and registers it
+with the rest of ``gate_info_o``, so selection keeps two adders per stage and the lead is
+unchanged.
 
 The preemption controller sees the candidate two cycles after the sample. It reserves it when the
 planned start, the sample cycle plus ``TxLeadCycles`` = 12, is not before the wire is free and the
@@ -291,8 +303,10 @@ is why an express frame can start in the first free cycle after the cut fragment
 
 A resumed remainder is checked like a selector candidate, in two registered stages from the sample:
 the gate, hold and time left of its class are taken in the first, and the whole fit, the cut before
-the close and the discard test in the second. Byte times are taken from nanoseconds by shifts and
-one add (x 5/4, 5/8, 5/16 and 1/8), so there is no divider.
+the close and the discard test in the second. Byte times before the close are ``tenths_left``
+shifted right by 3, 4 and 5 at 10, 5 and 2.5 Gb/s. At 1 Gb/s they are ``time_left`` less 1 when
+``frac_tenths`` is not 0, shifted right by 3. The longest window is still taken from nanoseconds by
+shifts and one add (x 5/4, 5/8, 5/16 and 1/8), so there is no divider.
 
 Resume and cancel
 ~~~~~~~~~~~~~~~~~

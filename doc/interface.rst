@@ -344,6 +344,8 @@ A class's head frame is eligible when, at the transmit instant:
 - its shaper allows it (classes in a CBS mode only),
 - for a preemptable class while preemption is active, no hold is in force,
 - it fits: (8 + D + 4) byte times from its port time end no later than the instant its gate closes.
+  With the exact time left T (see Gate state and time left) and q tenths of a ns per byte at the
+  link rate (8, 16, 32 and 80 at 10, 5, 2.5 and 1 Gb/s), the frame fits when (D + 12) x q <= T.
 
 Among eligible classes the highest class number wins (class 7 has the highest priority). Express
 and preemptable classes are chosen separately when preemption is active.
@@ -463,6 +465,12 @@ longest window:
        taking a pending change into account (see below), saturated at ``TimeLeftMax`` = 262,143
        ns. It is 0 for a closed gate and ``TimeLeftMax`` for a class that is not gated or while
        the list is disabled.
+   * - fraction
+     - ceil(10 x f), where f is the part of the instant below its whole ns, in ns, so 0 to 10. It
+       is 0 for a closed gate and for a class that is not gated.
+   * - exact time left
+     - T = 10 x time left - fraction, in tenths of a ns. Every close falls on a whole ns, so T is
+       the time from the instant to the close rounded down to a tenth of a ns.
    * - longest window
      - the longest time the class is open without a break in one cycle of the operational list,
        where a window that is open across the end of the cycle counts together with its
@@ -471,7 +479,7 @@ longest window:
        list is disabled and before the first list is installed. It changes with the list at the
        change time.
 
-The fit rule of selection uses the time left. A head frame that cannot fit the longest window of
+The fit rule of selection and the cut before a close use the exact time left. A head frame that cannot fit the longest window of
 its class at the current link rate is dropped from the head of its queue and counted, so that one
 frame never blocks its class.
 
@@ -589,8 +597,7 @@ fragment. In every sample t while it waits it is a candidate when, at the instan
   if preemption is active, a cut before the close is legal.
 
 A cut before the close sends F = min(4 x floor((B - 12) / 4), 4 x floor((R - 60) / 4)) bytes, where
-B is the number of whole byte times in the time left (floor of time left in ns x 10 / tenths of a
-ns per byte), and is legal when F is at least the minimum non-final fragment. The candidate leaves
+B = floor(T / q) is the number of whole byte times in the exact time left, and is legal when F is at least the minimum non-final fragment. The candidate leaves
 at exactly t + 12 when the wire is free by then and no express frame takes that slot. A remainder
 therefore leaves no earlier than 14 cycles after the last word of the fragment before it. Each
 resumed fragment can itself be cut again by a yield.

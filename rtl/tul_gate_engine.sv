@@ -231,6 +231,44 @@ module tul_gate_engine
       .hold_o          (exec_hold)
   );
 
+  // FRACTION OF THE INSTANT
+  // The 1588 fraction plus the fraction of the lead is the fraction of the transmit instant, as in
+  // the time base. Its tenths, rounded up, are delayed to meet the executor output in the same
+  // cycle as the time left of that instant.
+  localparam longint unsigned LeadTotal = lead_frac_units(TxLeadCycles + EngineLatency);
+  localparam logic [PtpFracWidth-1:0] LeadFrac = PtpFracWidth'(LeadTotal % FracUnitsPerNs);
+  localparam int unsigned ScaledWidth = PtpFracWidth + 4;
+  localparam int unsigned FracStages = 4;
+  localparam int unsigned FracDelay = TimeLatency + ExecLatency - FracStages;
+
+  logic         [PtpFracWidth-1:0] frac_in_q;
+  logic         [PtpFracWidth-1:0] frac_instant_q;
+  logic         [ ScaledWidth-1:0] frac_scaled_q;  // 10 x fraction, in 2^-16 ns
+  frac_tenths_t                    frac_tenths_q;
+  frac_tenths_t                    frac_delay_q                                 [FracDelay];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frac_in_q      <= '0;
+      frac_instant_q <= '0;
+      frac_scaled_q  <= '0;
+      frac_tenths_q  <= '0;
+      for (int i = 0; i < FracDelay; i++) begin
+        frac_delay_q[i] <= '0;
+      end
+    end else begin
+      frac_in_q <= ptp_frac_i;
+      frac_instant_q <= frac_in_q + LeadFrac;
+      frac_scaled_q <= (ScaledWidth'(frac_instant_q) << 3) + (ScaledWidth'(frac_instant_q) << 1);
+      frac_tenths_q  <= frac_tenths_t'((frac_scaled_q + ScaledWidth'(FracUnitsPerNs - 1)) >>
+                                       PtpFracWidth);
+      frac_delay_q[0] <= frac_tenths_q;
+      for (int i = 1; i < FracDelay; i++) begin
+        frac_delay_q[i] <= frac_delay_q[i-1];
+      end
+    end
+  end
+
   // OUTPUT STAGE
   logic step_held;
 
@@ -245,6 +283,7 @@ module tul_gate_engine
       .open_i        (exec_open),
       .time_left_i   (exec_left),
       .longest_i     (exec_longest),
+      .frac_tenths_i (frac_delay_q[FracDelay-1]),
       .hold_i        (exec_hold),
       .step_i        (time_step_early),
       .gate_info_o   (gate_info_o),

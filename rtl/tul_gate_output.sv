@@ -11,11 +11,12 @@ module tul_gate_output
     input logic       gate_enabled_i,
     input class_cfg_t class_cfg_i   [Classes],
 
-    input logic       [Classes-1:0] open_i,
-    input time_left_t               time_left_i[Classes],
-    input time_left_t               longest_i  [Classes],
-    input logic                     hold_i,
-    input logic                     step_i,
+    input logic         [Classes-1:0] open_i,
+    input time_left_t                 time_left_i  [Classes],
+    input time_left_t                 longest_i    [Classes],
+    input frac_tenths_t               frac_tenths_i,
+    input logic                       hold_i,
+    input logic                       step_i,
 
     output gate_info_t               gate_info_o[Classes],
     output logic       [Classes-1:0] gate_now_o,
@@ -41,17 +42,24 @@ module tul_gate_output
     assign unused_cfg = ^{cfg.preemptable, cfg.idle_slope, cfg.incr_1g, cfg.incr_2g5, cfg.incr_5g,
                           cfg.incr_10g, cfg.cells_reserved, cfg.cells_max};
 
-    gate_info_t info_d;
+    gate_info_t   info_d;
+    tenths_left_t tenths_open;
+
+    // The scaled time is formed beside the mux, so the stage holds two adders.
+    assign tenths_open = (tenths_left_t'(time_left_i[c]) << 3)
+        + (tenths_left_t'(time_left_i[c]) << 1) - tenths_left_t'(frac_tenths_i);
 
     always_comb begin
-      info_d.open      = !gated[c] || open_i[c];
-      info_d.time_left = !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : '0;
-      info_d.longest   = !gated[c] ? TimeLeftMax : longest_i[c];
+      info_d.open        = !gated[c] || open_i[c];
+      info_d.time_left   = !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : '0;
+      info_d.longest     = !gated[c] ? TimeLeftMax : longest_i[c];
+      info_d.frac_tenths = (gated[c] && open_i[c]) ? frac_tenths_i : '0;
+      info_d.tenths_left = !gated[c] ? TenthsLeftMax : open_i[c] ? tenths_open : '0;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        info_q[c] <= {1'b1, TimeLeftMax, TimeLeftMax};
+        info_q[c] <= {1'b1, TimeLeftMax, TimeLeftMax, frac_tenths_t'(0), TenthsLeftMax};
       end else begin
         info_q[c] <= info_d;
       end
@@ -116,6 +124,11 @@ module tul_gate_output
     /* verilator lint_on UNUSEDSIGNAL */
     assign info = info_q[c];
     `TUL_ASSERT(closed_no_time, !info.open |-> info.time_left == '0, clk_i, rst_ni)
+    `TUL_ASSERT(
+        tenths_match,
+        info.tenths_left == tenths_left_t'(info.time_left) * 10 - tenths_left_t'(info.frac_tenths),
+        clk_i, rst_ni)
+    `TUL_ASSERT(frac_in_range, info.frac_tenths <= 4'd10, clk_i, rst_ni)
   end
 
 endmodule

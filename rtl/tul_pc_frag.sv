@@ -56,6 +56,21 @@ module tul_pc_frag
     endcase
   endfunction
 
+  // Whole bytes of wire time before the close, from the exact time left in tenths of a ns. At
+  // 1 Gb/s the whole ns of the exact time left are used, which is time_left - 1 when the instant
+  // has a fraction.
+  function automatic room_t bytes_left(time_left_t time_left, frac_tenths_t frac_tenths,
+                                       tenths_left_t tenths_left, link_rate_e rate);
+    room_t whole_ns;
+    whole_ns = room_t'(time_left) - room_t'(frac_tenths != '0);
+    case (rate)
+      Rate10G: return room_t'(tenths_left >> 3);
+      Rate5G:  return room_t'(tenths_left >> 4);
+      Rate2G5: return room_t'(tenths_left >> 5);
+      default: return whole_ns >> 3;
+    endcase
+  endfunction
+
   // FRAME STATE
   logic         remainder_q;  // cut at least once and not finished
   logic         waiting_q;  // remainder off the wire and not booked
@@ -135,7 +150,7 @@ module tul_pc_frag
   assign minimum = room_t'(MinFragDataBytes) + (room_t'(add_frag_size_i) << 6);
   assign gate    = gate_info_i[class_q];
   assign held_o  = active_i & hold_i;
-  assign room    = bytes_in(gate.time_left, link_rate_i);
+  assign room    = bytes_left(gate.time_left, gate.frac_tenths, gate.tenths_left, link_rate_i);
   assign longest = bytes_in(gate.longest, link_rate_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

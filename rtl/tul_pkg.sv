@@ -104,6 +104,10 @@ package tul_pkg;
   typedef logic [TimeWidth-1:0] time_ns_t;
   typedef logic [TimeLeftWidth-1:0] time_left_t;
   localparam time_left_t TimeLeftMax = '1;
+  localparam int unsigned TenthsLeftWidth = TimeLeftWidth + 4;
+  typedef logic [3:0] frac_tenths_t;
+  typedef logic [TenthsLeftWidth-1:0] tenths_left_t;
+  localparam tenths_left_t TenthsLeftMax = TenthsLeftWidth'(10 * TimeLeftMax);
 
   // GATE CONTROL LIST
   localparam int unsigned ListEntries = 1024;
@@ -219,6 +223,8 @@ package tul_pkg;
     logic        open;
     time_left_t  time_left;  // ns until the gate closes, saturated
     time_left_t  longest;    // longest open window of the class in the operational list, saturated
+    frac_tenths_t frac_tenths;  // fraction of the instant, rounded up to tenths of a ns
+    tenths_left_t tenths_left;  // 10 x time_left - frac_tenths
   } gate_info_t;
 
   // BUFFER MANAGER TO SELECTION

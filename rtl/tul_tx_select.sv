@@ -25,8 +25,9 @@ module tul_tx_select
 );
 
   // FIT
-  // Both sides of 10 x time_left >= (length + 12) x deci_ns_per_byte(rate) are divided by 2, and by
-  // 10 at 1 Gb/s, so that the compare holds two adders and a constant shift.
+  // For the longest window, both sides of 10 x longest >= (length + 12) x deci_ns_per_byte(rate)
+  // are divided by 2, and by 10 at 1 Gb/s, so that the compare holds two adders and a constant
+  // shift.
   localparam int unsigned FitWidth = TimeLeftWidth + 3;
   typedef logic [FitWidth-1:0] fit_t;
 
@@ -44,6 +45,33 @@ module tul_tx_select
       default: frame_scaled = frame_bytes << 2;
     endcase
     return time_scaled >= frame_scaled;
+  endfunction
+
+  // The time left is exact in tenths of a ns, because every close lies on a whole ns. At 1 Gb/s a
+  // byte is 8 ns, so the whole ns of the exact time left are compared instead, which is
+  // time_left - 1 when the instant has a fraction.
+  localparam int unsigned TenthsFitWidth = TenthsLeftWidth + 1;
+  typedef logic [TenthsFitWidth-1:0] tenths_fit_t;
+
+  function automatic logic frame_fits_exact(time_left_t time_left, frac_tenths_t frac_tenths,
+                                            tenths_left_t tenths_left, len_t length,
+                                            link_rate_e rate);
+    tenths_fit_t frame_bytes;
+    tenths_fit_t frame_scaled;
+    logic        past_ns;
+    frame_bytes = tenths_fit_t'(length) + tenths_fit_t'(PreambleBytes + FcsBytes);
+    past_ns = frac_tenths != '0;
+    case (rate)
+      Rate1G:  frame_scaled = frame_bytes << 3;
+      Rate2G5: frame_scaled = frame_bytes << 5;
+      Rate5G:  frame_scaled = frame_bytes << 4;
+      default: frame_scaled = frame_bytes << 3;
+    endcase
+    if (rate == Rate1G) begin
+      return past_ns ? tenths_fit_t'(time_left) > frame_scaled :
+          tenths_fit_t'(time_left) >= frame_scaled;
+    end
+    return tenths_fit_t'(tenths_left) >= frame_scaled;
   endfunction
 
   // STAGE 1: ELIGIBILITY
@@ -75,7 +103,9 @@ module tul_tx_select
     assign gate = gate_info_i[c];
     assign cfg = class_cfg_i[c];
 
-    assign fit = frame_fits(gate.time_left, head.length, link_rate_i);
+    assign fit = frame_fits_exact(
+        gate.time_left, gate.frac_tenths, gate.tenths_left, head.length, link_rate_i
+    );
     assign fit_longest = frame_fits(gate.longest, head.length, link_rate_i);
     assign held = preempt_active_i & cfg.preemptable & hold_i;
     assign masked = remainder_valid_i & (remainder_class_i == class_t'(c));

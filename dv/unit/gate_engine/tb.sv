@@ -103,6 +103,15 @@ module tb;
     return hist_ns[idx] + total / FracPerNs;
   endfunction
 
+  // Tenths of a ns past the whole ns of that instant, rounded up
+  function automatic int unsigned tenths_of(longint unsigned c, int unsigned latency);
+    longint unsigned idx;
+    longint unsigned fraction;
+    idx = (c - latency) % History;
+    fraction = (longint'(hist_frac[idx]) + LeadUnits) % FracPerNs;
+    return int'((fraction * 10 + FracPerNs - 1) / FracPerNs);
+  endfunction
+
   function automatic bit is_step(longint unsigned c);
     longint unsigned a;
     longint unsigned b;
@@ -430,6 +439,11 @@ module tb;
         if (longint'(info.longest) != (class_gated(c) ? longest_at(t, c) : LeftMax)) begin
           fail($sformatf("class %0d at instant %0d: longest window %0d, expected %0d", c, t,
                          info.longest, class_gated(c) ? longest_at(t, c) : LeftMax));
+        end
+        if (int'(info.frac_tenths) != ((class_gated(c) && info.open) ? tenths_of(cycle, GateLatency) : 0)
+            || longint'(info.tenths_left) != longint'(info.time_left) * 10 - longint'(info.frac_tenths)) begin
+          fail($sformatf("class %0d at instant %0d: %0d tenths and %0d tenths left, expected %0d tenths",
+                         c, t, info.frac_tenths, info.tenths_left, tenths_of(cycle, GateLatency)));
         end
         if (!closed_ok) begin
           if (info.open !== exp_open) begin

@@ -5,6 +5,7 @@ module tb;
   // SETTINGS
   localparam int Classes = NumClasses;
   localparam int BoundaryTrials = 2000;
+  localparam int FractionTrials = 4000;
   localparam int RaceCycles = 40_000;
   localparam int SettleCycles = 6;
 
@@ -56,10 +57,17 @@ module tb;
   int longest[Classes];
   int time_left[Classes];
   bit gate_open[Classes];
+  int frac_tenths[Classes];  // tenths of a ns past the whole ns of the instant, rounded up
 
   for (genvar c = 0; c < Classes; c++) begin : g_drive
     assign head[c] = {head_valid[c], len_t'(head_length[c])};
-    assign gate_info[c] = {gate_open[c], time_left_t'(time_left[c]), time_left_t'(longest[c])};
+    assign gate_info[c] = {
+      gate_open[c],
+      time_left_t'(time_left[c]),
+      time_left_t'(longest[c]),
+      frac_tenths_t'(frac_tenths[c]),
+      tenths_left_t'(time_left[c] * 10 - frac_tenths[c])
+    };
     assign class_cfg[c] = '0;
   end
 
@@ -73,6 +81,8 @@ module tb;
   int boundary_miss;
   int race_drops;
   int race_cands;
+  int fraction_fit;
+  int fraction_miss;
   bit cand_last[Classes];
   bit cand_now[Classes];
 
@@ -171,6 +181,62 @@ module tb;
     end
   endtask
 
+  // FRACTION TRIALS
+  // One class at a time gets a frame whose wire time lies within a ns of the exact time left,
+  // which is time_left ns less the fraction of the instant. It must become a candidate exactly
+  // when its wire time is no longer than that.
+  task automatic fraction_trial();
+    int cls;
+    int length;
+    int fraction;
+    int left_ns;
+    bit expect_fit;
+    bit seen;
+    longint left_ps;
+    cls = $urandom_range(0, Classes - 1);
+    link_rate = link_rate_e'($urandom_range(0, 3));
+    length = $urandom_range(60, 1500);
+    fraction = $urandom_range(0, 10);
+    left_ns = int'((wire_ps(length, link_rate) + longint'(fraction) * 100 + 999) / 1000)
+        - $urandom_range(0, 1);
+    left_ps = longint'(left_ns) * 1000 - longint'(fraction) * 100;
+    expect_fit = wire_ps(length, link_rate) <= left_ps;
+    head_valid[cls] = 1'b1;
+    head_length[cls] = length;
+    longest[cls] = 100_000;
+    time_left[cls] = left_ns;
+    frac_tenths[cls] = fraction;
+    gate_open[cls] = 1'b1;
+    class_busy[cls] = 1'b0;
+    shaper_eligible[cls] = 1'b1;
+    seen = 1'b0;
+    for (int t = 0; t < SettleCycles; t++) begin
+      @(negedge clk);
+      cycle++;
+      if (express_cand.valid && express_cand.tclass == class_t'(cls)) seen = 1'b1;
+      if (preempt_cand.valid || head_drop != '0) begin
+        fail($sformatf("class %0d: preemptable candidate %b or drop %b in a fit trial", cls,
+                       preempt_cand.valid, head_drop));
+      end
+    end
+    if (seen != expect_fit) begin
+      fail($sformatf("class %0d length %0d rate %0d time left %0d ns less %0d tenths: fit %b seen %b",
+                     cls, length, link_rate, left_ns, fraction, expect_fit, seen));
+    end
+    if (expect_fit) fraction_fit++;
+    else fraction_miss++;
+    head_valid[cls] = 1'b0;
+    gate_open[cls] = 1'b0;
+    time_left[cls] = 0;
+    frac_tenths[cls] = 0;
+    longest[cls] = 0;
+    shaper_eligible[cls] = 1'b0;
+    repeat (SettleCycles) begin
+      @(negedge clk);
+      cycle++;
+    end
+  endtask
+
   // RACE WITH SELECTION
   // Eligible frames near their window while the rate changes every few cycles. A drop must never
   // hit a class that was a candidate in the same or the previous cycle, because the transmit path
@@ -228,6 +294,8 @@ module tb;
     boundary_miss = 0;
     race_drops = 0;
     race_cands = 0;
+    fraction_fit = 0;
+    fraction_miss = 0;
     shaper_eligible = '0;
     link_rate = Rate10G;
     hold = 1'b0;
@@ -241,6 +309,7 @@ module tb;
       longest[c] = 0;
       time_left[c] = 0;
       gate_open[c] = 1'b0;
+      frac_tenths[c] = 0;
     end
 
     rst_n = 1'b0;
@@ -248,13 +317,23 @@ module tb;
     rst_n = 1'b1;
 
     for (int trial = 0; trial < BoundaryTrials; trial++) boundary_trial();
+    for (int c = 0; c < Classes; c++) begin
+      head_valid[c] = 1'b0;
+      class_busy[c] = 1'b0;
+      gate_open[c]  = 1'b0;
+    end
+    repeat (SettleCycles) @(negedge clk);
+    cycle += SettleCycles;
+    for (int trial = 0; trial < FractionTrials; trial++) fraction_trial();
     race_run();
 
     $display("boundary: %0d frames that just fit, %0d that just miss, %0d drops of %0d expected",
              boundary_fit, boundary_miss, drops_seen, drops_expected);
+    $display("fraction: %0d frames that just fit, %0d that just miss", fraction_fit, fraction_miss);
     $display("race: %0d candidate cycles, %0d drops", race_cands, race_drops);
     if (drops_seen != drops_expected) fail("drop count differs from the reference");
-    if (boundary_fit == 0 || boundary_miss == 0 || race_drops == 0 || race_cands == 0) begin
+    if (boundary_fit == 0 || boundary_miss == 0 || race_drops == 0 || race_cands == 0 ||
+        fraction_fit == 0 || fraction_miss == 0) begin
       fail("a required scenario was never exercised");
     end
     if (errors == 0) $display("TEST PASSED");

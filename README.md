@@ -154,9 +154,10 @@ cells with the list RAM). These two figures come from the same flow run with eve
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
-  63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
-  close.
+- `gate_fit_fraction`: the 63-byte frame is held through the 60 ns windows as it should be. When
+  the test then clears `GATE_CTRL`, the top-level work-conservation monitor counts the frame
+  eligible from the cycle of the write, without the selection lead, and reports the port idle 14
+  cycles before the frame leaves (error at cycle 50323, first word at 50337, seed 41).
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
 
@@ -189,17 +190,13 @@ Targets and checks not met or not run:
 
 Deviations and weaknesses:
 
-- The time left is taken from the whole nanoseconds of the transmit instant, so it can be up to
-  one nanosecond longer than the specification's value when the instant has a fraction. In
-  `gate_fit_fraction` a 63-byte fabric frame (60.0 ns at 10 Gb/s) starts in a 60 ns window whose
-  first selection instant lies 0.6 ns after the opening, and its FCS ends 0.6 ns after the close.
-  No rule on a whole-nanosecond time left is exact at 10 Gb/s, because frame times there fall on a
-  0.8 ns grid. With 63.5 ns to the close a 63.2 ns frame fits and a 64.0 ns frame does not, and no
-  whole number of nanoseconds separates the two.
-  Taking 1 ns off when the instant has a fraction keeps that frame back, but the frames that fit
-  exactly in `gate_fit_64` (at 10, 5 and 2.5 Gb/s) and `gate_cancel_boundary` then wait as well,
-  and the top-level eligibility monitor reports the port idle. The fit rule in selection and the
-  fragment size before a close need the fraction of the instant next to the time left.
+- The time left is counted from the whole nanoseconds of the transmit instant. The gate engine
+  sends the fraction of the instant in tenths of a ns, rounded up, and the time left in tenths
+  next to it, so the fit rule and the cut before a close are exact to the tenth of a nanosecond.
+  At the top level the gate model still allows a frame to run up to 999 ps past its close, while
+  the work-conservation monitor only expects a frame to leave when it fits with a cycle and 1 ns
+  to spare. That a frame which fits exactly is sent is checked by the selection unit testbench
+  (`make unit UNIT=tx_select`), at all four rates against a picosecond reference.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
   planned start cancels it (`make test TEST=gate_step_lead`).
