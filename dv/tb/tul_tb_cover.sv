@@ -532,7 +532,7 @@ module tul_tb_cover
             close   = tul_tb_gate_model_pkg::gm_close_after(cls, instant);
             slack   = close - instant - 64'(8 + MinFabricBytes + FcsBytes) * byte_ps(mac_link_rate_i);
             if (close != tul_tb_gate_model_pkg::NeverPs &&
-                slack >= -tul_tb_gate_model_pkg::TolerancePs && slack < ClockPs)
+                slack >= 0 && slack < ClockPs)
               close_at_64_bytes_q <= 1'b1;
           end
         end

@@ -10,7 +10,6 @@ package tul_tb_gate_model_pkg;
   localparam longint StepThresholdPs = 8000;
   localparam longint LeadPs          = TxLeadCycles * ClockPs;
   localparam longint ChangeMarginNs  = 18592;  // 2,048 bytes at 1 Gb/s plus the list load
-  localparam longint TolerancePs      = 999;  // below the nanosecond count of the time base
   localparam longint SwapMarginPs    = 16800000 + LeadPs + ClockPs;  // swap lead, seen at the sample instant
   localparam int     SegmentDepth    = 4096;
   localparam int     DeferDepth      = 4096;
@@ -615,7 +614,7 @@ package tul_tb_gate_model_pkg;
     first_byte = port + 8 * byte_ps;
     wire_end   = port + (8 + bytes + 4) * byte_ps;
     close = gm_close_after(cls, first_byte);
-    if (close < wire_end - TolerancePs)
+    if (close < wire_end)
       tb_error($sformatf("gate: class %0d fragment at cycle %0d has bytes on the wire at %0d ns while its gate is closed (wire busy to %0d ns)",
                          cls, port_cycle, close / 1000, wire_end / 1000));
     if (!fit) return;
@@ -625,7 +624,7 @@ package tul_tb_gate_model_pkg;
                          cls, port_cycle, selected));
     else begin
       close = gm_close_after(cls, selected);
-      if (close != NeverPs && close - selected < (8 + bytes + 4) * byte_ps - TolerancePs)
+      if (close != NeverPs && close - selected < (8 + bytes + 4) * byte_ps)
         tb_error($sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
                            cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - selected));
     end

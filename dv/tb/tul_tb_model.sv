@@ -58,6 +58,7 @@ package tul_tb_model_pkg;
   int          queue_head  [ClassCount];
   int          queue_count [ClassCount];
   longint      head_since  [ClassCount];  // first cycle the current head was at the head
+  longint      gating_write [ClassCount];  // last GATE_CTRL or CLASS_MODE write that reaches the class
 
   // RECEPTION STATE
   bit          in_frame;
@@ -97,6 +98,7 @@ package tul_tb_model_pkg;
       max_cells[c]      = CellCount;
       class_mode[c]     = '0;
       idle_slope[c]     = '0;
+      gating_write[c]   = -1;
     end
   endfunction
 
@@ -206,8 +208,10 @@ package tul_tb_model_pkg;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
   endfunction
 
-  // The gate was open GateSettleCycles before the sample instant and the frame fits with a cycle
-  // to spare. The margin is the gate accuracy target, so an opening later than that is an error.
+  // The gate was open GateSettleCycles before the sample instant and the frame fits by the exact
+  // rule. The margin at the opening is the gate accuracy target, so an opening later than that is
+  // an error. The testbench time base moves on a 0.2 ns grid, so the instant in ps is exact and a
+  // frame that ends on the close must be sent.
   localparam longint GateSettleCycles = 3;
   localparam longint GateResyncCycles = 480;  // gated classes read closed up to 1.5 us after a step
   localparam longint StepCancelCycles = 26;
@@ -217,13 +221,16 @@ package tul_tb_model_pkg;
     longint from;
     longint need;
     longint close;
+
+    // A write completed in cycle a reaches the samples from a + 1 on, but the gate model keeps
+    // only the new setting, so the samples up to a are not judged.
+    if (sample <= gating_write[cls]) return 1'b0;
     if (!follows_list(cls)) return 1'b1;
     if (gm_pending() && gm_change_time() < 0) return 1'b0;
     if (gm_last_step() >= sample + 1 - GateResyncCycles) return 1'b0;
     instant = gm_time_at(sample + 1) + LeadPs;
     from    = instant - GateSettleCycles * ClockPs;
-    need    = 64'(8 + len + FcsBytes) * (ClockPs * 10 / longint'(wire_units_per_cycle(mac_rate_now))) +
-              ClockPs + 1000;
+    need    = 64'(8 + len + FcsBytes) * (ClockPs * 10 / longint'(wire_units_per_cycle(mac_rate_now)));
     close   = gm_close_after(cls, from);
     return close == NeverPs || close >= instant + need;
   endfunction
@@ -544,6 +551,8 @@ package tul_tb_model_pkg;
         if (data[0]) cqf_ever_enabled = 1'b1;
       end
       RegGateCtrl: begin
+        if (data[0] != gate_enabled)
+          for (int c = 0; c < ClassCount; c++) gating_write[c] = longint'(tb_now());
         gate_enabled = data[0];
         if (data[1]) config_change_seen = 1'b1;
       end
@@ -560,7 +569,10 @@ package tul_tb_model_pkg;
     offset = class_offset(addr);
     if (cls >= 0) begin
       case (offset)
-        RegClassMode:  class_mode[cls] = {data[4], 1'b0, data[2:0]};
+        RegClassMode: begin
+          if ({data[4], 1'b0, data[2:0]} != class_mode[cls]) gating_write[cls] = longint'(tb_now());
+          class_mode[cls] = {data[4], 1'b0, data[2:0]};
+        end
         RegIdleSlope:  idle_slope[cls] = data[19:0];
         RegCellLimits: begin
           reserved_cells[cls] = int'(data[9:0]);
