@@ -818,8 +818,13 @@ Where the specification leaves a detail open, the monitors and tests take this r
   preemptable frame start 0 to 2 cycles after the instant, as a gate opening does.
 - A preemptable start fragment or a cut is accepted if preemption was active in any cycle from 14
   cycles before it, because the encoder model sees ``PREEMPT_EN`` only when its APB write completes.
-- The gate checks compare instants in picoseconds and accept an overrun of less than 1 ns, because
-  the block counts time in whole nanoseconds.
+- The gate checks compare instants in picoseconds with no tolerance, because the fit rule with the
+  fraction of the instant is exact. A fragment whose FCS ends after the close is an error, and the
+  idle-port check expects a frame that ends exactly on the close to be sent.
+- A ``GATE_CTRL`` write whose access phase completes in cycle a applies to the selection samples
+  from cycle a + 1 on, as a ``CLASS_MODE`` write does for the gate control engine. A frame that the
+  write makes eligible therefore leaves no earlier than cycle a + 13. The idle-port check does not
+  judge a class in the samples up to cycle a of a write that changes ``GATE_ENABLED`` or its mode.
 - The response to an admin write from 16,800 ns before the change time until the copy-back ends
   is not predicted unless a test sets it. The gate model does not predict the earlier lock from
   the start of the last entry of a cycle that the change extends, so a test that writes in such a

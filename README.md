@@ -195,17 +195,10 @@ The SDC applies to a unit as follows:
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
-  63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
-  close.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   1,024-entry changes, a change to a list of four entries (the first four of the running list, with
   its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
   R = S + 4 x 4 + 64, so the list is still locked in R.
-- `gate_fit_fraction`: the 63-byte frame is held through the 60 ns windows as it should be. When
-  the test then clears `GATE_CTRL`, the top-level work-conservation monitor counts the frame
-  eligible from the cycle of the write, without the selection lead, and reports the port idle 14
-  cycles before the frame leaves (error at cycle 50323, first word at 50337, seed 41).
 - `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
   at 1 Gb/s.
 - `gate_copyback_short_early` (Verilator only): after two 1,024-entry changes, a change to a list
@@ -291,10 +284,12 @@ Deviations and weaknesses:
 - The time left is counted from the whole nanoseconds of the transmit instant. The gate engine
   sends the fraction of the instant in tenths of a ns, rounded up, and the time left in tenths
   next to it, so the fit rule and the cut before a close are exact to the tenth of a nanosecond.
-  At the top level the gate model still allows a frame to run up to 999 ps past its close, while
-  the work-conservation monitor only expects a frame to leave when it fits with a cycle and 1 ns
-  to spare. That a frame which fits exactly is sent is checked by the selection unit testbench
-  (`make unit UNIT=tx_select`), at all four rates against a picosecond reference.
+  At the top level the gate model fails a frame whose FCS ends even 1 ps after its close, and the
+  work-conservation monitor expects a frame that ends exactly on the close to be sent. The monitor
+  still asks for the gate to have been open 3 cycles before the instant, and it does not judge a
+  class in the 12 samples before a write that changes `GATE_ENABLED` or the class mode takes
+  effect. The selection unit testbench (`make unit UNIT=tx_select`) checks the exact fit at all
+  four rates against a picosecond reference.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
   planned start cancels it (`make test TEST=gate_step_lead`), and so does a step 26 cycles before
