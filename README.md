@@ -195,6 +195,12 @@ The SDC applies to a unit as follows:
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
+- `gate_random` (Verilator, seed 7): since the work-conservation monitor judges the exact fit, it
+  reports the port idle at cycle 250930 with the 841-byte head of class 0 eligible at 10 Gb/s in
+  the sample of cycle 250918. The frame leaves at cycle 250970, so the block held it about 40
+  cycles longer. Before the change the monitor asked for 4.2 ns of spare time and passed, so the
+  frame fits with less than that. It is not yet settled whether the block or the monitor is wrong
+  at the close.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   1,024-entry changes, a change to a list of four entries (the first four of the running list, with
   its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
