@@ -529,6 +529,16 @@ set back to strict before the final drain.
      - The writes are refused, the list and the operational registers read back, irq_o rises in
        R or R + 1, the write in R - 1 is refused and the one in R accepted.
      - List change
+   * - ``gate_copyback_short_early``
+     - Two changes to the 1,024-entry list of ``gate_copyback`` (200 us cycle), then two changes
+       to a list of its first four entries, with the change time inside a cycle. Verilator only.
+     - The short list is installed, an admin entry write whose access phase begins in R - 1 is
+       refused and one in R = S + 4 x 4 + 64 is accepted.
+     - List change
+   * - ``gate_copyback_short_late``
+     - As ``gate_copyback_short_early``, after four changes to the 1,024-entry list.
+     - The same checks on the four-entry change.
+     - List change
    * - ``gate_last_entry_cut``
      - The last entry cut by the cycle time to 3, 6 and 10 ns, then a list of one 1 us entry
        that closes class 3.
