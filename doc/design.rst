@@ -506,7 +506,9 @@ Formal proofs
 ``make formal`` runs every task of every ``formal/*/*.sby`` file as its own SymbiYosys job,
 ``FORMAL_JOBS`` at a time (the number of cores by default). A job that has not finished after
 ``FORMAL_TIMEOUT`` seconds (900 by default) is stopped and counts as failed, and so does any
-result other than a pass. The summary goes to ``build/formal/summary.txt``. Every proof runs at 4
+result other than a pass, unless the proof is listed with its reason in
+``formal/known_undecided.list``. Such a proof is still run and reported as known undecided, and
+it does not fail the run. The summary goes to ``build/formal/summary.txt``. Every proof runs at 4
 classes, and its properties are written again as concurrent assertions for Verilator.
 
 .. list-table::

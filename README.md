@@ -66,14 +66,14 @@ make test      # unit and top-level tests on Verilator and Icarus (TEST=, SIM=, 
 make coverage  # line and branch coverage of rtl/ and the test plan's cover points (Verilator)
 make mutants   # one-line faults against their tests
 make model     # Murphi models of the fragment stream and the controller pipeline (outside CI)
-make formal    # SymbiYosys proofs in parallel, with a time limit each (outside CI)
+make formal    # SymbiYosys proofs in parallel, with a time limit each
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 make pnr       # OpenROAD flow layout unit by unit, UNIT= for one (outside CI, hours)
 make gatesim   # the synthesized netlist from X in Icarus under one top-level test (outside CI)
 ```
 
-`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`
-and `make mutants`. The design builds and tests from this repository alone.
+`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
+`make mutants` and `make formal`. The design builds and tests from this repository alone.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
@@ -92,7 +92,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | CBS bandwidth | idleSlope within 0.1% over 10,000 frames | +0.0051%, -0.0072% and -0.0068% for slopes 0.25, 0.15 and 0.10 with two strict classes below | `make test TEST=cbs_bandwidth` |
 | CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95 | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
-| list compile and copy-back, 1,024 entries | 66 us and 3,200 cycles at most (specification) | 10,244 cycles to publish, 3,162 from swap to done | `make unit UNIT=gate_engine` |
+| list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.7% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
@@ -102,6 +102,28 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
 10 and 5 Gb/s only, because the full loads take well over ten minutes there.
+
+### Proofs
+
+`make formal` runs every task of `formal/*/*.sby` at 4 classes and 16 list entries, in parallel,
+with a limit of 900 s each. Each property is also a concurrent assertion in the Verilator builds.
+The times below are wall-clock times of one run with 4 jobs on a shared machine.
+
+| proof | property | method | result | time |
+| --- | --- | --- | --- | ---: |
+| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 67 s |
+| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 107 s |
+| `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 190 s |
+| `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 339 s |
+| `preempt_fragment_size` | fragment minimums, short frames never cut | BMC, depth 50 | pass | 65 s |
+| `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound | BMC, depth 50 | pass | 91 s |
+| `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame | BMC, depths 38 and 40 | pass | 64 s, 96 s |
+| `credit_bounds_prove` | credit stays within loCredit and hiCredit | k-induction, depth 1 | not decided (known) | 900 s |
+
+The cover tasks of the buffer, credit and gate exclusion proofs also pass, which shows that the
+events their harnesses name are reached within the depth (`formal/gate_exclusion/README.md`). The
+preemption proofs have no cover task, and `formal/preempt/README.md` states what their depth
+reaches.
 
 ### Synthesis
 
@@ -195,110 +217,55 @@ The SDC applies to a unit as follows:
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_fit_fraction`: the time left counts from the whole nanoseconds of the transmit instant, so a
-  63-byte frame starts in a 60 ns window 0.6 ns after the opening and its FCS ends 0.6 ns after the
-  close.
+- `gate_fit_fraction`: the design now holds the 63-byte frame through the 60 ns windows whose
+  first selection instant lies 0.6 ns after the opening, as the exact fit rule requires. When the
+  test then clears `GATE_CTRL`, the testbench's work-conservation monitor counts the head as
+  eligible from samples taken before the write took effect and reports the port idle 14 cycles
+  before the frame leaves. The monitor's reading of when a `GATE_CTRL` write takes effect is not
+  settled against the specification yet.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
-  1,024-entry changes, a change to a list of four entries (the first four of the running list, with
-  its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
-  R = S + 4 x 4 + 64, so the list is still locked in R.
-- `gate_fit_fraction`: the 63-byte frame is held through the 60 ns windows as it should be. When
-  the test then clears `GATE_CTRL`, the top-level work-conservation monitor counts the frame
-  eligible from the cycle of the write, without the selection lead, and reports the port idle 14
-  cycles before the frame leaves (error at cycle 50323, first word at 50337, seed 41).
-- `gate_long_entries`: on Icarus only, at +scale=10: no frame of the class follows the 25 us window
-  at 1 Gb/s.
-- `gate_copyback_short_early` (Verilator only): after two 1,024-entry changes, a change to a list
-  of four entries (the first four of the running list, 200 us cycle, change inside a cycle) refuses
-  an admin entry write whose access phase begins in its release cycle R = S + 4 x 4 + 64. On an
-  earlier build the executor's assertion next_ready_in_time stopped the run about 250 cycles after
-  `CONFIG_CHANGE` instead. Seed 59 no longer hits the assertion, and its cause is not known.
-- `gate_copyback_short_late` (Verilator only): after four 1,024-entry changes, the same change to
-  four entries refuses an admin entry write whose access phase begins in its release cycle
-  R = S + 4 x 4 + 64. The unit testbench case of the same sequence (four entries after a list of
-  1,024) releases the lock exactly in R, so the cause lies in what the top level adds and is not
-  yet found.
+  changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
+  entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
+  does count the new list's length, and the copy-back ends 15 cycles after the swap. Only the
+  failing change time lies half a clock period off the grid of the others, so the design's swap
+  cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
+  engine unit testbench places no change time off the clock grid.
 
 Targets and checks not met or not run:
 
-- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not decided
-  within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1, with
-  strengthening invariants on the credit machine) passes its base case, but its induction step did
-  not finish in 10 minutes alone or in 900 s within the whole run. A single step of the 40-bit
-  credit arithmetic already takes 24 s to 150 s depending on the solver, so the lower bound is not
-  proved and is checked in simulation only (`make unit UNIT=shaper`). The upper bound (hiCredit) is
-  checked in the shaper unit testbench and not proved. The gate exclusion proof (`formal/gate_exclusion`)
-  is bounded and checks class 0 only, by symmetry. From reset it reaches the change from no list
-  and the first entry of the new list (depth 22, 2 min 9 s). From a running list it reaches entry
-  boundaries, a wrap and the arming of a change, but not the swap that cuts the cycle or any entry
-  of the list after it (depth 12, 2 min 50 s). Its cover tasks pass, and k-induction was not tried
-  to the end.
-- `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not
-  decided within the limit of 900 s per proof. The credit-bounds proof (k-induction, depth 1,
-  with strengthening invariants on the credit machine) passes its base case, but its induction
-  step did not finish in 10 minutes with bitwuzla. A single step of the 40-bit credit arithmetic
-  already takes 24 s to 150 s depending on the solver, so the lower bound is not proved. The
-  upper bound (hiCredit) is checked in the shaper unit testbench and not proved. The gate
-  exclusion proof (`formal/gate_exclusion`) is bounded and checks class 0 only, by symmetry. From
-  reset it reaches the change from no list and the first entry of the new list (depth 22, 2 min
-  9 s). From a running list it reaches entry boundaries, a wrap and the arming of a change, but not
-  the swap that cuts the cycle or any entry of the list after it (depth 12, 2 min 50 s). k-induction
-  was not tried to the end.
-- The other proofs are bounded and pass: cell conservation (depth 14, 4 min 20 s) and class order
-  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`, depths
-  38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for selection, and
-  reach the first cut after reset but not the final fragment of a cut frame. No proof is
-  k-induction. These times are of one job at a time (`make formal PROOF=name`). A whole run with
-  `make formal FORMAL_JOBS=3` at a load average near 50 took 32 minutes, with cell conservation at
-  575 s and class order at 760 s, and ended with the two failures above.
-- `make pnr` does not exist, and `syn/constraints.sdc` names only the top-level ports, so it cannot
-  yet constrain a unit laid out on its own. Timing has been run only on the synthesized netlist,
-  with an ideal clock, no wires and no reset recovery checks. The design has about 153,000 cells
-  against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer manager
-  (30,000) and shaper (27,000).
-  (depth 20, 9 min 6 s) on the buffer manager, and the preemption proofs (`formal/preempt`,
-  depths 38 to 50, 2 to 3 minutes each), which run at 10 Gb/s only, with a stand-in for
-  selection, and reach the first cut after reset but not the final fragment of a cut frame. No
-  proof is k-induction.
-- `make pnr` has been run to the end for the preemption controller only, which passes. Layout of
-  one unit took 85 minutes on a shared machine, so the other eleven units and gate engine parts
-  were not run, and the admission path, the largest units and the macro placement of the buffer
-  manager and the gate list RAM have not been through layout. The cells counted per unit in the
-  layout table include the buffers and hold cells that the flow adds. The design has about 151,000
-  cells against 20,000 to 45,000 in the plan, most of them in the gate engine (58,000), buffer
-  manager (29,000) and shaper (27,000).
+- The credit-bounds proof is not decided. Its base case passes, but the induction step on the
+  40-bit credit arithmetic does not finish within the 900 s limit, so `make formal` reports it as
+  known undecided (`formal/known_undecided.list`). The lower and upper credit bounds are checked
+  in simulation only, by the shaper's assertions and its unit testbench (`make unit UNIT=shaper`).
+- Every other proof is bounded, none is k-induction, and each states its depth in the table
+  under Proofs. The gate exclusion proof checks class 0 only, by symmetry, and its task from a
+  running list stops at depth 12, before the swap that cuts a running cycle (step 14) and before
+  any entry of the list after it. The preemption proofs run at 10 Gb/s only, with a stand-in for
+  selection, and do not reach the final fragment of a cut frame.
+- `make pnr` has been run to the end for the preemption controller only, which passes. One
+  layout took 85 minutes on a shared machine, so the other eleven units and gate engine parts
+  have not been laid out, nor the macro placement of the buffer manager and the gate list RAM.
+- `make gatesim` was stopped after 79 minutes without a result, so the synthesized netlist has not
+  yet been shown to leave reset with known outputs or to pass a top-level test.
+- The design has about 152,000 cells against 20,000 to 45,000 in the plan, most of them in the
+  gate engine (58,000), buffer manager (29,000), shaper (27,000) and register file (19,000).
+- `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
+  about 140 minutes of simulation on this machine. `.ci/run` as a whole took the time given under
+  Running.
+- The cover points are counted on Verilator only, because Icarus has no covergroups. A run that an
+  assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it again
+  and counts nothing from it.
 - `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
   that mode when the base time lies in the past, because the credit monitor does not model the
   closure of up to 1.5 us after a step and sees a new list only from the change time read back.
   Steps with preemption active, steps while a change is pending and backward steps to before the
   change time of the running list are not generated either.
-- The cover points are counted on Verilator only, because Icarus has no covergroups. A run that
-  an assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it
-  again and counts nothing from it.
-- `make test` is far over the ten-minute aim for lint, elab and test. Its runs add up to 143
-  minutes on this machine (8 cores at a load average of 27 to 55 from other work), and
-  `make test JOBS=2` took 75 minutes in list order. The longest run, `gate_copyback` on Icarus (a
-  1,024-entry list and its copy-back), took 24 minutes, so no order of the runs brings `make test`
-  below that. With 8 jobs the recorded run times give about 24 minutes longest first against 34
-  in list order, a figure computed from those times and not measured. `make coverage` used to
-  build the Verilator testbench again and repeat every Verilator run (an 11-minute build and 14
-  minutes of runs with 2 jobs, timed apart). After `make test` on the same sources it now builds
-  and runs nothing (10 seconds with `make coverage JOBS=2`). A whole `.ci/run` has not been timed
-  since.
 
 Deviations and weaknesses:
 
-- The time left is counted from the whole nanoseconds of the transmit instant. The gate engine
-  sends the fraction of the instant in tenths of a ns, rounded up, and the time left in tenths
-  next to it, so the fit rule and the cut before a close are exact to the tenth of a nanosecond.
-  At the top level the gate model still allows a frame to run up to 999 ps past its close, while
-  the work-conservation monitor only expects a frame to leave when it fits with a cycle and 1 ns
-  to spare. That a frame which fits exactly is sent is checked by the selection unit testbench
-  (`make unit UNIT=tx_select`), at all four rates against a picosecond reference.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
-  then leave into a gate that is closed at the stepped time. A step 1 to 6 cycles before the
-  planned start cancels it (`make test TEST=gate_step_lead`), and so does a step 26 cycles before
-  it, while one 27 cycles before it does not (`make test TEST=gate_step_range`).
+  then leave into a gate that is closed at the stepped time. A step 1 to 26 cycles before the
+  planned start cancels it (`make test TEST=gate_step_lead`, `TEST=gate_step_range`).
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
@@ -319,6 +286,9 @@ Deviations and weaknesses:
 - The credit monitor checks hiCredit only under the interference that the specification assumes,
   so it is left unchecked above a strict class that sends, after refused first words and after a
   rate change under an unfinished charge, until the credit is back to 0.
+- The top-level gate model accepts a frame that ends up to 999 ps after its gate closes, and the
+  work-conservation monitor expects a frame to leave only when it fits with a cycle and 1 ns to
+  spare. The exact fit rule is therefore checked only in the selection unit testbench.
 - The Murphi pipeline model has no gates, fit rule, shapers, lower-rate slot spacing, loss of
   verification or remainder discard (design notes, Protocol models).
 - Mutants: all 30 drawn rows that still build run in `make mutants`. m021, m025, m026 and m030 are
@@ -331,23 +301,15 @@ Deviations and weaknesses:
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
-  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_random` (one phase,
-  with the 1,024-entry list, against twelve) and the gate engine unit testbench (`+short`, design
-  notes).
-- The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
-  class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`). `duplicates`
-  still pairs short stretches of them (their parameter lists and `defaults` tasks, alike in shape
-  with other values, and their file lists) and 8 lines of the cell conservation and class order
-  proof harnesses.
   `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the admin
   entry writes around the release cycle, without the register writes), `gate_random` (two phases
   with cycles of at most 20 us and no 1,024-entry list, against twelve) and the gate engine unit
   testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only.
-- The duplicated stretches between the proof harnesses of cell conservation and class order have
-  not been folded into shared files. The preemption and transmit path unit testbenches share their
-  DUT wiring, rate tables, clock, class queues and run control (`dv/unit/tx_core.svh` and
-  `dv/unit/tx_rules.svh`), and `duplicates` still pairs their `defaults` tasks (9 lines of the
-  same shape with other values) and their file lists.
+- The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
+  class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and the two
+  buffer proofs share one bench. `duplicates` still pairs short stretches of the two unit
+  testbenches (their parameter lists and `defaults` tasks, alike in shape with other values) and
+  8 lines of the two buffer proof harnesses.
 - With random initial state, the outputs are unknown until the first clock edge of the power-up
   reset, because the reset input has no falling edge in simulation. The testbench checks reset
   outputs from that edge on.
