@@ -8,6 +8,8 @@ import sys
 import time
 from pathlib import Path
 
+from run_tests import read_known
+
 FORMAL = Path("formal")
 KNOWN_LIST = FORMAL / "known_undecided.list"
 
@@ -26,22 +28,6 @@ def read_tasks(sby):
             names = text.split(":", 1)[0].split() if ":" in text else text.split()[:1]
             tasks.extend(name for name in names if name not in tasks)
     return tasks or [None]
-
-
-def read_known(path):
-    """Proofs listed as not yet decided, each with its reason."""
-    known = {}
-    if not path.exists():
-        return known
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        text = line.split("#", 1)[0].strip()
-        if not text:
-            continue
-        fields = text.split(None, 1)
-        if len(fields) < 2:
-            sys.exit(f"{path}:{number}: a known undecided proof needs a reason")
-        known[fields[0]] = fields[1]
-    return known
 
 
 def run_one(sby, task, out, limit):
