@@ -265,6 +265,12 @@ inactive. Each ends by draining the block and reading FREE_CELLS = 512 and every
      - The first word leaves more than 12 and at most 28 cycles after the ``tlast`` word was
        accepted. Prints ``MEASURED release_timing`` for each case.
      - Store and forward, Release instant
+   * - ``release_cell_edge``
+     - At each rate, one frame of 129, 132, 257 and 260 bytes to an idle port, so the ``tlast``
+       word needs a new cell.
+     - The first word leaves at most 28 cycles after the ``tlast`` word was accepted. Prints
+       ``MEASURED release_cell_edge`` for each case.
+     - Store and forward, Admission
 
 Shaper, CQF, modes and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

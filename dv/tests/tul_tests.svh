@@ -106,6 +106,7 @@ endfunction
 `include "test_apb_errors.svh"
 `include "test_reg_reset_values.svh"
 `include "test_release_timing.svh"
+`include "test_release_cell_edge.svh"
 `include "test_gate_common.svh"
 `include "test_gate_accuracy.svh"
 `include "test_gate_fit_64.svh"
@@ -179,6 +180,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(apb_list_errors)
 `TUL_TEST_PROCESS(reg_reset_values)
 `TUL_TEST_PROCESS(release_timing)
+`TUL_TEST_PROCESS(release_cell_edge)
 `TUL_TEST_PROCESS(gate_accuracy)
 `TUL_TEST_PROCESS(gate_fit_64)
 `TUL_TEST_PROCESS(gate_fit_fraction)
