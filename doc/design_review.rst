@@ -258,3 +258,77 @@ Review of the landed design
      - Rumur's own deadlock detection is on. A finished round starts a fresh one, so the legitimate
        end state has a successor, and the hand-written guard and the hold exception are gone.
      - ``make model`` (a probe that blocks resume is reported as a deadlock)
+
+Review of this session's changes
+--------------------------------
+
+We worked concrete cases by hand through three changes: the registered cell request and abort of
+the enqueue, the early step detection on the 1588 ports, and the list lock check of admin list
+window writes in the access phase. Each row gives the cases worked and what was run. A row that
+found no fault is a review result and does not make the change verified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - C1
+     - No fault found in the registered cell request and abort. Cases worked against the buffer
+       manager's counts, open-frame slots and pending queue: two frames of one class whose
+       requests fall in consecutive cycles at the reservation limit (129-byte frame, then a start
+       word), a start word that aborts the live frame and requests a cell for another class in
+       the same cycle, aborts in two consecutive cycles, a ``CELL_LIMITS`` write with a request
+       in flight, one free cell with two classes asking in consecutive cycles, a transmit return
+       and a head drop in the decision cycle, and reset with a request in flight. In every case
+       the counts with the register added back equal the counts the buffer manager shows one
+       cycle later, and the aborted cells equal its ``requested`` count for the frame.
+     - none
+     - none needed
+     - ``make unit UNIT=enqueue`` passed on both simulators.
+       ``make test TEST=release_cell_edge SIM=verilator`` passed: frames of 129, 132, 257 and 260
+       bytes, whose ``tlast`` word needs its own cell, leave 18 cycles after ``tlast`` at every
+       rate, against 16 for the lengths of ``release_timing`` and the limit of 28. Not run on
+       Icarus.
+   * - C2
+     - No fault found in the early step detection. Cases worked: a step arriving 0 to 5 cycles
+       before a planned start, forward changes of 734,003 and 734,004 fraction units (just under
+       and just over 3.2 ns plus 8 ns), a normal advance and a step across a second boundary,
+       backward steps into the previous second, two steps in consecutive cycles (``step_o`` held
+       to s + 17), and a change between the first two cycles after reset release. The bounds
+       agree with the full detector for nanosecond values below one second, and a planned start
+       in s + 1 to s + 26 sees ``step_o`` in its start cycle or in its reservation.
+     - none
+     - none needed
+     - Read only. ``gate_step_lead`` covers distances 0 to 6 and was not run in this review.
+   * - C3
+     - No fault found in the lock check of list window writes. Cases worked: setup phase in R - 1
+       and access phase in R (accepted), access phase from R - 1 with wait states running into R
+       (refused), a window write whose first access cycle is the cycle in which the pending
+       change is made final (it cancels the change), and a window write followed by
+       ``CONFIG_CHANGE`` and the reverse. Register writes in that cycle are the fault in C4. The
+       list port checks the lock in the cycle the request is first valid, which is the first
+       access cycle.
+       The refusals in the release cycle after a short list change are still open and listed as
+       known failing (``gate_copyback_short_early`` and ``gate_copyback_short_late``).
+     - none
+     - none needed
+     - Read only. No regfile or gate engine test was run in this review.
+   * - C4
+     - A write of 0x0044 to 0x005C or of ``CONFIG_CHANGE`` whose access phase is in cycle W, the
+       cycle in which the executor raises ``near_o`` with the change pending, is accepted without
+       ``PSLVERR`` because ``LIST_LOCKED`` reads 0 until W + 1. Its strobe (``admin_write`` or
+       ``config_change_o``) reaches the change flow in W + 1, when the state is already the swap,
+       so the change is neither cancelled nor replaced. The new list runs on the old snapshot, an
+       admin register reads a value that is not in force, and a ``CONFIG_CHANGE`` is lost. An
+       admin list window write in W is not affected, because the list port raises its cancel in
+       the first access cycle.
+     - medium
+     - Fix: none yet. Either the register strobes reach the change flow in the access cycle, as
+       the window's cancel does, or the access phase also refuses when the swap is decided in that
+       cycle.
+     - Derived from the RTL, no test yet. A top-level test must place the access phase of the
+       write on the cycle before ``LIST_LOCKED`` reads 1.

@@ -205,6 +205,12 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   its 200 us cycle) refuses an admin entry write whose access phase begins in its release cycle
   R = S + 4 x 4 + 64, so the list is still locked in R.
 
+Found by reasoning, with no test yet:
+
+- A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
+  before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
+  later, after the swap has begun. The pending change is then neither cancelled nor replaced.
+
 Targets and checks not met or not run:
 
 - `make formal` is not yet part of `.ci/run`, and it fails today because two proofs are not decided
