@@ -231,6 +231,12 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
   engine unit testbench places no change time off the clock grid.
 
+Found by reasoning, with no test yet:
+
+- A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
+  before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
+  later, after the swap has begun. The pending change is then neither cancelled nor replaced.
+
 Targets and checks not met or not run:
 
 - The credit-bounds proof is not decided. Its base case passes, but the induction step on the
