@@ -265,6 +265,12 @@ inactive. Each ends by draining the block and reading FREE_CELLS = 512 and every
      - The first word leaves more than 12 and at most 28 cycles after the ``tlast`` word was
        accepted. Prints ``MEASURED release_timing`` for each case.
      - Store and forward, Release instant
+   * - ``release_cell_edge``
+     - At each rate, one frame of 129, 132, 257 and 260 bytes to an idle port, so the ``tlast``
+       word needs a new cell.
+     - The first word leaves at most 28 cycles after the ``tlast`` word was accepted. Prints
+       ``MEASURED release_cell_edge`` for each case.
+     - Store and forward, Admission
 
 Shaper, CQF, modes and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -528,6 +534,16 @@ set back to strict before the final drain.
        after the change time, then the list twice more with an admin write in cycle R - 1 and R.
      - The writes are refused, the list and the operational registers read back, irq_o rises in
        R or R + 1, the write in R - 1 is refused and the one in R accepted.
+     - List change
+   * - ``gate_copyback_short_early``
+     - Two changes to the 1,024-entry list of ``gate_copyback`` (200 us cycle), then two changes
+       to a list of its first four entries, with the change time inside a cycle. Verilator only.
+     - The short list is installed, an admin entry write whose access phase begins in R - 1 is
+       refused and one in R = S + 4 x 4 + 64 is accepted.
+     - List change
+   * - ``gate_copyback_short_late``
+     - As ``gate_copyback_short_early``, after four changes to the 1,024-entry list.
+     - The same checks on the four-entry change.
      - List change
    * - ``gate_last_entry_cut``
      - The last entry cut by the cycle time to 3, 6 and 10 ns, then a list of one 1 us entry
