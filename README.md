@@ -217,12 +217,13 @@ The SDC applies to a unit as follows:
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_random` (Verilator, seed 7): since the work-conservation monitor judges the exact fit, it
-  reports the port idle at cycle 250930 with the 841-byte head of class 0 eligible at 10 Gb/s in
-  the sample of cycle 250918. The frame leaves at cycle 250970, so the block held it about 40
-  cycles longer. Before the change the monitor asked for 4.2 ns of spare time and passed, so the
-  frame fits with less than that. It is not yet settled whether the block or the monitor is wrong
-  at the close.
+- `gate_random` (Verilator, seed 7): the work-conservation monitor reports the port idle at cycle
+  250930 with the 841-byte head of class 0 eligible at 10 Gb/s in the sample of cycle 250918, and
+  the frame leaves at cycle 250970, about 40 cycles later. The monitor's former rule, which asked
+  for 4.2 ns of spare time, reports the same failure on this design, and the test passed before
+  selection took the fraction of the transmit instant into its fit. The block is therefore the
+  likely side, holding a frame that fits, but this is not yet traced. No byte is sent after a
+  close (gate exclusion holds), and the test passes on Icarus with its shorter load.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
   entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
