@@ -296,9 +296,12 @@ Deviations and weaknesses:
 - The credit monitor checks hiCredit only under the interference that the specification assumes,
   so it is left unchecked above a strict class that sends, after refused first words and after a
   rate change under an unfinished charge, until the credit is back to 0.
-- The top-level gate model accepts a frame that ends up to 999 ps after its gate closes, and the
-  work-conservation monitor expects a frame to leave only when it fits with a cycle and 1 ns to
-  spare. The exact fit rule is therefore checked only in the selection unit testbench.
+- The top-level gate model fails a frame whose FCS ends even 1 ps after its close, and the
+  work-conservation monitor expects a frame that ends exactly on the close to be sent. The monitor
+  still asks for the gate to have been open 3 cycles before the instant, and it does not judge a
+  class in the 12 samples before a write that changes `GATE_ENABLED` or the class mode takes
+  effect. The selection unit testbench (`make unit UNIT=tx_select`) checks the exact fit at all
+  four rates against a picosecond reference.
 - The Murphi pipeline model has no gates, fit rule, shapers, lower-rate slot spacing, loss of
   verification or remainder discard (design notes, Protocol models).
 - Mutants: all 30 drawn rows that still build run in `make mutants`. m021, m025, m026 and m030 are
