@@ -41,8 +41,8 @@ if {[llength $late_in] > 0} {
 # Every output is captured by a partner flop on clk_i. The maximum is its setup plus the route,
 # budgeted at 30% of the period. The minimum is minus a hold time of 20 ps with no route.
 # Between two units the 30% budgets assume that each side keeps its logic near the flops, so a
-# path that crosses units through logic on both sides (the admission request from tul_enqueue
-# into tul_buffer_mgr) is timed whole only on the full netlist of make synth.
+# path that crosses units through logic on both sides is timed whole only on the full netlist of
+# make synth.
 set output_max [expr {0.30 * $clk_period}]
 set output_min -20
 

@@ -97,7 +97,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.7% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +163 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +400 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -136,43 +136,43 @@ a report that is missing or cannot be parsed.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 7,961 | |
-| buffer manager | 29,216 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 60,014 | 8 `fakeram7_256x256` |
+| enqueue | 7,686 | |
+| buffer manager | 29,399 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 62,398 | 8 `fakeram7_256x256` |
 | shaper | 25,786 | |
-| selection | 5,470 | |
-| preemption controller | 5,381 | |
-| register file | 19,135 | |
+| selection | 5,186 | |
+| preemption controller | 5,500 | |
+| register file | 19,072 | |
 | top level | 5 | |
-| total | 152,968 | 20 |
+| total | 155,032 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +469 ps | 0 of 24,467 |
-| hold | BC | +14 ps | 0 of 24,467 |
+| setup | WC | +400 ps | 0 of 24,736 |
+| hold | BC | +14 ps | 0 of 24,736 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 29 endpoints in the two read channels (FIFO count and pointers, frame records
-  and word index), worst +574 ps on a path from `tx_ready_i`, which the constraints let arrive at
+- Buffer manager, 31 endpoints in the two read channels (FIFO count and pointers, frame records
+  and word index), worst +546 ps on a path from `tx_ready_i`, which the constraints let arrive at
   half the period.
-- Register file, 54 endpoints, 46 of them on `list_req_o`, worst +821 ps from `paddr_i`.
-- Preemption controller, 16 endpoints, worst +862 ps from `tx_ready_i`.
-- Shaper, 35 endpoints, 33 of them credit registers, worst +988 ps from `mac_link_rate_i`.
-- Two port paths, worst `penable_i` to `pslverr_o` with +469 ps.
+- Register file, 54 endpoints, worst +784 ps from `paddr_i`.
+- Preemption controller, 16 endpoints, worst +819 ps from `tx_ready_i`.
+- Shaper, 35 endpoints, worst +988 ps from `mac_link_rate_i`.
+- One port path, `penable_i` to `pslverr_o`, with +400 ps.
 
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
-with +75 ps. The enqueue now registers the request and the abort, no enqueue endpoint has less
-than 1 ns of slack, and the worst one (+1,381 ps) is a fabric input path.
+with +75 ps. The enqueue now registers the request and the abort, and no enqueue endpoint has
+less than 1 ns of slack (worst +1,434 ps, from the held-cell counts into the enqueue's row state).
 
 
 ### Layout
 
-At about 151,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
+At about 155,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
 lays it out unit by unit in `build/pnr`, each unit as the top of its own run from the same
 `syn/config.mk` and `syn/constraints.sdc` (`TUL_UNIT` picks the top). The gate engine is over the
 limit on its own, and its six submodules are laid out apart: the executor with the resync and
@@ -192,9 +192,8 @@ The SDC applies to a unit as follows:
   period, 50% for the APB inputs and `tx_ready_i`), with the minimum delays for hold.
 - `rst_ni` of a unit is the output of the reset synchronizer, so it is timed like data, and
   recovery and removal are checked at every flop. At the top level it is a false path.
-- A path that crosses two units through logic on both sides is split by these budgets. The
-  admission path uses about 1.85 ns in `tul_enqueue` and 1.2 ns in the buffer manager, inside
-  both budgets, and it is timed whole only on the netlist of `make synth`.
+- A path that crosses two units through logic on both sides is split by these budgets and is
+  timed whole only on the netlist of `make synth`.
 - A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
   controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
 
@@ -254,8 +253,8 @@ Targets and checks not met or not run:
   have not been laid out, nor the macro placement of the buffer manager and the gate list RAM.
 - `make gatesim` was stopped after 79 minutes without a result, so the synthesized netlist has not
   yet been shown to leave reset with known outputs or to pass a top-level test.
-- The design has about 152,000 cells against 20,000 to 45,000 in the plan, most of them in the
-  gate engine (58,000), buffer manager (29,000), shaper (27,000) and register file (19,000).
+- The design has about 155,000 cells against 20,000 to 45,000 in the plan, most of them in the
+  gate engine (62,000), buffer manager (29,000), shaper (26,000) and register file (19,000).
 - `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
   about 140 minutes of simulation on this machine. `.ci/run` as a whole took the time given under
   Running.
