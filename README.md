@@ -217,12 +217,15 @@ The SDC applies to a unit as follows:
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
 - `gate_random` (Verilator, seed 7): the work-conservation monitor reports the port idle at cycle
-  250930 with the 841-byte head of class 0 eligible at 10 Gb/s in the sample of cycle 250918, and
-  the frame leaves at cycle 250970, about 40 cycles later. The monitor's former rule, which asked
-  for 4.2 ns of spare time, reports the same failure on this design, and the test passed before
-  selection took the fraction of the transmit instant into its fit. The block is therefore the
-  likely side, holding a frame that fits, but this is not yet traced. No byte is sent after a
-  close (gate exclusion holds), and the test passes on Icarus with its shorter load.
+  250930 with the 841-byte head of class 0 eligible at 10 Gb/s, and the frame leaves at cycle 250970.
+  The change to phase 4 falls 3,295 ns after the end of a phase 3 cycle (extension 16,174 ns), so
+  that cycle is extended to the change time and its last entry (23) runs until then. Class 0 is
+  open in entries 21 to 23, but in entries 21 and 22 the gate engine reports the time left to the
+  nominal cycle end (155 ns at the sample of cycle 250918) instead of to the change time (about
+  3,452 ns). The replacement in `tul_gate_timeleft` only takes a close at or after the change time,
+  and the stored close of these entries counts entry 23 at its nominal length. The time left is
+  right again once entry 23 is in force. The fix is to also replace a close that reaches the
+  nominal end of a cycle that the change extends.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
   entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
