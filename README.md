@@ -225,7 +225,8 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   3,452 ns). The replacement in `tul_gate_timeleft` only takes a close at or after the change time,
   and the stored close of these entries counts entry 23 at its nominal length. The time left is
   right again once entry 23 is in force. The fix is to also replace a close that reaches the
-  nominal end of a cycle that the change extends.
+  nominal end of a cycle that the change extends. The gate engine unit testbench's model takes the close
+  the same way, so `make unit UNIT=gate_engine` does not catch it.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
   entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
