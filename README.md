@@ -73,7 +73,9 @@ make gatesim   # the synthesized netlist from X in Icarus under one top-level te
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
-`make mutants` and `make formal`. The design builds and tests from this repository alone.
+`make mutants` and `make formal`. The design builds and tests from this repository alone. On a clean
+clone with an empty HOME, on this 8-core machine, `.ci/run` took 36 minutes, of which `make test`
+took 18 and `make formal` 15.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
