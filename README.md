@@ -97,7 +97,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
-| line and branch coverage of rtl/ | 90% each | 96.7% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
+| line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +400 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
