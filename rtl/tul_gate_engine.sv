@@ -46,6 +46,7 @@ module tul_gate_engine
   // TIME BASE
   logic                         time_valid;
   time_ns_t                     time_ns;
+  logic     [ PtpFracWidth-1:0] time_frac;
   logic     [IntervalWidth-1:0] time_delta;
   logic                         time_step;
   logic                         time_step_early;
@@ -60,6 +61,7 @@ module tul_gate_engine
       .ptp_frac_i  (ptp_frac_i),
       .valid_o     (time_valid),
       .time_o      (time_ns),
+      .frac_o      (time_frac),
       .delta_o     (time_delta),
       .step_o      (time_step),
       .step_early_o(time_step_early)
@@ -232,36 +234,27 @@ module tul_gate_engine
   );
 
   // FRACTION OF THE INSTANT
-  // The 1588 fraction plus the fraction of the lead is the fraction of the transmit instant, as in
-  // the time base. Its tenths, rounded up, are delayed to meet the executor output in the same
-  // cycle as the time left of that instant.
-  localparam longint unsigned LeadTotal = lead_frac_units(TxLeadCycles + EngineLatency);
-  localparam logic [PtpFracWidth-1:0] LeadFrac = PtpFracWidth'(LeadTotal % FracUnitsPerNs);
+  // Tenths of the time base's fraction, rounded up, delayed to meet the executor output in the
+  // same cycle as the time left of that instant.
   localparam int unsigned ScaledWidth = PtpFracWidth + 4;
-  localparam int unsigned FracStages = 4;
-  localparam int unsigned FracDelay = TimeLatency + ExecLatency - FracStages;
+  localparam int unsigned FracStages = 2;
+  localparam int unsigned FracDelay = ExecLatency - FracStages;
 
-  logic         [PtpFracWidth-1:0] frac_in_q;
-  logic         [PtpFracWidth-1:0] frac_instant_q;
-  logic         [ ScaledWidth-1:0] frac_scaled_q;  // 10 x fraction, in 2^-16 ns
-  frac_tenths_t                    frac_tenths_q;
-  frac_tenths_t                    frac_delay_q                                 [FracDelay];
+  logic         [ScaledWidth-1:0] frac_scaled_q;  // 10 x fraction, in 2^-16 ns
+  frac_tenths_t                   frac_tenths_q;
+  frac_tenths_t                   frac_delay_q                                 [FracDelay];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frac_in_q      <= '0;
-      frac_instant_q <= '0;
-      frac_scaled_q  <= '0;
-      frac_tenths_q  <= '0;
+      frac_scaled_q <= '0;
+      frac_tenths_q <= '0;
       for (int i = 0; i < FracDelay; i++) begin
         frac_delay_q[i] <= '0;
       end
     end else begin
-      frac_in_q <= ptp_frac_i;
-      frac_instant_q <= frac_in_q + LeadFrac;
-      frac_scaled_q <= (ScaledWidth'(frac_instant_q) << 3) + (ScaledWidth'(frac_instant_q) << 1);
-      frac_tenths_q  <= frac_tenths_t'((frac_scaled_q + ScaledWidth'(FracUnitsPerNs - 1)) >>
-                                       PtpFracWidth);
+      frac_scaled_q <= (ScaledWidth'(time_frac) << 3) + (ScaledWidth'(time_frac) << 1);
+      frac_tenths_q <= frac_tenths_t'((frac_scaled_q + ScaledWidth'(FracUnitsPerNs - 1)) >>
+                                      PtpFracWidth);
       frac_delay_q[0] <= frac_tenths_q;
       for (int i = 1; i < FracDelay; i++) begin
         frac_delay_q[i] <= frac_delay_q[i-1];

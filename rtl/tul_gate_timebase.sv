@@ -14,6 +14,7 @@ module tul_gate_timebase
 
     output logic                         valid_o,      // pipeline filled since reset
     output time_ns_t                     time_o,       // whole ns of sample + lead
+    output logic     [ PtpFracWidth-1:0] frac_o,       // fraction of the instant in time_o
     output logic     [IntervalWidth-1:0] delta_o,      // whole-ns advance since the previous sample
     output logic                         step_o,
     output logic                         step_early_o  // step seen 1 cycle after the inputs
@@ -219,19 +220,29 @@ module tul_gate_timebase
   // OUTPUTS
   time_ns_t                     time_out_q;
   logic     [IntervalWidth-1:0] delta_out_q;
+  logic     [ PtpFracWidth-1:0] frac_d1_q;
+  logic     [ PtpFracWidth-1:0] frac_d2_q;
+  logic     [ PtpFracWidth-1:0] frac_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_out_q  <= '0;
       delta_out_q <= '0;
+      frac_d1_q   <= '0;
+      frac_d2_q   <= '0;
+      frac_out_q  <= '0;
     end else begin
       time_out_q  <= time_d2_q;
       delta_out_q <= delta_q[1];
+      frac_d1_q   <= tfrac_q;
+      frac_d2_q   <= frac_d1_q;
+      frac_out_q  <= frac_d2_q;
     end
   end
 
   assign valid_o = valid_q[Stages-1];
   assign time_o = time_out_q;
+  assign frac_o = frac_out_q;
   assign delta_o = delta_out_q;
   assign step_o = step_q;
   assign step_early_o = step_early_q;
