@@ -201,8 +201,8 @@ The gate engine sends ``frac_tenths`` (the fraction of the instant, rounded up t
 and ``tenths_left`` (``10 x time_left - frac_tenths``) next to the time left. We need both because
 the time left counts from the whole ns of the instant. Taking 1 ns off whenever the instant has a
 fraction is too coarse, because frame times at 10 Gb/s lie on a 0.8 ns grid and frames that fit
-exactly would then wait. The fraction is taken from ``ptp_frac_i`` plus the fraction of the lead,
-as in the time base, scaled by 10 and rounded up in two registered steps, and delayed to meet the
+exactly would then wait. The time base hands over the fraction of the instant beside its whole
+ns, and the engine scales it by 10, rounds it up in two registered steps and delays it to meet the
 executor output. The output stage forms ``tenths_left`` beside the gate state mux and registers it
 with the rest of ``gate_info_o``, so selection keeps two adders per stage and the lead is
 unchanged.
