@@ -23,6 +23,7 @@ module fv_gate_exclusion
   localparam int unsigned FrameNs = 16;
   localparam int unsigned ChangeLeadNs = 48;
   localparam int unsigned PublishGap = 2;  // cycles from the first swap to the next publication
+  localparam int unsigned SwapAheadNs = 24;  // change time at most this far ahead in the swap task
 
   // RESET
   // From reset the executor installs list A. Started while running, the executor is not reset and
@@ -46,10 +47,11 @@ module fv_gate_exclusion
   // FREE LISTS
   // List A is installed into bank 1 by the first change, list B into bank 0 by the second. Each is
   // any list of up to 16 entries in compiled form. The values are registers without reset or
-  // initial value that hold themselves, so the solver picks them once.
-  logic [NumClasses-1:0] list_gates[2][Entries];
+  // initial value that hold themselves, so the solver picks them once. Only the checked class has
+  // gates and close times, and the other classes read closed.
+  logic list_open[2][Entries];
   logic list_hold[2][Entries];
-  logic [NumClasses-1:0][CloseWidth-1:0] list_close[2][Entries];
+  logic [CloseWidth-1:0] list_close[2][Entries];
   logic [LengthWidth-1:0] list_length[2][Entries];
   logic [4:0] list_effective[2];
   logic [EndWidth-1:0] ext_a;  // cycle time extension of list A
@@ -59,7 +61,7 @@ module fv_gate_exclusion
   logic [7:0] second_lead;
 
   always_ff @(posedge clk_i) begin
-    list_gates     <= list_gates;
+    list_open      <= list_open;
     list_hold      <= list_hold;
     list_close     <= list_close;
     list_length    <= list_length;
@@ -86,25 +88,25 @@ module fv_gate_exclusion
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       for (int i = 0; i < Entries; i++) begin
-        list_rom[b][i]              = '0;
-        list_rom[b][i].gates        = list_gates[b][i];
-        list_rom[b][i].hold         = list_hold[b][i];
-        list_rom[b][i].hold_known   = 1'b1;
-        list_rom[b][i].close        = list_close[b][i];
-        list_rom[b][i].start_offset = (i == 0) ? '0 : interval_t'(list_end[b][i-1]);
-        list_rom[b][i].end_offset   = interval_t'(list_end[b][i]);
-        list_rom[b][i].last         = 5'(i) == list_effective[b] - 1'b1;
+        list_rom[b][i]                     = '0;
+        list_rom[b][i].gates[CheckedClass] = list_open[b][i];
+        list_rom[b][i].hold                = list_hold[b][i];
+        list_rom[b][i].hold_known          = 1'b1;
+        list_rom[b][i].close[CheckedClass] = list_close[b][i];
+        list_rom[b][i].start_offset        = (i == 0) ? '0 : interval_t'(list_end[b][i-1]);
+        list_rom[b][i].end_offset          = interval_t'(list_end[b][i]);
+        list_rom[b][i].last                = 5'(i) == list_effective[b] - 1'b1;
       end
     end
   end
 
   // Close time of entry i from its end, as the compiler derives it from the successor
-  function automatic logic [CloseWidth-1:0] close_after(int b, int i, int c);
+  function automatic logic [CloseWidth-1:0] close_after(int b, int i);
     logic [3:0] j;
     logic [CloseWidth:0] sum;
     j   = (5'(i) == list_effective[b] - 1'b1) ? 4'd0 : 4'(i + 1);
-    sum = (CloseWidth + 1)'(list_length[b][j]) + (CloseWidth + 1)'(list_close[b][j][c]);
-    if (!list_gates[b][j][c]) return '0;
+    sum = (CloseWidth + 1)'(list_length[b][j]) + (CloseWidth + 1)'(list_close[b][j]);
+    if (!list_open[b][j]) return '0;
     return (sum > (CloseWidth + 1)'(CloseMax)) ? CloseMax : sum[CloseWidth-1:0];
   endfunction
 
@@ -118,7 +120,7 @@ module fv_gate_exclusion
           if (5'(i) != list_effective[b] - 1'b1) begin
             `TUL_ASSUME(list_length[b][i] >= LengthWidth'(MinIntervalNs))
           end
-          `TUL_ASSUME(list_close[b][i][CheckedClass] == close_after(b, i, CheckedClass))
+          `TUL_ASSUME(list_close[b][i] == close_after(b, i))
         end
       end
     end
@@ -182,19 +184,29 @@ module fv_gate_exclusion
   assign change_time = (stage_q == StFirst || stage_q == StGap)
                      ? 16'(start_time) + 16'(first_lead) : publish_time_q + 16'(second_lead);
 
+  // Started at the swap, the second change is already armed and its change time is held.
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-`ifdef RUNNING
-      stage_q <= StGap;
-      gap_q   <= 2'(PublishGap);
-      bank_q  <= 1'b1;
+`ifdef SWAP
+      stage_q   <= StSecond;
+      swap_ok_q <= 1'b1;
+`elsif RUNNING
+      stage_q   <= StGap;
+      swap_ok_q <= 1'b0;
 `else
-      stage_q <= StFirst;
-      gap_q   <= '0;
-      bank_q  <= 1'b0;
+      stage_q   <= StFirst;
+      swap_ok_q <= 1'b0;
 `endif
+`ifdef RUNNING
+      gap_q  <= 2'(PublishGap);
+      bank_q <= 1'b1;
+`else
+      gap_q  <= '0;
+      bank_q <= 1'b0;
+`endif
+`ifndef SWAP
       publish_time_q <= '0;
-      swap_ok_q      <= 1'b0;
+`endif
     end else begin
       if (pend_valid && near && !swap) swap_ok_q <= 1'b1;
       if (swap) begin
@@ -268,6 +280,7 @@ module fv_gate_exclusion
   localparam logic [2:0] Idle = 3'd0;
 
   logic        settled;
+  logic        list_a_ok;
   logic        running_ok;
   list_entry_t entry_now;
   list_entry_t entry_next;
@@ -284,22 +297,24 @@ module fv_gate_exclusion
                 && u_executor.plan_state_q == Idle && u_executor.fetch_state_q == 2'd0
                 && (u_executor.next_valid_q || u_executor.cur_cycle_end_q);
 
+  // List A and its entry in force
+  assign list_a_ok = u_executor.list_valid_q && !u_executor.lead_in_q
+      && u_executor.list_cycle_q == interval_t'(cycle_a)
+      && u_executor.list_cycle_ext_q == (IntervalWidth + 1)'(cycle_a) + (IntervalWidth + 1)'(ext_a)
+      && u_executor.list_effective_q == ListLenWidth'(list_effective[1])
+      && u_executor.list_single_q == (list_effective[1] == 5'd1)
+      && u_executor.endless_q == (list_effective[1] == 5'd1) && u_executor.first_q == list_rom[1][0]
+      && u_executor.cur_index_q < list_index_t'(list_effective[1])
+      && u_executor.cur_gates_q == entry_now.gates && u_executor.cur_hold_q == entry_now.hold
+      && u_executor.cur_close_q == entry_now.close
+      && u_executor.cur_end_q == entry_now.end_offset && u_executor.cur_last_q == entry_now.last
+      && !u_executor.late_swap_q && !u_executor.resync_load_q
+      && u_executor.u_resync.state_q == '0 && !u_executor.u_resync.done_q;
+
   always_comb begin
-    running_ok = u_executor.list_valid_q && !u_executor.lead_in_q
-        && u_executor.list_cycle_q == interval_t'(cycle_a)
-        && u_executor.list_cycle_ext_q == (IntervalWidth + 1)'(cycle_a) + (IntervalWidth + 1)'(ext_a)
-        && u_executor.list_effective_q == ListLenWidth'(list_effective[1])
-        && u_executor.list_single_q == (list_effective[1] == 5'd1)
-        && u_executor.endless_q == (list_effective[1] == 5'd1) && u_executor.first_q == list_rom[1][0]
-        && u_executor.cur_index_q < list_index_t'(list_effective[1])
-        && u_executor.cur_gates_q == entry_now.gates && u_executor.cur_hold_q == entry_now.hold
-        && u_executor.cur_close_q == entry_now.close
-        && u_executor.cur_end_q == entry_now.end_offset && u_executor.cur_last_q == entry_now.last
-        && u_executor.cur_cycle_end_q == entry_now.last
+    running_ok = list_a_ok && u_executor.cur_cycle_end_q == entry_now.last
         && u_executor.cycle_len_q == (IntervalWidth + 1)'(cycle_a)
-        && u_executor.plan_ready_q && !u_executor.plan_cut_q
-        && !u_executor.late_swap_q && !u_executor.resync_load_q
-        && u_executor.u_resync.state_q == '0 && !u_executor.u_resync.done_q;
+        && u_executor.plan_ready_q && !u_executor.plan_cut_q;
     if (!u_executor.endless_q) begin
       running_ok = running_ok && u_executor.plan_current_q
           && position >= rem_t'(entry_now.start_offset)
@@ -315,8 +330,81 @@ module fv_gate_exclusion
     end
   end
 
+  // ARMED STATE INVARIANTS
+  // List A in force with the change to list B armed and planned, in the last cycle of list A, and
+  // the change no later than the end of the entry after the one in force. That cycle ends at the
+  // change time C, cut or extended, and the plan of the cycle after it is empty. The swap task
+  // assumes these relations in its first state, and no task proves them (see the README).
+  logic       armed_settled;
+  logic       armed_ok;
+  rem_t       change_start;  // C minus the cycle start
+  rem_t       cycle_b;
+  rem_t       end_now;
+  rem_t       end_next;
+  logic       ends_now;
+  logic       ends_next;
+  time_left_t extra_b;  // time class 0 stays open from the start of list B
+
+  assign change_start = u_executor.rem_change_q + position;
+  assign cycle_b = rem_t'(list_end[0][4'(list_effective[0]-1'b1)]);
+  assign end_now = rem_t'(entry_now.end_offset);
+  assign end_next = rem_t'(entry_next.end_offset);
+  assign ends_now = entry_now.last || end_now >= change_start;
+  assign ends_next = entry_next.last || end_next >= change_start;
+  assign extra_b = list_open[0][0]
+                 ? time_left_t'(list_end[0][0]) + time_left_t'(list_close[0][0]) : '0;
+
+  assign armed_settled = stage_q == StSecond && u_executor.mode_q == ExRun
+      && u_executor.arm_state_q == Idle && u_executor.armed_q
+      && u_executor.plan_state_q == Idle && u_executor.fetch_state_q == 2'd0
+      && (u_executor.next_valid_q || u_executor.cur_cycle_end_q)
+      && (u_executor.endless_q ? u_executor.plan_ready_q
+          : u_executor.plan_current_q
+            && change_start <= cycle_a + rem_t'(ext_a)
+            && (u_executor.cur_cycle_end_q || u_executor.next_cycle_end_q));
+
+  always_comb begin
+    armed_ok = list_a_ok && u_executor.new_first_q == list_rom[0][0]
+        && u_executor.extra_q[CheckedClass] == extra_b
+        && u_executor.rem_change_q > 0
+        && u_executor.rem_swap_cycle_q == u_executor.rem_change_q + cycle_b
+        && u_executor.rem_swap_first_q == u_executor.rem_change_q + rem_t'(list_end[0][0]);
+    if (u_executor.endless_q) begin
+      armed_ok = armed_ok && u_executor.cur_cycle_end_q && !u_executor.plan_cut_q
+          && u_executor.cycle_len_q == (IntervalWidth + 1)'(cycle_a);
+    end else begin
+      armed_ok = armed_ok && position >= rem_t'(entry_now.start_offset)
+          && u_executor.change_from_start_q == change_start
+          && u_executor.cut_len_q == (IntervalWidth + 1)'(change_start)
+          && u_executor.cycle_len_q == (IntervalWidth + 1)'(change_start)
+          && u_executor.rem_cycle_q == u_executor.rem_change_q
+          && u_executor.rem_free_cycle_q == cycle_a - position
+          && u_executor.plan_cut_q && u_executor.plan_len_q == '0 && u_executor.plan_first_end_q
+          && u_executor.next_from_start_q == '0
+          && u_executor.rem_plan_cycle_q == u_executor.rem_change_q
+          && u_executor.rem_plan_first_q == u_executor.rem_change_q
+          && u_executor.cur_cycle_end_q == ends_now
+          && u_executor.rem_end_q == (ends_now ? change_start : end_now) - position;
+      if (!ends_now) begin
+        armed_ok = armed_ok && u_executor.next_valid_q && u_executor.next_q == entry_next
+            && u_executor.next_cycle_end_q == ends_next
+            && u_executor.rem_next_q == end_next - position;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-`ifdef RUNNING
+`ifdef SWAP
+    if (first_step) begin
+      `TUL_ASSUME(stage_q == StSecond && bank_q && swap_ok_q)
+      `TUL_ASSUME(armed_settled && armed_ok)
+      `TUL_ASSUME(delta_q == 32'd3 || delta_q == 32'd4)
+      `TUL_ASSUME(now_q < 16'hf000)
+      `TUL_ASSUME(u_executor.rem_change_q > rem_t'(delta_q))
+      `TUL_ASSUME(u_executor.rem_change_q <= rem_t'(SwapAheadNs))
+      `TUL_ASSUME(change_time == now_q - 16'(delta_q) + 16'(u_executor.rem_change_q))
+    end
+`elsif RUNNING
     if (first_step) begin
       `TUL_ASSUME(stage_q == StGap && gap_q == 2'(PublishGap) && bank_q && !swap_ok_q)
       `TUL_ASSUME(settled && running_ok)
@@ -357,23 +445,46 @@ module fv_gate_exclusion
   );
 
   // REACHED EVENTS
-  // The cut is a swap before the cycle of list A reaches its own end.
-  logic first_list;
-  logic cut;
+  // The cut is a swap before the cycle of list A reaches its own end. The stretch is the fault
+  // class of a class open through the last entries of a cycle that the change extends, with a
+  // close stored up to the nominal cycle end because the class is closed in entry 0 of list A.
+  logic       first_list;
+  logic       cut;
+  logic       stretch;
+  logic [1:0] boundaries_b_q;  // entry boundaries of list B inside its cycle, saturated
 
   assign first_list = stage_q == StGap || stage_q == StSecond;
   assign cut = swap && stage_q == StSecond && u_executor.rem_free_cycle_q > u_executor.delta;
+  assign stretch = stage_q == StSecond && u_executor.armed_q && u_executor.extended
+                && !u_executor.cur_cycle_end_q && u_executor.next_cycle_end_q
+                && u_executor.next_valid_q && u_executor.cur_gates_q[CheckedClass]
+                && u_executor.next_q.gates[CheckedClass] && !list_open[1][0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      boundaries_b_q <= '0;
+    end else if (stage_q == StDone && u_executor.do_next && boundaries_b_q != 2'd3) begin
+      boundaries_b_q <= boundaries_b_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
-`ifndef RUNNING
-      cover (stage_q == StFirst && swap);
-      cover (settled);
-`else
+`ifdef SWAP
+      cover (stretch && u_check.tracking);
+      cover (swap && u_executor.extended);
+      cover (cut);
+      cover (stage_q == StDone && u_executor.do_next && boundaries_b_q == 2'd0);
+      cover (stage_q == StDone && u_executor.do_next && boundaries_b_q == 2'd1);
+      cover (stage_q == StDone && u_executor.do_cycle && boundaries_b_q == 2'd2);
+`elsif RUNNING
       cover (first_list && u_executor.do_next);
       cover (first_list && u_executor.do_cycle);
       cover (stage_q == StSecond && u_executor.armed_q);
       cover (cut);
+`else
+      cover (stage_q == StFirst && swap);
+      cover (settled);
 `endif
     end
   end
