@@ -262,10 +262,11 @@ Review of the landed design
 Review of this session's changes
 --------------------------------
 
-We worked concrete cases by hand through three changes: the registered cell request and abort of
-the enqueue, the early step detection on the 1588 ports, and the list lock check of admin list
-window writes in the access phase. Each row gives the cases worked and what was run. A row that
-found no fault is a review result and does not make the change verified.
+We worked concrete cases by hand through four changes: the registered cell request and abort of
+the enqueue, the early step detection on the 1588 ports, the list lock check of admin list window
+writes in the access phase, and the fraction of the transmit instant that the exact fit of
+selection and the cut before a close use. Each row gives the cases worked and what was run. A row
+that found no fault is a review result and does not make the change verified.
 
 .. list-table::
    :header-rows: 1
@@ -332,3 +333,70 @@ found no fault is a review result and does not make the change verified.
        cycle.
      - Derived from the RTL, no test yet. A top-level test must place the access phase of the
        write on the cycle before ``LIST_LOCKED`` reads 1.
+   * - C5
+     - No fault found in the scaling of the fraction and in the exact fit, apart from C6 and C7.
+       Cases worked, with u the fraction of the instant in 2^-16 ns as the engine holds it:
+       u = 0, 1 and 0xFFFF and one unit either side of every tenth (``frac_tenths`` of 0, 1 and
+       10, and k just below the k-th tenth against k + 1 just above it), frames that end exactly
+       on the close, 1 ps after it and 0.1 ns before it at 10, 5 and 2.5 Gb/s (``tenths_left`` against (D + 12) x 8, 16 and 32) and at
+       1 Gb/s (``time_left`` against (D + 12) x 8, strictly greater when the fraction is not 0,
+       which equals (D + 12) x 80 <= T for every fraction from 1 to 10), and the cut before a
+       close of a remainder at each rate (R = 200 at 10 Gb/s with L = 100 ns and c = 3 plans 112
+       bytes, 99.2 ns against 99.7 ns). A close saturated at 65,535 ns only shortens the time
+       left. A time left saturated at 262,143 ns gives T = 2,621,430 - c, which fits the 22 bits
+       of ``tenths_left``, and a closed gate sends time left, fraction and T of 0, while an open
+       one has a time left of at least 1 ns (``open_has_time``), so 10 x T - c never wraps.
+       Counted from the 1588 inputs, the time base registers the time and its fraction together
+       in stage 8 and hands both over in stage 11. The fraction is scaled in stage 12, rounded in
+       13 and delayed to 14, beside the executor's move in 12 and the time-left stages 13 and 14,
+       and the output stage registers both in 15, which with the 12-cycle lead is the 27 cycles
+       the time base adds. A forward or backward step puts the executor into the resync in the
+       cycle the stepped time reaches it, so that sample and the later ones read closed with a
+       fraction of 0, and the samples before it pair the old time with its own fraction.
+     - none
+     - none needed
+     - Read only, plus a script that compared the rounding with ceil(10 x f) for all 65,536
+       values of ``ptp_frac_i``. ``make unit UNIT=tx_select`` and ``UNIT=gate_engine`` were not
+       run in this review.
+   * - C6
+     - The time base adds the lead of 27 cycles as 86 ns and 26,214 units of 2^-16 ns, but
+       27 x 3.2 ns is 86 ns and 26,214.4 units. The instant that the engine rounds is therefore
+       0.4 unit (6.1 fs) early, and ``frac_tenths`` is one tenth too small where the true
+       fraction lies less than 0.4 unit above a tenth. This holds for exactly four values of
+       ``ptp_frac_i`` (6,554, 19,661, 39,322 and 52,429, giving u = 32,768, 45,875, 0 and
+       13,107). With ``ptp_frac_i`` = 39,322 the instant is 0.4 unit past a whole ns, so the
+       fraction must be 1 and T = 10 x L - 1, but the engine sends 0 and T = 10 x L. At 10 Gb/s
+       with L = 84 ns a 93-byte frame ((93 + 12) x 8 = 840) is selected, and its FCS ends
+       6.1 fs after the close. At 1 Gb/s the same case takes the ``>=`` compare instead of ``>``.
+     - low
+     - Fix: none yet. Adding the lead's remainder below one unit, in tenths of a unit (4 for 27
+       cycles), to the rounding constant of ``frac_tenths_q`` makes it ceil((10 x u + 4) / 65,536),
+       which is exact for all 65,536 inputs at no extra logic. The gate engine unit testbench
+       rounds its lead down in the same way, so its expected fraction must change with it.
+     - Derived from the RTL and checked over all inputs by the script of C5. No test drives the
+       four values, because the top-level time model and the gate engine unit testbench both
+       start from a fraction of 0, which then moves by 0.2 ns a cycle.
+   * - C7
+     - A change of the time of day below the step threshold reaches the gates 15 cycles late.
+       The state of sample t is computed from the 1588 inputs of cycle t - 15 plus 27 x 3.2 ns,
+       which equals the instant t + 12 x 3.2 ns only while the time advances by exactly 3.2 ns a
+       cycle. A change of up to 3.2 + 8 ns is not a step, so after a change of 3.2 + 7 ns in cycle
+       s the samples s to s + 14 use an instant 7 ns early and a time left 7 ns long. With a
+       64 ns window of class 3, a 60-byte frame waiting at 10 Gb/s (57.6 ns) and that change five
+       cycles before the first sample that sees the window open, the frame is sent and the
+       top-level gate model reports its bytes on the wire 3 ns after the close (the gate closes
+       53.8 ns after the instant the selection used). A change of less than 3.2 ns that is not
+       negative moves the instant the other way, so a frame can start before its gate opens. A
+       time-sync unit that corrects its phase by a few ns at once does both, and one whose rate is
+       off by r moves the instant by 48 ns x r (4.8 ps at 100 ppm).
+     - high
+     - Fix: none yet. The engine can correct the time left and the opening by the excess of the
+       changes since cycle t - 15 over 3.2 ns, which the early step detector can measure on the
+       ports, or a change that differs from 3.2 ns by more than a small tolerance can count as a
+       step, which cancels the planned starts and closes the gates for the resync. Either way the
+       specification must state which instant the gates follow and the error that is left.
+     - A probe on a scratch copy of the top-level testbench, not in the repository, run with
+       ``make test TEST=probe_jump_7 SIM=verilator``, failed with the two gate model errors above.
+       The same probe without the change (``probe_jump_0``) passed. No test changes the time by
+       other than 3.2 ns except in steps, and the gate engine unit testbench takes the instant
+       from the inputs 15 cycles earlier, as the design does. A top-level test must be added.
