@@ -335,23 +335,23 @@ that found no fault is a review result and does not make the change verified.
        write on the cycle before ``LIST_LOCKED`` reads 1.
    * - C5
      - No fault found in the scaling of the fraction and in the exact fit, apart from C6 and C7.
-       Cases worked, with u the fraction of the instant in 2^-16 ns as the engine holds it:
-       u = 0, 1 and 0xFFFF and one unit either side of every tenth (``frac_tenths`` of 0, 1 and
-       10, and k just below the k-th tenth against k + 1 just above it), frames that end exactly
-       on the close, 1 ps after it and 0.1 ns before it at 10, 5 and 2.5 Gb/s (``tenths_left`` against (D + 12) x 8, 16 and 32) and at
-       1 Gb/s (``time_left`` against (D + 12) x 8, strictly greater when the fraction is not 0,
-       which equals (D + 12) x 80 <= T for every fraction from 1 to 10), and the cut before a
-       close of a remainder at each rate (R = 200 at 10 Gb/s with L = 100 ns and c = 3 plans 112
-       bytes, 99.2 ns against 99.7 ns). A close saturated at 65,535 ns only shortens the time
-       left. A time left saturated at 262,143 ns gives T = 2,621,430 - c, which fits the 22 bits
-       of ``tenths_left``, and a closed gate sends time left, fraction and T of 0, while an open
-       one has a time left of at least 1 ns (``open_has_time``), so 10 x T - c never wraps.
-       Counted from the 1588 inputs, the time base registers the time and its fraction together
-       in stage 8 and hands both over in stage 11. The fraction is scaled in stage 12, rounded in
-       13 and delayed to 14, beside the executor's move in 12 and the time-left stages 13 and 14,
-       and the output stage registers both in 15, which with the 12-cycle lead is the 27 cycles
-       the time base adds. A forward or backward step puts the executor into the resync in the
-       cycle the stepped time reaches it, so that sample and the later ones read closed with a
+       Cases worked, with u the fraction of the instant in 2^-16 ns as the engine holds it: u = 0, 1
+       and 0xFFFF and one unit either side of every tenth (``frac_tenths`` of 0, 1 and 10, and k
+       just below the k-th tenth against k + 1 just above it), frames that end exactly on the close,
+       1 ps after it and 0.1 ns before it at 10, 5 and 2.5 Gb/s (``tenths_left`` against
+       (D + 12) x 8, 16 and 32) and at 1 Gb/s (``time_left`` against (D + 12) x 8, strictly greater
+       when the fraction is not 0, which equals (D + 12) x 80 <= T for every fraction from 1 to 10),
+       and the cut before a close of a remainder at each rate (R = 200 at 10 Gb/s with L = 100 ns
+       and c = 3 plans 112 bytes, 99.2 ns against 99.7 ns). A close saturated at 65,535 ns only
+       shortens the time left. A time left saturated at 262,143 ns gives T = 2,621,430 - c, which
+       fits the 22 bits of ``tenths_left``, and a closed gate sends time left, fraction and T of 0,
+       while an open one has a time left of at least 1 ns (``open_has_time``), so 10 x T - c never
+       wraps. Counted from the 1588 inputs, the time base registers the time and its fraction
+       together in stage 8 and hands both over in stage 11. The fraction is scaled in stage 12,
+       rounded in 13 and delayed to 14, beside the executor's move in 12 and the time-left stages 13
+       and 14, and the output stage registers both in 15, which with the 12-cycle lead is the 27
+       cycles the time base adds. A forward or backward step puts the executor into the resync in
+       the cycle the stepped time reaches it, so that sample and the later ones read closed with a
        fraction of 0, and the samples before it pair the old time with its own fraction.
      - none
      - none needed
