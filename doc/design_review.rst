@@ -386,8 +386,9 @@ that found no fault is a review result and does not make the change verified.
        cycles before the first sample that sees the window open, the frame is sent and the
        top-level gate model reports its bytes on the wire 3 ns after the close (the gate closes
        53.8 ns after the instant the selection used). A change of less than 3.2 ns that is not
-       negative moves the instant the other way, so a frame can start before its gate opens. A
-       time-sync unit that corrects its phase by a few ns at once does both, and one whose rate is
+       negative moves the instant the other way. With two changes of 0.2 ns in consecutive cycles
+       before the same window, the frame is selected for an instant 2.8 ns before its gate opens.
+       A time-sync unit that corrects its phase by a few ns at once does both, and one whose rate is
        off by r moves the instant by 48 ns x r (4.8 ps at 100 ppm).
      - high
      - Fix: none yet. The engine can correct the time left and the opening by the excess of the
@@ -395,8 +396,10 @@ that found no fault is a review result and does not make the change verified.
        ports, or a change that differs from 3.2 ns by more than a small tolerance can count as a
        step, which cancels the planned starts and closes the gates for the resync. Either way the
        specification must state which instant the gates follow and the error that is left.
-     - A probe on a scratch copy of the top-level testbench, not in the repository, run with
-       ``make test TEST=probe_jump_7 SIM=verilator``, failed with the two gate model errors above.
-       The same probe without the change (``probe_jump_0``) passed. No test changes the time by
-       other than 3.2 ns except in steps, and the gate engine unit testbench takes the instant
-       from the inputs 15 cycles earlier, as the design does. A top-level test must be added.
+     - Probes on a scratch copy of the top-level testbench, not in the repository, run with
+       ``make test TEST=name SIM=verilator``. ``probe_jump_7`` failed with the two gate model errors
+       above and ``probe_slow_6`` with the selection of a closed gate. The same window without a
+       change (``probe_jump_0``) passed, and so did one change of 0.2 ns (``probe_jump_m3``),
+       because that selection instant lay 3.2 ns after the opening. No test changes the time by
+       other than 3.2 ns except in steps, and the gate engine unit testbench takes the instant from
+       the inputs 15 cycles earlier, as the design does. A top-level test must be added.
