@@ -400,6 +400,7 @@ that found no fault is a review result and does not make the change verified.
        ``make test TEST=name SIM=verilator``. ``probe_jump_7`` failed with the two gate model errors
        above and ``probe_slow_6`` with the selection of a closed gate. The same window without a
        change (``probe_jump_0``) passed, and so did one change of 0.2 ns (``probe_jump_m3``),
-       because that selection instant lay 3.2 ns after the opening. No test changes the time by
-       other than 3.2 ns except in steps, and the gate engine unit testbench takes the instant from
-       the inputs 15 cycles earlier, as the design does. A top-level test must be added.
+       because that selection instant lay 3.2 ns after the opening. No top-level test changes the
+       time by other than 3.2 ns except in steps. The gate engine unit testbench makes changes of
+       11.2 and 2.2 ns, but it takes the instant from the inputs 15 cycles earlier, as the design
+       does. A top-level test must be added.
