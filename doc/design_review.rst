@@ -355,9 +355,10 @@ that found no fault is a review result and does not make the change verified.
        fraction of 0, and the samples before it pair the old time with its own fraction.
      - none
      - none needed
-     - Read only, plus a script that compared the rounding with ceil(10 x f) for all 65,536
-       values of ``ptp_frac_i``. ``make unit UNIT=tx_select`` and ``UNIT=gate_engine`` were not
-       run in this review.
+     - Read, plus a script that compared the rounding with ceil(10 x f) for all 65,536 values of
+       ``ptp_frac_i``. ``make unit UNIT=tx_select SIM=verilator`` passed, with 2,016 frames that
+       just fit and 1,984 that just miss against its picosecond reference for fractions of 0 to 10
+       tenths. ``make unit UNIT=gate_engine`` and Icarus were not run in this review.
    * - C6
      - The time base adds the lead of 27 cycles as 86 ns and 26,214 units of 2^-16 ns, but
        27 x 3.2 ns is 86 ns and 26,214.4 units. The instant that the engine rounds is therefore
