@@ -376,9 +376,9 @@ that found no fault is a review result and does not make the change verified.
        rounds its lead down in the same way, so its expected fraction must change with it.
      - Derived from the RTL and checked over all inputs by the script of C5. A scratch
        testbench of the gate engine alone (Verilator, not in the repository), with the time
-       advancing 3 ns a cycle at a fixed ``ptp_frac_i``, read ``frac_tenths`` of 0, 2, 5 and 7 for
-       the four values, where the specification gives 1, 3, 6 and 8, and 10 and 4 for 39,321 and
-       0. No test drives the four values, because the top-level time model and the gate engine
+       advancing 3 ns a cycle at a fixed ``ptp_frac_i``, read ``frac_tenths`` of 5, 7, 0 and 2 for
+       the four values in the order above, where the specification gives 6, 8, 1 and 3, and 10
+       and 4 for 39,321 and 0. No test drives the four values, because the top-level time model and the gate engine
        unit testbench both start from a fraction of 0, which then moves by 0.2 ns a cycle.
    * - C7
      - A change of the time of day below the step threshold reaches the gates 15 cycles late.
