@@ -374,12 +374,12 @@ that found no fault is a review result and does not make the change verified.
        cycles), to the rounding constant of ``frac_tenths_q`` makes it ceil((10 x u + 4) / 65,536),
        which is exact for all 65,536 inputs at no extra logic. The gate engine unit testbench
        rounds its lead down in the same way, so its expected fraction must change with it.
-     - Derived from the RTL and checked over all inputs by the script of C5. A scratch
-       testbench of the gate engine alone (Verilator, not in the repository), with the time
-       advancing 3 ns a cycle at a fixed ``ptp_frac_i``, read ``frac_tenths`` of 5, 7, 0 and 2 for
-       the four values in the order above, where the specification gives 6, 8, 1 and 3, and 10
-       and 4 for 39,321 and 0. No test drives the four values, because the top-level time model and the gate engine
-       unit testbench both start from a fraction of 0, which then moves by 0.2 ns a cycle.
+     - Derived from the RTL and checked over all inputs by the script of C5. A scratch testbench of
+       the gate engine alone (Verilator, not in the repository), with the time advancing 3 ns a
+       cycle at a fixed ``ptp_frac_i``, read ``frac_tenths`` of 5, 7, 0 and 2 for the four values in
+       the order above, where the specification gives 6, 8, 1 and 3, and 10 and 4 for 39,321 and 0.
+       No test drives the four values, because the top-level time model and the gate engine unit
+       testbench both start from a fraction of 0, which then moves by 0.2 ns a cycle.
    * - C7
      - A change of the time of day below the step threshold reaches the gates 15 cycles late.
        The state of sample t is computed from the 1588 inputs of cycle t - 15 plus 27 x 3.2 ns,
