@@ -184,29 +184,29 @@ module fv_gate_exclusion
   assign change_time = (stage_q == StFirst || stage_q == StGap)
                      ? 16'(start_time) + 16'(first_lead) : publish_time_q + 16'(second_lead);
 
-  // Started at the swap, the second change is already armed and its change time is held.
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
+  // The swap task assumes the first state of these registers and never resets them, so that the
+  // swap can come in its first cycle.
+  logic stage_rst_n;
+
 `ifdef SWAP
-      stage_q   <= StSecond;
-      swap_ok_q <= 1'b1;
-`elsif RUNNING
-      stage_q   <= StGap;
-      swap_ok_q <= 1'b0;
+  assign stage_rst_n = 1'b1;
 `else
-      stage_q   <= StFirst;
-      swap_ok_q <= 1'b0;
+  assign stage_rst_n = rst_n;
 `endif
+
+  always_ff @(posedge clk_i) begin
+    if (!stage_rst_n) begin
 `ifdef RUNNING
-      gap_q  <= 2'(PublishGap);
-      bank_q <= 1'b1;
+      stage_q <= StGap;
+      gap_q   <= 2'(PublishGap);
+      bank_q  <= 1'b1;
 `else
-      gap_q  <= '0;
-      bank_q <= 1'b0;
+      stage_q <= StFirst;
+      gap_q   <= '0;
+      bank_q  <= 1'b0;
 `endif
-`ifndef SWAP
       publish_time_q <= '0;
-`endif
+      swap_ok_q      <= 1'b0;
     end else begin
       if (pend_valid && near && !swap) swap_ok_q <= 1'b1;
       if (swap) begin
@@ -400,7 +400,6 @@ module fv_gate_exclusion
       `TUL_ASSUME(armed_settled && armed_ok)
       `TUL_ASSUME(delta_q == 32'd3 || delta_q == 32'd4)
       `TUL_ASSUME(now_q < 16'hf000)
-      `TUL_ASSUME(u_executor.rem_change_q > rem_t'(delta_q))
       `TUL_ASSUME(u_executor.rem_change_q <= rem_t'(SwapAheadNs))
       `TUL_ASSUME(change_time == now_q - 16'(delta_q) + 16'(u_executor.rem_change_q))
     end

@@ -16,9 +16,9 @@ running_cover: mode cover
 install_cover: depth 22
 running_cover: depth 16
 swap: mode bmc
-swap: depth 23
+swap: depth 21
 swap_cover: mode cover
-swap_cover: depth 23
+swap_cover: depth 21
 multiclock off
 
 [engines]

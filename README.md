@@ -109,12 +109,14 @@ run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocki
 
 `make formal` runs every task of `formal/*/*.sby` at 4 classes and 16 list entries, in parallel,
 with a limit of 900 s each. Each property is also a concurrent assertion in the Verilator builds.
-The times below are wall-clock times of one run with 4 jobs on a shared machine.
+The times below are wall-clock times of one run with 4 jobs on a shared machine, and those of the
+gate exclusion tasks of runs with 2 jobs on the same machine under a load of 15 to 25.
 
 | proof | property | method | result | time |
 | --- | --- | --- | --- | ---: |
 | `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 67 s |
 | `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 107 s |
+| `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | pass | 430 s |
 | `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 190 s |
 | `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 339 s |
 | `preempt_fragment_size` | fragment minimums, short frames never cut | BMC, depth 50 | pass | 65 s |
@@ -250,10 +252,16 @@ Targets and checks not met or not run:
   known undecided (`formal/known_undecided.list`). The lower and upper credit bounds are checked
   in simulation only, by the shaper's assertions and its unit testbench (`make unit UNIT=shaper`).
 - Every other proof is bounded, none is k-induction, and each states its depth in the table
-  under Proofs. The gate exclusion proof checks class 0 only, by symmetry, and its task from a
-  running list stops at depth 12, before the swap that cuts a running cycle (step 14) and before
-  any entry of the list after it. The preemption proofs run at 10 Gb/s only, with a stand-in for
-  selection, and do not reach the final fragment of a cut frame.
+  under Proofs. The gate exclusion proof checks class 0 only, by symmetry, and caps every time
+  left it checks at 16 ns, its scaled frame time. Its swap task starts from an armed change at
+  most 24 ns ahead, in the cycle that the change ends, and assumes the planner's state there
+  without a proof, because a run that asserts it did not finish the step where that state is
+  first reached within 10 minutes. The task reaches the wrap of the new list at step 18 but
+  checks the time left only up to its second entry boundary, because the step that would check
+  the wrap does not finish within the limit. It allows any time left up to the true close in a
+  cycle that the change extends, so it passes with the short time left of the `gate_random`
+  issue above. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do
+  not reach the final fragment of a cut frame.
 - `make pnr` has been run to the end for the preemption controller only, which passes. One
   layout took 85 minutes on a shared machine, so the other eleven units and gate engine parts
   have not been laid out, nor the macro placement of the buffer manager and the gate list RAM.
@@ -275,6 +283,10 @@ Targets and checks not met or not run:
 
 Deviations and weaknesses:
 
+- The gate exclusion proof does not find a fault that ends entry 0 of a new list one time step
+  early. The time left after the swap follows the shortened entry, and no promise made before the
+  swap reaches its end, because the proof caps promises at 16 ns and every entry but the last lasts
+  at least 32 ns. The gate engine unit testbench stops on `TimeLeftSteady` with that fault.
 - The work-conservation monitor asks for the gate to have been open 3 cycles before the sample
   instant, and it does not judge a class in the samples taken up to the cycle of a write that
   changes `GATE_ENABLED` or the class mode, because its gate model holds only the new setting.

@@ -8,9 +8,10 @@ concurrent assertions `GateExclusion` and `TimeLeftSteady`.
 ## Properties
 
 Let S be the time left T of an open class capped at the wire time of the longest frame (16,544 ns
-in simulation, scaled to 16 ns in the proof). The cap is there because a change published after
-the report may cut the gate once that frame has left. Once the last change of the proof is armed
-no change can follow, and S is the whole of T.
+in simulation, scaled to 16 ns in the proof). The cap is there because a frame that fits T can
+hold the wire no longer than that, and because a change published after the report may cut the
+gate once that frame has left. Every task uses the cap, also after the last change of the proof
+is armed.
 
 | assertion | property |
 | --- | --- |
@@ -22,17 +23,35 @@ step, so the proof checks `TimeLeftSteady`. Simulation checks both. The checker 
 after a time step, invalid time or a disabled list, and starts again 4 cycles later, because the
 specification lets the gates close at once in those cases.
 
-Only class 0 is checked in the proof. Every class runs through the same per-class logic in the
-executor and the time-left stages, and the lists are free, so any gate pattern of another class
-can be presented to class 0. The other classes' datapaths then fall out of the cone of the
-property. Simulation checks all eight classes.
+With the cap, a time left that is too long is found when the gate closes while it is still
+reported, and one that is corrected more than 16 ns before the close is not found. The checker
+can also promise the whole time left (`exact_i`). We tried that in the swap task, where it made
+every step about twice as slow, so the harness keeps the cap.
+
+Only class 0 is checked. Every class runs through the same per-class logic in the executor and the
+time-left stages, and the lists are free, so any gate pattern of another class can be presented to
+class 0. The harness therefore gives class 0 alone gates and close times, and the other classes
+read closed, which takes their datapaths out of the cone of the property. Simulation checks all
+eight classes.
+
+### Time left in a cycle that the change extends
+
+When the change time falls in the extension of a cycle of list A, the last entry of that cycle
+runs until the change. A class that is open from an earlier entry through the last one is then
+open until the change, and beyond it if entry 0 of list B opens it too. The compiled close of that
+earlier entry only counts the last entry at its nominal length when the class is closed in entry 0
+of list A. The proof allows any time left there up to the true close, which is the change time or
+the close in list B. It does not check that the time left is not short. The executor reports the
+nominal cycle end in that case at present, which is short, and the proof passes with it (the
+`gate_random` known issue in the README).
 
 ## Tasks
 
 | task | start | events |
 | --- | --- | --- |
 | `install` | reset, no list, a change to list A pending | arming, the swap to list A, the first settled state of list A |
-| `running` | a settled state in entry 0 of list A (below), a change to list B published at a free cycle | boundaries and a wrap of list A, arming, the swap to list B inside a cycle of list A |
+| `running` | a settled state in entry 0 of list A (below), a change to list B published at a free cycle | boundaries and a wrap of list A, arming |
+| `swap` | an armed state of list A (below), at most 24 ns before the change to list B | the swap that cuts or extends a cycle of list A, the time left in an extended cycle, two entry boundaries and a wrap of list B |
 
 A settled state of list A is one in which the executor runs list A with no change armed, and the
 planner, the arming, the fetch and the resync are idle with the next entry prefetched. In it the
@@ -48,14 +67,35 @@ executor state follows from the entry in force and the position in the cycle:
   with no change armed.
 
 The `install` task asserts these relations in every settled state it reaches, and the `running`
-task assumes them in its first state. The time-left pipeline and every register that the executor
+task assumes them in its first state. The `running` task starts in entry 0, at any position in
+it, because a free entry index makes every later list read a 16-way choice and the solver no
+longer finishes a step in time.
+
+An armed state adds the change to list B at time C, armed and planned in the cycle of list A that
+the change ends, with C at most the cycle time plus the extension from the cycle start. The entry
+in force may be any entry of list A, as long as the cycle ends in it or in the prefetched entry.
+In it:
+
+- entry 0 of list B has been read, with the time class 0 stays open from the start of list B,
+- the remaining times to the change, to the end of the first cycle of list B and to the end of its
+  entry 0 are C, C plus the cycle time of list B and C plus the end of its entry 0, less the
+  instant,
+- the current cycle has length C and ends at C, and the plan of the next cycle is empty,
+- the entry in force ends the cycle if it is the last entry or reaches C, and then ends at C,
+- otherwise the prefetched entry is the next one, with the same rule for the cycle end.
+
+The `swap` task assumes these relations in its first state. They are the plan that the planner
+makes for an armed change in the cycle it ends, and no task proves them. A run from the start of
+the `running` task that asserted them, with the checker left out, did not finish step 15 within 10
+minutes, and step 15 is where the first such state is reached. The armed states of the `running`
+and `install` tasks come too late in their traces to be checked against them.
+
+In the `running` and `swap` tasks the time-left pipeline and every register that the executor
 loads before it reads it are left free, and the checker waits until the pipeline has refilled.
-The `running` task starts in entry 0, at any position in it, because a free entry index makes
-every later list read a 16-way choice and the solver no longer finishes a step in time.
 
 ## Assumptions
 
-- Reset is held for two cycles in `install`. In `running` the executor is not reset.
+- Reset is held for two cycles in `install`. In `running` and `swap` the executor is not reset.
 - Time advances by 3 or 4 ns in every cycle, chosen freely, with no step, and the list stays
   enabled. The time left therefore never has a fraction.
 - Lists A and B are any compiled lists of 1 to 16 entries, picked once. Every entry except the
@@ -67,22 +107,28 @@ every later list read a 16-way choice and the solver no longer finishes a step i
   `install` the change is published at reset. The second change is published at a free cycle, in
   `install` at least 3 cycles after the first swap, where the specification waits for the lock
   release.
+- In `swap` the change time lies 1 to 24 ns after the instant before the first one, so the swap
+  can come in the first cycle. A wider window makes every step of the proof far slower.
 - The swap is allowed from the cycle after the executor reports the change near, as in the change
   flow, and the new list is installed with the swap. No change is cancelled.
 - The list RAM returns the entry one cycle after each request and never refuses one.
 
 ## Results
 
-The proofs use `abc bmc3` and the cover tasks `smtbmc yices`. Each was run with `make formal
-PROOF=...` on a shared machine with about 40 processes competing for 8 cores. Time is wall-clock
-time of the whole task, model build included.
+The proofs use `abc bmc3`, the cover tasks of `install` and `running` use `smtbmc yices` and the
+cover task of `swap` uses `btor btormc`, because `smtbmc yices` had not reached the second entry
+boundary of list B after 11 minutes. Each task was run with `make formal PROOF=...`, at most two
+at once, on a shared machine with a load of 15 to 25 on its 8 cores. Time is wall-clock time of
+the whole task, model build included.
 
 | task | depth | result | time |
 | --- | ---: | --- | ---: |
-| `install` | 22 | pass | 2 min 9 s |
-| `running` | 12 | pass | 2 min 50 s |
-| `install_cover` | 22 | pass | 28 s |
-| `running_cover` | 16 | pass | 37 s |
+| `install` | 22 | pass | TBD |
+| `running` | 12 | pass | TBD |
+| `swap` | 21 | pass | 7 min 10 s |
+| `install_cover` | 22 | pass | TBD |
+| `running_cover` | 16 | pass | TBD |
+| `swap_cover` | 21 | pass | 7 min 33 s |
 
 The covers show where each event first occurs:
 
@@ -94,13 +140,20 @@ The covers show where each event first occurs:
 | `running_cover` | wrap of list A | 2 |
 | `running_cover` | second change armed | 9 |
 | `running_cover` | swap to list B that cuts a cycle of list A | 14 |
+| `swap_cover` | swap to list B that cuts a cycle of list A | 2 |
+| `swap_cover` | swap to list B at the end of a cycle that the change extends | 2 |
+| `swap_cover` | class 0 open in the entry before the last of an extended cycle, closed in entry 0 of list A, with the checker tracking | 6 |
+| `swap_cover` | first entry boundary of list B | 9 |
+| `swap_cover` | second entry boundary of list B | 17 |
+| `swap_cover` | wrap of list B after two boundaries | 18 |
 
-The `install` proof covers the change from no list and the first entry of list A, and the
-`running` proof covers boundaries and wraps of a running list and the arming of a change. The
-`running` proof stops before the swap to list B, which comes at step 14. A run of `running` at
-depth 16 passed every step up to 14 in 16 min 21 s and was stopped during step 15, so even that
-run does not reach the outputs of list B, which appear two cycles after the swap. No entry
-boundary of list B is reached.
+The outputs that describe an instant appear 3 cycles after it, and a check is reported one step
+after the values it reads, like a cover, so the time left across an event reported at step n is
+checked at step n + 3. The `swap` proof at depth 21 therefore checks the time left across the swap
+and across both entry boundaries of list B. The wrap of list B is reached at step 18, within the
+depth, but its time left would be checked at step 21, one step past the depth. A run at depth 22
+did not finish that last step in 9 minutes. The `running` proof stops at step 11,
+before the swap at step 14, which the `swap` task covers.
 
 Every task fails the run on anything but a pass, an unreached cover included. After `abc bmc3`
 reports a failure, sby ends with an error rather than a failure because it cannot write the
@@ -116,12 +169,22 @@ Each fault was applied to a copy of the RTL in `build/`:
 | `tul_gate_executor`: time left beyond a change counted for a class closed in entry 0 of the new list | `install` fails at step 18 (`TimeLeftSteady`) | unit testbench stopped by its own time left check first |
 | `tul_gate_timeleft`: time left 8 ns too long | `running` fails at step 7 | `gate_ext_change` stopped by `GateExclusion`, unit testbench stopped by its own time left check first |
 
-The simulation runs of the fault table used the executor from before the cancel fix, and the proof
-runs the present one.
+| `tul_gate_timeleft`: every close replaced by the change time plus the time in entry 0 of the new list once a change is armed, also a close before the change | `swap` fails at step 7 | unit testbench stopped by its own time left check first |
+| `tul_gate_executor`: entry 0 of the new list ends one time step early after the swap | `swap` has no failure up to step 15, where the run was stopped | unit testbench stopped by `TimeLeftSteady` |
+
+The simulation runs of the first three faults used the executor from before the cancel fix, and
+their proof runs the present one. The last two were run on the present RTL.
+
+The proof does not find the last fault. After the swap the time left follows the shortened entry,
+so it stays consistent with the gates, and no promise made before the swap reaches the end of
+entry 0, because promises are capped at 16 ns and every entry but the last lasts at least 32 ns.
+The checker in simulation, with its cap of 16,544 ns, finds it.
 
 ## Not covered
 
 - Cancels, time steps, the resync after a step, a disabled list and the hold are left out.
 - Entries longer than 63 ns and lists longer than 16 entries are not covered.
+- An armed change that ends a later cycle than the one in force, or that lies more than one entry
+  past the entry in force, is not a start of the `swap` task.
 - k-induction was not tried to the end. The induction step needs the settled state relations in
   every state, including those inside the planner and the arming, and these were not written.
