@@ -114,8 +114,8 @@ gate exclusion tasks of runs with 2 jobs on the same machine under a load of 15 
 
 | proof | property | method | result | time |
 | --- | --- | --- | --- | ---: |
-| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 67 s |
-| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 107 s |
+| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 76 s |
+| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 154 s |
 | `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | pass | 430 s |
 | `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 190 s |
 | `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 339 s |

@@ -123,11 +123,11 @@ the whole task, model build included.
 
 | task | depth | result | time |
 | --- | ---: | --- | ---: |
-| `install` | 22 | pass | TBD |
-| `running` | 12 | pass | TBD |
+| `install` | 22 | pass | 1 min 16 s |
+| `running` | 12 | pass | 2 min 34 s |
 | `swap` | 21 | pass | 7 min 10 s |
-| `install_cover` | 22 | pass | TBD |
-| `running_cover` | 16 | pass | TBD |
+| `install_cover` | 22 | pass | 25 s |
+| `running_cover` | 16 | pass | 29 s |
 | `swap_cover` | 21 | pass | 7 min 33 s |
 
 The covers show where each event first occurs:
@@ -152,8 +152,8 @@ after the values it reads, like a cover, so the time left across an event report
 checked at step n + 3. The `swap` proof at depth 21 therefore checks the time left across the swap
 and across both entry boundaries of list B. The wrap of list B is reached at step 18, within the
 depth, but its time left would be checked at step 21, one step past the depth. A run at depth 22
-did not finish that last step in 9 minutes. The `running` proof stops at step 11,
-before the swap at step 14, which the `swap` task covers.
+did not finish that last step in 9 minutes. The `running` proof stops at step 11, before the swap
+at step 14, which the `swap` task covers.
 
 Every task fails the run on anything but a pass, an unreached cover included. After `abc bmc3`
 reports a failure, sby ends with an error rather than a failure because it cannot write the
@@ -168,7 +168,6 @@ Each fault was applied to a copy of the RTL in `build/`:
 | `tul_gate_executor`: `cross_end` true 4 ns early, so an entry ends before its time | `running` fails at step 7 | unit testbench stopped by `GateExclusion` |
 | `tul_gate_executor`: time left beyond a change counted for a class closed in entry 0 of the new list | `install` fails at step 18 (`TimeLeftSteady`) | unit testbench stopped by its own time left check first |
 | `tul_gate_timeleft`: time left 8 ns too long | `running` fails at step 7 | `gate_ext_change` stopped by `GateExclusion`, unit testbench stopped by its own time left check first |
-
 | `tul_gate_timeleft`: every close replaced by the change time plus the time in entry 0 of the new list once a change is armed, also a close before the change | `swap` fails at step 7 | unit testbench stopped by its own time left check first |
 | `tul_gate_executor`: entry 0 of the new list ends one time step early after the swap | `swap` has no failure up to step 15, where the run was stopped | unit testbench stopped by `TimeLeftSteady` |
 
