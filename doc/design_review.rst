@@ -232,8 +232,10 @@ Review of the landed design
      - The gate exclusion proof stopped at depth 22, before the first entry boundary of the new
        list.
      - medium
-     - Not fixed. The proof is still bounded at depth 22.
-     - ``make formal`` (outside CI)
+     - A swap task starts from an armed change and checks the time left across the swap and two
+       entry boundaries of the new list (depth 21). It reaches the wrap of the new list but does
+       not check it, and it assumes the planner's state at its start without a proof.
+     - ``make formal PROOF=gate_exclusion_swap``
    * - L5
      - The four fakeram7 models were copies, and the Icarus run of the gate engine testbench took
        about 10 minutes.
