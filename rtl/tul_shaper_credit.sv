@@ -281,7 +281,10 @@ module tul_shaper_credit
   // DEBIT STILL OWED
   // The debit left in the sequence is worked out from the cycle count again, for the invariants
   // only. At 1 Gb/s the count of cycles that carry the extra unit, n, is checked through
-  // 5n <= count + m < 5n + 5 rather than by a division, which the solvers handle poorly.
+  // 5n <= count + m < 5n + 5 rather than by a division, which the solvers handle poorly. The
+  // check is also scaled by 5 there, with 5 x (rem - tail) + count = 16 bits per cycle left
+  // + 5n, because the solvers do not finish an induction step that multiplies the count by
+  // Debit1GOther.
 `ifdef FORMAL
   `define TUL_SHAPER_OWED
 `elsif TUL_SVA
@@ -292,8 +295,8 @@ module tul_shaper_credit
   localparam int unsigned OwedWidth = RemWidth + CountWidth;
 
   logic [OwedWidth-1:0] rem_wide;
-  logic [OwedWidth-1:0] full_cycles;  // debit of the full cycles without the extra units
-  logic [OwedWidth-1:0] extra;
+  logic [OwedWidth-1:0] full_cycles;  // debit of the full cycles, 16 bits each at 1 Gb/s
+  logic [OwedWidth-1:0] fifths;  // 5 x (rem - tail) + count
   logic [OwedWidth-1:0] reach;  // count + m, m = 4 at phase 0, else phase - 1
   logic                 owed_ok;
   logic                 tail_legal;
@@ -315,14 +318,14 @@ module tul_shaper_credit
         tail_legal  = tail_q == '0;
       end
       default: begin
-        full_cycles = OwedWidth'(count_q) * OwedWidth'(Debit1GOther);
+        full_cycles = OwedWidth'(count_q) << (ByteShift + 1);
         tail_legal  = tail_q == '0 || tail_q == Debit1GTail;
       end
     endcase
-    extra = rem_wide - full_cycles - OwedWidth'(tail_q);
+    fifths = (rem_wide - OwedWidth'(tail_q)) * 5 + OwedWidth'(count_q);
     if (rate_q == Rate1G) begin
-      owed_ok = rem_wide >= full_cycles + OwedWidth'(tail_q) && extra * 5 <= reach
-          && reach < extra * 5 + 5;
+      owed_ok = rem_wide >= OwedWidth'(tail_q) && fifths >= full_cycles
+          && fifths - full_cycles <= reach && reach < fifths - full_cycles + 5;
     end else begin
       owed_ok = rem_wide == full_cycles + OwedWidth'(tail_q);
     end
