@@ -2,7 +2,9 @@
 module fv_credit_bounds
   import tul_pkg::*;
 #(
-    parameter int unsigned Classes = 4
+    parameter int unsigned Classes    = 4,
+    parameter int unsigned Level      = 6,
+    parameter int unsigned OnlyClass  = Classes  // the class whose invariants are asserted
 ) (
     input logic clk_i,
 
@@ -205,51 +207,71 @@ module fv_credit_bounds
   end
 
   // PROPERTIES
-  // credit - owed - future never falls below -(lead gain + worst frame charge), which gives the
-  // bound because the owed and future charges are never negative.
+  // The invariants are proved in levels. The task of a level asserts its own invariants and
+  // assumes those of every lower level, which their own tasks prove, so no proof leans on one
+  // that is not yet shown. Level 6 is the bound itself, and level 0 asserts every invariant.
+  // A level can also be proved one class at a time, because the credit machines do not
+  // interact.
+`define FV_LEMMA(level, cond) \
+  if (Level == 0 || (Level == (level) && (OnlyClass >= Classes || OnlyClass == c))) begin \
+    assert (cond); \
+  end else if (Level > (level)) begin \
+    assume (cond); \
+  end
+
   for (genvar c = 0; c < Classes; c++) begin : g_class
     wide_t credit_now;
     wide_t owed;
     wide_t lo_credit;
     logic  debit_done;
+    logic  cbs;
 
     assign credit_now = wide_t'(credit[c]);
     assign owed = wide_t'(u_dut.gen_class[c].u_credit.rem_q);
     assign lo_credit = -(lead_gain_max[c] + charge_max);
     assign debit_done = u_dut.gen_class[c].u_credit.count_q == '0
         || (u_dut.gen_class[c].u_credit.count_q == 1 && u_dut.gen_class[c].u_credit.tail_q == '0);
+    assign cbs = u_dut.gen_class[c].u_credit.cbs_q;
 
     always_comb begin
       if (rst_n) begin
         if (start_i && start_class_i == class_t'(c)) begin
           `TUL_ASSUME(debit_done)
         end
-        `TUL_PROVE(
-            !pending_q[c] || (frags_left_q[c] != '0 && remaining_q[c] <= max_data_q && 32'(frags_left_q[c]) * MinFragDataBytes <= 32'(remaining_q[c])))
+
+        // Level 1: held rates and the frame still to come
+        `FV_LEMMA(1, !pending_q[c] || (frags_left_q[c] != '0 && remaining_q[c] <= max_data_q
+                  && 32'(frags_left_q[c]) * MinFragDataBytes <= 32'(remaining_q[c])))
         for (int r = 0; r < 4; r++) begin
-          `TUL_PROVE(u_dut.gen_class[c].u_credit.incr_q[r] <= class_cfg[c].incr_10g)
+          `FV_LEMMA(1, u_dut.gen_class[c].u_credit.incr_q[r] <= class_cfg[c].incr_10g)
         end
-        `TUL_PROVE(wide_t'(u_dut.gen_class[c].u_credit.lead_gain_q) <= lead_gain_max[c])
-        `TUL_PROVE(u_dut.gen_class[c].u_credit.cbs_q || credit[c] == '0)
-        // A clean eligibility keeps the credit, less what is owed, above -(lead gain)
+        `FV_LEMMA(1, cbs || credit[c] == '0)
+
+        // Level 2: lead gain and the charge left of one frame
+        `FV_LEMMA(2, wide_t'(u_dut.gen_class[c].u_credit.lead_gain_q) <= lead_gain_max[c])
+        `FV_LEMMA(2, future[c] <= charge_max)
+        `FV_LEMMA(2, owed + future[c] <= charge_max)
+
+        // Level 3: an eligible result from a cycle without a start of the class
+        `FV_LEMMA(3, !cbs || !eligible[c] || start_prev_q[c]
+                  || credit_now - owed + lead_gain_max[c] >= 0)
+
+        // Level 4: the same margin for every cycle of the lead since a clean eligibility
         for (int i = 0; i < History; i++) begin
-          `TUL_PROVE(
-              !clean_q[i][c] || !u_dut.gen_class[c].u_credit.cbs_q
-                     || credit_now - owed + lead_gain_max[c] >= 0)
+          `FV_LEMMA(4, !clean_q[i][c] || !cbs || credit_now - owed + lead_gain_max[c] >= 0)
         end
-        // An eligible result from a cycle without a start of the class gives the same margin
-        `TUL_PROVE(
-            !u_dut.gen_class[c].u_credit.cbs_q || !eligible[c] || start_prev_q[c]
-                     || credit_now - owed + lead_gain_max[c] >= 0)
-        `TUL_PROVE(future[c] <= charge_max)
-        `TUL_PROVE(credit_now - owed - future[c] >= lo_credit)
-        `TUL_PROVE(owed + future[c] <= charge_max)
-        `TUL_PROVE(credit_now >= lo_credit)
+
+        // Level 5: credit less everything owed and to come
+        `FV_LEMMA(5, credit_now - owed - future[c] >= lo_credit)
+
+        // Level 6: loCredit
+        `FV_LEMMA(6, credit_now >= lo_credit)
       end
     end
 
     `TUL_ASSERT(CreditAboveLo, credit_now >= lo_credit, clk_i, rst_n)
   end
+`undef FV_LEMMA
 
   // REACHABILITY
   // A new frame of a CBS class that starts on negative credit, and a remainder, show that the
