@@ -531,8 +531,8 @@ classes, and its properties are written again as concurrent assertions for Veril
      - ``ClassOrder`` (order watch)
      - ``make unit UNIT=buffer_mgr``
    * - credit bounds (loCredit)
-     - k-induction, depth 1, not decided
-     - over 10 min
+     - k-induction, depth 1, nine tasks, pass
+     - 27 s to 4 min 46 s a task, 25 min 26 s in all
      - ``CreditAboveLo``, ``RemainingDebit``, ``DebitTailLegal``
      - ``make unit UNIT=shaper``
    * - preemption (three proofs)
@@ -545,26 +545,50 @@ Run times are those of one job on a shared 8-core machine. The buffer manager pr
 with the buffer manager above, the preemption proofs in ``formal/preempt/README.md`` and the gate
 exclusion proof with the gate engine.
 
-The credit-bounds induction carries these strengthening invariants for every class, each of them
-an assertion of the same proof:
+The credit-bounds proof is one induction split into levels of invariants
+(``credit_bounds_level1`` to ``credit_bounds_level6``). The task of a level asserts the
+invariants of that level for every class and assumes those of the lower levels, which their own
+tasks prove. Level 5 is proved one class at a time, which is sound because the credit machines
+share no state. Every task also asserts the two invariants of ``tul_shaper_credit`` on the debit
+still owed (``RemainingDebit`` and ``DebitTailLegal``).
 
-- the debit still owed matches the remaining cycle count, tail and 1 Gb/s phase (in
-  ``tul_shaper_credit``),
-- every held increment is at most the 10 Gb/s one, and the registered lead gain at most 13 times
-  it,
-- the credit is 0 outside the CBS modes,
-- for every cycle of the selection lead since an eligible result with no start of the class, and
-  for the eligible result itself, the credit less the debit still owed is at least minus the lead
-  gain,
-- the fragments still to come of a preempted frame carry at least 60 bytes each, and the debit
-  owed plus their charge is at most the charge of the largest frame cut into the most fragments.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
 
-With them, the property to prove is that the credit less the debit owed less the charge to come
-is at least loCredit in every cycle. The solvers do not decide its induction step, because it is 40-bit arithmetic through the saturating
-credit update for four classes. The same step written alone as a one-cycle lemma takes 24 s with
-yices and 150 s with bitwuzla, and 3 s at 20 bits. The lower bound is therefore checked by
-simulation only (``CreditAboveLo`` in the shaper unit testbench and the top-level credit monitor).
-The upper bound is not proved either. The shaper unit testbench checks hiCredit of the highest CBS
+   * - level
+     - invariants of every class
+   * - 1
+     - every held increment is at most the 10 Gb/s one, the credit is 0 outside the CBS modes,
+       and the fragments still to come of a preempted frame carry at least 60 bytes each
+   * - 2
+     - the registered lead gain is at most 13 times the 10 Gb/s increment, and the debit owed
+       plus the charge still to come is at most the charge of the largest frame cut into the most
+       fragments
+   * - 3
+     - after an eligible result from a cycle without a start of the class, the credit less the
+       debit owed is at least minus the lead gain
+   * - 4
+     - the same margin in every cycle of the selection lead since such a result, while the class
+       has not started a fragment
+   * - 5
+     - the credit less the debit owed and the charge still to come is at least loCredit
+   * - 6
+     - the credit is at least loCredit
+
+With every invariant in one task the step did not finish within the 900 s limit. Level by level,
+bitwuzla closes each step at the full 40-bit width, while yices did not finish level 3 of a single
+class within two minutes. The debit-owed check at 1 Gb/s used to multiply the cycle count by
+``Debit1GOther``, and no solver finished a step through that product. It is now scaled by 5, so
+that only shifts and a multiplication by 5 remain, and it accepts the same states as before.
+
+The proof takes the selection contract of the specification as assumptions, and it treats a cut
+fragment as one started with its cut length, which the shaper unit testbench checks. It is shown
+to fail on a copy of the credit machine in which the credit is not sign-extended into the
+eligibility sum. There the level 3 task fails, and ``CreditAboveLo`` fires in the shaper unit
+testbench.
+
+The upper bound is not proved. The shaper unit testbench checks hiCredit of the highest CBS
 class in every cycle of its bound phases, including one in which a lower frame of the largest size
 is put on the wire each time the class becomes eligible (peak 4,048 bits against a hiCredit of
 4,240 bits, ``make unit UNIT=shaper``).

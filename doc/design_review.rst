@@ -69,9 +69,8 @@ Plan review
      - Shaper unit testbench: every cycle of every class against a credit model, with random
        fragments, cuts, gates, modes and rates, and loCredit asserted in the phases that start
        frames only on eligibility. The preemption unit testbench checks that the last report for
-       every fragment equals its wire bytes. A proof of loCredit at 4 classes
-       (``formal/credit_bounds``) is set up and its induction step is not decided within the
-       proof time limit. hiCredit is checked in the shaper unit testbench.
+       every fragment equals its wire bytes. loCredit is proved at 4 classes by k-induction
+       (``formal/credit_bounds``). hiCredit is checked in the shaper unit testbench.
    * - R6
      - An idleSlope in bits per second exceeds the port rate after a rate drop, and credit grows
        without bound.

@@ -120,7 +120,10 @@ The times below are wall-clock times of one run with 4 jobs on a shared machine.
 | `preempt_fragment_size` | fragment minimums, short frames never cut | BMC, depth 50 | pass | 65 s |
 | `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound | BMC, depth 50 | pass | 91 s |
 | `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame | BMC, depths 38 and 40 | pass | 64 s, 96 s |
-| `credit_bounds_prove` | credit stays within loCredit and hiCredit | k-induction, depth 1 | not decided (known) | 900 s |
+| `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 27 s to 286 s a task, 1,526 s in all |
+
+The credit-bounds times are those of nine tasks run two at a time (`make formal
+PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20.
 
 The cover tasks of the buffer, credit and gate exclusion proofs also pass, which shows that the
 events their harnesses name are reached within the depth (`formal/gate_exclusion/README.md`). The
@@ -242,13 +245,21 @@ Found by reasoning, with no test yet:
 - A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
   before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
   later, after the swap has begun. The pending change is then neither cancelled nor replaced.
+- hiCredit counts a lower frame on the wire as 8 x (D + 24) bits of wait, but the next fragment
+  starts only at the next whole cycle. At 10 Gb/s with D + 24 not a multiple of 4 (`MAX_FRAME`
+  1522, for example), a backlogged CBS class whose head arrives with credit 0 in the cycle after
+  a lower frame of D bytes was chosen gains for W + 13 cycles with W = ceil((D + 24) / 4), which
+  is up to 0.75 of one increment above hiCredit. The shaper unit testbench runs with D + 24 =
+  2,068, a multiple of 4, and no test builds this timing.
 
 Targets and checks not met or not run:
 
-- The credit-bounds proof is not decided. Its base case passes, but the induction step on the
-  40-bit credit arithmetic does not finish within the 900 s limit, so `make formal` reports it as
-  known undecided (`formal/known_undecided.list`). The lower and upper credit bounds are checked
-  in simulation only, by the shaper's assertions and its unit testbench (`make unit UNIT=shaper`).
+- The upper credit bound (hiCredit) is not proved, by induction or to any BMC depth, because it
+  rests on the interference of the other classes, which the credit-bounds harness does not model.
+  It is checked in simulation only, by the shaper unit testbench for the highest CBS class with no
+  strict class above it (`make unit UNIT=shaper`) and by the top-level credit monitor. The proof
+  of loCredit assumes the selection contract of the specification and takes a cut fragment as one
+  started with its cut length, which the shaper unit testbench checks.
 - Every other proof is bounded, none is k-induction, and each states its depth in the table
   under Proofs. The gate exclusion proof checks class 0 only, by symmetry, and its task from a
   running list stops at depth 12, before the swap that cuts a running cycle (step 14) and before
