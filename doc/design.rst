@@ -585,8 +585,8 @@ that only shifts and a multiplication by 5 remain, and it accepts the same state
 The proof takes the selection contract of the specification as assumptions, and it treats a cut
 fragment as one started with its cut length, which the shaper unit testbench checks. It is shown
 to fail on a copy of the credit machine in which the credit is not sign-extended into the
-eligibility sum. There the level 3 task fails, and ``CreditAboveLo`` fires in the shaper unit
-testbench.
+eligibility sum. There the induction step of level 3 fails, and ``CreditAboveLo`` fires in the
+shaper unit testbench.
 
 The upper bound is not proved. The shaper unit testbench checks hiCredit of the highest CBS
 class in every cycle of its bound phases, including one in which a lower frame of the largest size
