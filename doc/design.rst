@@ -535,6 +535,11 @@ classes, and its properties are written again as concurrent assertions for Veril
      - 27 s to 4 min 46 s a task, 25 min 26 s in all
      - ``CreditAboveLo``, ``RemainingDebit``, ``DebitTailLegal``
      - ``make unit UNIT=shaper``
+   * - credit bounds (hiCredit)
+     - BMC, depth 45, pass with D + 24 a multiple of 4, fails otherwise (known)
+     - 78 s and 23 s
+     - ``CreditBelowHi``
+     - ``make unit UNIT=shaper``
    * - preemption (three proofs)
      - BMC, depths 38 to 50, pass
      - 2 to 3 min each
@@ -588,10 +593,17 @@ to fail on a copy of the credit machine in which the credit is not sign-extended
 eligibility sum. There the induction step of level 3 fails, and ``CreditAboveLo`` fires in the
 shaper unit testbench.
 
-The upper bound is not proved. The shaper unit testbench checks hiCredit of the highest CBS
-class in every cycle of its bound phases, including one in which a lower frame of the largest size
-is put on the wire each time the class becomes eligible (peak 4,048 bits against a hiCredit of
-4,240 bits, ``make unit UNIT=shaper``).
+The upper bound is not proved by induction. A second harness (``fv_credit_upper``) checks
+hiCredit of the highest CBS class by BMC to depth 45, at 10 Gb/s with f = 1/4 and no preemption.
+Its selection chooses one frame at a time, releases it no earlier than 12 cycles after its sample
+and once the wire is free, and gives the class under test every sample in which it is eligible
+with a head frame. With D + 24 a multiple of 4 the bound holds
+(``credit_bounds_upper_whole_words``). For any D it fails at step 38
+(``credit_bounds_upper_any_length``, a known failure), because the lower frame holds the wire to
+the next whole cycle, which hiCredit does not count. The shaper unit testbench checks hiCredit of
+the highest CBS class in every cycle of its bound phases, including one in which a lower frame of
+the largest size is put on the wire each time the class becomes eligible (peak 4,048 bits against
+a hiCredit of 4,240 bits, ``make unit UNIT=shaper``).
 
 Protocol models
 ---------------

@@ -121,9 +121,14 @@ The times below are wall-clock times of one run with 4 jobs on a shared machine.
 | `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound | BMC, depth 50 | pass | 91 s |
 | `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame | BMC, depths 38 and 40 | pass | 64 s, 96 s |
 | `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 27 s to 286 s a task, 1,526 s in all |
+| `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 78 s |
+| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | fails at step 38 (known) | 23 s |
 
-The credit-bounds times are those of nine tasks run two at a time (`make formal
-PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20.
+The credit-bounds times are those of tasks run two at a time (`make formal
+PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20. The
+hiCredit harness models selection as one frame chosen at a time, released no earlier than 12
+cycles after its sample and once the wire is free, with the class under test winning every
+sample in which it is eligible with a head frame.
 
 The cover tasks of the buffer, credit and gate exclusion proofs also pass, which shows that the
 events their harnesses name are reached within the depth (`formal/gate_exclusion/README.md`). The
@@ -240,26 +245,32 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
   engine unit testbench places no change time off the clock grid.
 
+Failing proof, listed in `formal/known_undecided.list`:
+
+- `credit_bounds_upper_any_length`: hiCredit counts a lower frame on the wire as 8 x (D + 24)
+  bits of wait, but the next fragment starts only at the next whole cycle. With D = 62 at
+  10 Gb/s and f = 1/4, the lower frame is chosen in the sample before the head of the CBS class
+  arrives with credit 0, and the class gains for 22 + 13 cycles instead of 21.5 + 13. Its credit
+  reaches 280 bits against a hiCredit of 276 bits. The excess is up to 0.75 of one increment
+  whenever D + 24 is not a multiple of 4 (`MAX_FRAME` 1522, for example). The shaper unit
+  testbench runs with D + 24 = 2,068, a multiple of 4. Rounding the wait in hiCredit up to whole
+  cycles would close the gap.
+
 Found by reasoning, with no test yet:
 
 - A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
   before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
   later, after the swap has begun. The pending change is then neither cancelled nor replaced.
-- hiCredit counts a lower frame on the wire as 8 x (D + 24) bits of wait, but the next fragment
-  starts only at the next whole cycle. At 10 Gb/s with D + 24 not a multiple of 4 (`MAX_FRAME`
-  1522, for example), a backlogged CBS class whose head arrives with credit 0 in the cycle after
-  a lower frame of D bytes was chosen gains for W + 13 cycles with W = ceil((D + 24) / 4), which
-  is up to 0.75 of one increment above hiCredit. The shaper unit testbench runs with D + 24 =
-  2,068, a multiple of 4, and no test builds this timing.
 
 Targets and checks not met or not run:
 
-- The upper credit bound (hiCredit) is not proved, by induction or to any BMC depth, because it
-  rests on the interference of the other classes, which the credit-bounds harness does not model.
-  It is checked in simulation only, by the shaper unit testbench for the highest CBS class with no
-  strict class above it (`make unit UNIT=shaper`) and by the top-level credit monitor. The proof
-  of loCredit assumes the selection contract of the specification and takes a cut fragment as one
-  started with its cut length, which the shaper unit testbench checks.
+- The upper credit bound (hiCredit) is not proved by induction. It is checked by BMC to depth 45
+  only, for the highest CBS class at 10 Gb/s with f = 1/4, no preemption and the selection model
+  given under Proofs. That depth reaches frames of up to about 90 bytes. Other rates, slopes,
+  lower CBS classes and gated with CBS mode are checked in simulation only, by the shaper unit
+  testbench (`make unit UNIT=shaper`) and the top-level credit monitor. The proof of loCredit
+  assumes the selection contract of the specification and takes a cut fragment as one started
+  with its cut length, which the shaper unit testbench checks.
 - Every other proof is bounded, none is k-induction, and each states its depth in the table
   under Proofs. The gate exclusion proof checks class 0 only, by symmetry, and its task from a
   running list stops at depth 12, before the swap that cuts a running cycle (step 14) and before
