@@ -172,10 +172,12 @@ module fv_credit_upper
   `TUL_ASSERT(CreditBelowHi, wide_t'(credit[Top]) <= hi_credit, clk_i, rst_n)
 
   // REACHABILITY
+  // The credit meets hiCredit exactly when D + 24 is a multiple of 4, so a cover of equality
+  // shows that the depth reaches the worst case.
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
-      cover (wide_t'(credit[Top]) * 2 > hi_credit);
+      cover (wide_t'(credit[Top]) == hi_credit);
     end
   end
 `endif

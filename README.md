@@ -128,7 +128,8 @@ The credit-bounds times are those of tasks run two at a time (`make formal
 PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20. The
 hiCredit harness models selection as one frame chosen at a time, released no earlier than 12
 cycles after its sample and once the wire is free, with the class under test winning every
-sample in which it is eligible with a head frame.
+sample in which it is eligible with a head frame. Its cover task (`credit_bounds_upper_cover`,
+34 s) reaches a credit exactly at hiCredit in step 37 with D + 24 a multiple of 4.
 
 The cover tasks of the buffer, credit and gate exclusion proofs also pass, which shows that the
 events their harnesses name are reached within the depth (`formal/gate_exclusion/README.md`). The
