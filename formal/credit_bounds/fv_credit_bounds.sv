@@ -2,9 +2,9 @@
 module fv_credit_bounds
   import tul_pkg::*;
 #(
-    parameter int unsigned Classes    = 4,
-    parameter int unsigned Level      = 6,
-    parameter int unsigned OnlyClass  = Classes  // the class whose invariants are asserted
+    parameter int unsigned Classes   = 4,
+    parameter int unsigned Level     = 6,
+    parameter int unsigned OnlyClass = Classes  // the class whose invariants are asserted
 ) (
     input logic clk_i,
 

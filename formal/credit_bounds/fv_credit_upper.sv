@@ -9,9 +9,9 @@ module fv_credit_upper
 
     // FREE EACH CYCLE
     input logic head_valid_i,  // head frame of the class under test
-    input len_t own_bytes_i,  // data bytes of a frame of the class under test
+    input len_t own_bytes_i,   // data bytes of a frame of the class under test
     input logic lower_pick_i,  // a lower class offers a frame
-    input len_t lower_bytes_i,  // data bytes of that frame
+    input len_t lower_bytes_i, // data bytes of that frame
 
     // FREE DURING RESET, THEN HELD
     input len_t max_data_i
@@ -48,20 +48,22 @@ module fv_credit_upper
     end
   end
 
-  credit_t               credit      [Classes];
-  logic    [Classes-1:0] eligible;
-  logic    [Classes-1:0] cqf_overrun;
-  class_cfg_t  class_cfg  [Classes];
-  global_cfg_t global_cfg;
-  head_info_t  head       [Classes];
+  // DUT OUTPUTS
+  credit_t                   credit      [Classes];
+  logic        [Classes-1:0] eligible;
+  logic        [Classes-1:0] cqf_overrun;
+
+  class_cfg_t                class_cfg   [Classes];
+  global_cfg_t               global_cfg;
+  head_info_t                head        [Classes];
 
   always_comb begin
     global_cfg = '0;
     for (int c = 0; c < Classes; c++) begin
-      class_cfg[c]        = '0;
-      class_cfg[c].mode   = ModeStrict;
-      head[c]             = '0;
-      head[c].length      = len_t'(MinFabricBytes);
+      class_cfg[c]      = '0;
+      class_cfg[c].mode = ModeStrict;
+      head[c]           = '0;
+      head[c].length    = len_t'(MinFabricBytes);
     end
     class_cfg[Top].mode     = ModeCbs;
     class_cfg[Top].incr_10g = Incr10G;
@@ -73,16 +75,16 @@ module fv_credit_upper
   // its sample and no earlier than the wire is free. The class under test wins every sample in
   // which it is eligible with a head frame, so a lower frame is chosen only while it is not and
   // at most one lower frame is ahead of it when it becomes eligible. Frames are not preempted.
-  logic        pending_q;
-  logic        pending_own_q;
-  wire_bytes_t pending_bytes_q;
-  logic [3:0]  lead_q;
-  logic [LenWidth:0] wire_q;  // busy cycles left after this one
-  logic        choose;
-  logic        choose_own;
-  logic        release_now;
-  logic        start_q;
-  wire_bytes_t start_bytes_q;
+  logic                     pending_q;
+  logic                     pending_own_q;
+  wire_bytes_t              pending_bytes_q;
+  logic        [       3:0] lead_q;
+  logic        [LenWidth:0] wire_q;  // busy cycles left after this one
+  logic                     choose;
+  logic                     choose_own;
+  logic                     release_now;
+  logic                     start_q;
+  wire_bytes_t              start_bytes_q;
 
   assign choose_own = !pending_q && head_valid_i && eligible[Top];
   assign choose = choose_own || (!pending_q && lower_pick_i);
@@ -107,11 +109,11 @@ module fv_credit_upper
         pending_q <= 1'b0;
         wire_q    <= ((pending_bytes_q + 3'd3) >> 2) - 1'b1;
       end else if (choose) begin
-        pending_q       <= 1'b1;
-        pending_own_q   <= choose_own;
+        pending_q <= 1'b1;
+        pending_own_q <= choose_own;
         pending_bytes_q <= choose_own ? (LenWidth + 1)'(own_bytes_i) + (LenWidth + 1)'(OverheadBytes)
             : (LenWidth + 1)'(lower_bytes_i) + (LenWidth + 1)'(OverheadBytes);
-        lead_q          <= 4'(Lead - 1);
+        lead_q <= 4'(Lead - 1);
       end
     end
   end
