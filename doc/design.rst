@@ -532,12 +532,12 @@ classes, and its properties are written again as concurrent assertions for Veril
      - ``make unit UNIT=buffer_mgr``
    * - credit bounds (loCredit)
      - k-induction, depth 1, nine tasks, pass
-     - 27 s to 4 min 46 s a task, 25 min 26 s in all
+     - 53 s to 5 min 22 s a task, 33 min 42 s in all
      - ``CreditAboveLo``, ``RemainingDebit``, ``DebitTailLegal``
      - ``make unit UNIT=shaper``
    * - credit bounds (hiCredit)
      - BMC, depth 45, pass with D + 24 a multiple of 4, fails otherwise (known)
-     - 78 s and 23 s
+     - 49 s and 19 s
      - ``CreditBelowHi``
      - ``make unit UNIT=shaper``
    * - preemption (three proofs)

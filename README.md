@@ -120,16 +120,16 @@ The times below are wall-clock times of one run with 4 jobs on a shared machine.
 | `preempt_fragment_size` | fragment minimums, short frames never cut | BMC, depth 50 | pass | 65 s |
 | `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound | BMC, depth 50 | pass | 91 s |
 | `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame | BMC, depths 38 and 40 | pass | 64 s, 96 s |
-| `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 27 s to 286 s a task, 1,526 s in all |
-| `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 78 s |
-| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | fails at step 38 (known) | 23 s |
+| `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 53 s to 322 s a task, 2,022 s in all |
+| `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 49 s |
+| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | fails at step 38 (known) | 19 s |
 
 The credit-bounds times are those of tasks run two at a time (`make formal
 PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20. The
 hiCredit harness models selection as one frame chosen at a time, released no earlier than 12
 cycles after its sample and once the wire is free, with the class under test winning every
 sample in which it is eligible with a head frame. Its cover task (`credit_bounds_upper_cover`,
-34 s) reaches a credit exactly at hiCredit in step 37 with D + 24 a multiple of 4.
+18 s) reaches a credit exactly at hiCredit in step 37 with D + 24 a multiple of 4.
 
 The cover tasks of the buffer, credit and gate exclusion proofs also pass, which shows that the
 events their harnesses name are reached within the depth (`formal/gate_exclusion/README.md`). The
