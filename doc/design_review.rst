@@ -312,8 +312,9 @@ found no fault is a review result and does not make the change verified.
        ``CONFIG_CHANGE`` and the reverse. Register writes in that cycle are the fault in C4. The
        list port checks the lock in the cycle the request is first valid, which is the first
        access cycle.
-       The refusals in the release cycle after a short list change are still open and listed as
-       known failing (``gate_copyback_short_early`` and ``gate_copyback_short_late``).
+       The refusals in the release cycle after a short list change came from the tests, which
+       counted S in ps. On the time grid the ports miss the change time by a few fs, and S is one
+       cycle later (``gate_copyback_short_alone``).
      - none
      - none needed
      - Read only. No regfile or gate engine test was run in this review.
@@ -330,5 +331,6 @@ found no fault is a review result and does not make the change verified.
      - Fix: none yet. Either the register strobes reach the change flow in the access cycle, as
        the window's cancel does, or the access phase also refuses when the swap is decided in that
        cycle.
-     - Derived from the RTL, no test yet. A top-level test must place the access phase of the
-       write on the cycle before ``LIST_LOCKED`` reads 1.
+     - ``gate_lock_edge_write`` fails on it (known failing). The write is accepted and lost in
+       W - 3, and writes in W - 2 and W - 1 are refused, where W is the cycle in which the swap
+       begins by the rule of List change.

@@ -545,6 +545,12 @@ set back to strict before the final drain.
      - As ``gate_copyback_short_early``, after four changes to the 1,024-entry list.
      - The same checks on the four-entry change.
      - List change
+   * - ``gate_copyback_short_alone``
+     - Four changes to the list of four entries with no long list before them. Two change times
+       lie half a clock period off the 3.2 ns grid of the time of day and two lie on it.
+     - An admin entry write whose access phase begins in R - 1 is refused and one in R is
+       accepted, STATUS shows the lock in R - 2, and irq_o rises in R + 1 or one cycle later.
+     - List change
    * - ``gate_last_entry_cut``
      - The last entry cut by the cycle time to 3, 6 and 10 ns, then a list of one 1 us entry
        that closes class 3.
@@ -565,6 +571,16 @@ set back to strict before the final drain.
      - The cancel is accepted and the frame leaves in exactly that cycle. STATUS shows the last
        change pending and unlocked 200 ns before the swap begins (16,800 ns before the change
        time), locked 200 ns after it, and an admin write then is refused.
+     - List change
+   * - ``gate_lock_edge_write``
+     - A change to the same 20 us list 17,008 ns into a running cycle, once for every write. Writes
+       of 0x0044 to 0x005C with the value they hold, and then CONFIG_CHANGE, with the access phase
+       in W - 8 to W + 4 (W - 4 to W + 1 on Icarus), W being the first cycle whose sample instant
+       lies 16,800 ns or less before the change time. A class 2 frame waits for the next opening.
+     - A write before W is accepted and cancels the change, or for CONFIG_CHANGE replaces it with
+       a change time whole cycles later. A write from W on is refused and the change goes ahead.
+       STATUS, OPER_BASE_NSEC and the frame's opening show which list runs. Prints the first
+       refused cycle of each kind.
      - List change
    * - ``gate_change_on_wire``
      - At 1 Gb/s a 1,500-byte class 0 frame starts, and a change to a list that closes class 0 is
@@ -841,6 +857,10 @@ Where the specification leaves a detail open, the monitors and tests take this r
   from cycle a + 1 on, as a ``CLASS_MODE`` write does for the gate control engine. A frame that the
   write makes eligible therefore leaves no earlier than cycle a + 13. The idle-port check does not
   judge a class in the samples up to cycle a of a write that changes ``GATE_ENABLED`` or its mode.
+- The sample instant is the 1588 time at the ports, whose fraction is truncated to 2^-16 ns, plus
+  exactly 12 x 3.2 ns. Where a change time lies on the 3.2 ns grid of the time of day, the
+  instant that reaches it in ps falls a few fs short of it, so S and the cycle in which the swap
+  begins are one cycle later than a count in ps gives.
 - The response to an admin write from 16,800 ns before the change time until the copy-back ends
   is not predicted unless a test sets it. The gate model does not predict the earlier lock from
   the start of the last entry of a cycle that the change extends, so a test that writes in such a

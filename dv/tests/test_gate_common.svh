@@ -31,6 +31,24 @@ function automatic longint gate_cycle_of(input longint instant);
   return tul_tb_gate_model_pkg::gm_cycle_of(instant);
 endfunction
 
+// First cycle whose sample instant, the 1588 time at the ports plus exactly 12 x 3.2 ns, is at or
+// after `instant_ns`. The ports carry the fraction truncated to 2^-16 ns, so where the lead reaches
+// the instant exactly in ps it falls a few fs short, and the instant is reached one cycle later.
+// The time in ps is exact only while every time set and step is whole ns, as in the gate tests.
+function automatic longint gate_sample_cycle(input longint instant_ns);
+  longint at_cycle = gate_cycle_of(instant_ns * 1000 - tul_tb_gate_model_pkg::LeadPs);
+  while (!gate_sample_reaches(at_cycle, instant_ns)) at_cycle++;
+  return at_cycle;
+endfunction
+
+// Compared in fifths of 2^-16 ns, in which 3.2 ns is exactly 2^20
+function automatic bit gate_sample_reaches(input longint at_cycle, input longint instant_ns);
+  longint offset_ps = tul_tb_gate_model_pkg::gm_time_at(at_cycle) - instant_ns * 1000;
+  longint port_units = offset_ps * 65536;
+  port_units = port_units >= 0 ? port_units / 1000 : -((999 - port_units) / 1000);
+  return 5 * port_units + longint'(TxLeadCycles) * 1048576 >= 0;
+endfunction
+
 task automatic gate_tick();
   @(posedge u_monitors.clk_i);
   #1;

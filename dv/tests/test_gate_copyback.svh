@@ -24,7 +24,7 @@ endtask
 // Release cycle R = S + 4 x L + 64, S being the first cycle whose sample instant is at or after the
 // change time
 function automatic longint gate_release_cycle(input longint change, input int length);
-  return gate_cycle_of(change - tul_tb_gate_model_pkg::LeadPs) + 4 * length + 64;
+  return gate_sample_cycle(change / 1000) + 4 * length + 64;
 endfunction
 
 // An admin write whose access phase begins in `first_access`: ADMIN_CYCLE_EXT, or the interval of
@@ -178,4 +178,103 @@ endtask
 // A list of four entries after the register and entry writes around the release
 task automatic test_gate_copyback_short_late();
   test_gate_copyback(4);
+endtask
+
+// Four changes to a list of four entries with no long list before them. The change times lie half
+// a clock period off the grid of the time of day and then on it, where the sample instant of one
+// cycle reaches the change time in ps but not at the ports. Each pair places the admin entry write
+// in R - 1 and in R, with STATUS read on the other side of the release.
+task automatic test_gate_copyback_short_alone();
+  localparam longint CycleNs = 200000;
+  longint base_ns;
+  longint change;
+  longint done_cycle;
+  longint release_cycle;
+  longint release_delay;
+  longint start_ps;
+  logic [31:0] status;
+  bit on_grid;
+  bit refuse;
+  bit refused;
+  int waits;
+  int waited;
+  int status_ticket;
+  int write_ticket;
+  longint worst_delay = 0;
+
+  tb_set_budget(600000);
+  mac_ready_always();
+  gate_start_clock();
+  gate_set_mode(2, GateModeGated);
+  apb_write(RegIrqEnable, 32'h1);
+  start_ps = gate_now_ps() - gate_now_ps() % 16000;
+
+  apb_write(RegAdminListLen, 32'd4);
+  apb_write(RegAdminCycleTime, 32'(CycleNs));
+  apb_write(RegAdminCycleExt, 32'd0);
+  apb_write(RegAdminBaseSecHi, 32'd0);
+  for (int i = 0; i < 4; i++) begin
+    apb_write(AdminWindowBase + 16'(8 * i), 32'(gate_copyback_ctrl(i)));
+    apb_write(AdminWindowBase + 16'(8 * i + 4), 32'(gate_copyback_interval(i)));
+  end
+  apb_write(RegGateCtrl, 32'h1);
+
+  for (int attempt = 0; attempt < 4; attempt++) begin
+    // Multiples of 16 ns from the start lie on the 3.2 ns grid, and 8 ns past them half a period off
+    on_grid = attempt >= 2;
+    refuse = attempt % 2 == 0;
+    base_ns = (gate_now_ps() - start_ps + 110000000) / 16000000 * 16000 + start_ps / 1000 + (on_grid ? 0 : 8);
+    apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
+    apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
+    gate_change_at(base_ns, $sformatf("four entries alone, attempt %0d", attempt));
+    change = base_ns * 1000;
+    release_cycle = gate_release_cycle(change, 4);
+    tb_info($sformatf("attempt %0d: change time %s the grid, S %0d (%0d from the instant in ps), R %0d",
+                      attempt, on_grid ? "on" : "half a period off", release_cycle - 80,
+                      gate_cycle_of(change - tul_tb_gate_model_pkg::LeadPs), release_cycle));
+
+    // The entry write in R - 1, or STATUS in R - 2 and the entry write in R, posted together and
+    // followed cycle by cycle so that no access delays the look at irq_o
+    apb_wait_idle();
+    gate_wait_cycle(release_cycle - 4);
+    if (refuse) gate_tick();
+    else status_ticket = u_apb.post(1'b0, RegStatus, 32'h0, 4'h0, 1'b0, 1'b1);
+    write_ticket = u_apb.post(1'b1, AdminWindowBase + 16'd12, 32'd400, 4'hF, refuse, 1'b1, 1'b0);
+    waited = 0;
+    while (irq_o !== 1'b1 && waited < 20000) begin
+      gate_tick();
+      waited++;
+    end
+    done_cycle = u_monitors.cycle;
+    apb_wait_idle();
+    refused = u_apb.result_err[write_ticket % 256];
+    waits = u_apb.result_waits[write_ticket % 256];
+    if (!refuse) begin
+      status = u_apb.result_data[status_ticket % 256];
+      expect_equal($sformatf("attempt %0d: LIST_LOCKED in R - 2", attempt), status[1], 1);
+    end
+    expect_equal($sformatf("attempt %0d: first access cycle of the entry write", attempt),
+                 u_monitors.last_apb_cycle - waits, release_cycle - (refuse ? 1 : 0));
+    expect_equal($sformatf("attempt %0d: PSLVERR of an entry write beginning its access phase in %s",
+                           attempt, refuse ? "R - 1" : "R"), refused, refuse);
+
+    release_delay = done_cycle - release_cycle;
+    if (release_delay > worst_delay) worst_delay = release_delay;
+    tb_info($sformatf("attempt %0d: irq_o rose %0d cycles after R", attempt, release_delay));
+    if (waited >= 20000) tb_error($sformatf("attempt %0d: LIST_DONE never raised irq_o", attempt));
+    else if (release_delay < 0 || release_delay > 1)
+      tb_error($sformatf("attempt %0d: LIST_DONE raised irq_o %0d cycles from the release cycle", attempt,
+                         release_delay));
+    expect_read(AdminWindowBase + 16'd12, refuse ? 32'(gate_copyback_interval(1)) : 32'd400,
+                "ADMIN_ENTRY_INTERVAL 1 after the write");
+    if (!refuse) apb_write(AdminWindowBase + 16'd12, 32'(gate_copyback_interval(1)));
+    apb_write(RegIrqStatus, 32'h3);
+    expect_read(GateRegOperListLen, 32'd4, "OPER_LIST_LEN of the four-entry list");
+  end
+  $display("MEASURED gate_copyback_short_alone: irq_o rose at most %0d cycles after the release cycle S + 4 x 4 + 64",
+           worst_delay);
+
+  apb_write(RegIrqEnable, 32'h0);
+  gate_release_all();
+  finish_test();
 endtask

@@ -148,6 +148,7 @@ endfunction
 `include "test_gate_pending_replace.svh"
 `include "test_gate_random.svh"
 `include "test_gate_step_range.svh"
+`include "test_gate_lock_edge_write.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -215,6 +216,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_copyback)
 `TUL_TEST_PROCESS(gate_copyback_short_early)
 `TUL_TEST_PROCESS(gate_copyback_short_late)
+`TUL_TEST_PROCESS(gate_copyback_short_alone)
 `TUL_TEST_PROCESS(gate_last_entry_cut)
 `TUL_TEST_PROCESS(gate_reset_mid)
 `TUL_TEST_PROCESS(gate_cancel_boundary)
@@ -223,6 +225,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_pending_replace)
 `TUL_TEST_PROCESS(gate_random)
 `TUL_TEST_PROCESS(gate_step_range)
+`TUL_TEST_PROCESS(gate_lock_edge_write)
 
 task automatic run_test(input string name);
   -> test_start;

@@ -229,19 +229,12 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   right again once entry 23 is in force. The fix is to also replace a close that reaches the
   nominal end of a cycle that the change extends. The gate engine unit testbench's model takes the close
   the same way, so `make unit UNIT=gate_engine` does not catch it.
-- `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
-  changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
-  entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
-  does count the new list's length, and the copy-back ends 15 cycles after the swap. Only the
-  failing change time lies half a clock period off the grid of the others, so the design's swap
-  cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
-  engine unit testbench places no change time off the clock grid.
-
-Found by reasoning, with no test yet:
-
-- A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
-  before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
-  later, after the swap has begun. The pending change is then neither cancelled nor replaced.
+- `gate_lock_edge_write`: writes of 0x0044 to 0x005C, each with the value it holds, and of
+  `CONFIG_CHANGE` are placed on every cycle from W - 8 to W + 4, W being the first cycle whose
+  sample instant lies 16,800 ns or less before the change time, in which the swap begins. A write
+  in W - 3 is accepted, yet the pending change is neither cancelled nor replaced, and the new list
+  takes over at its change time. Writes in W - 2 and W - 1 are refused, where the specification
+  accepts them and cancels or replaces the change. Icarus shows the same.
 
 Targets and checks not met or not run:
 
@@ -322,7 +315,10 @@ Deviations and weaknesses:
   `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the admin
   entry writes around the release cycle, without the register writes), `gate_random` (two phases
   with cycles of at most 20 us and no 1,024-entry list, against twelve) and the gate engine unit
-  testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only.
+  testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only,
+  because the 1,024-entry changes before them take over 20 minutes on Icarus, and
+  `gate_copyback_short_alone` runs the four-entry changes on both. `gate_lock_edge_write` places
+  the writes in W - 4 to W + 1 on Icarus, against W - 8 to W + 4.
 - The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
   class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and the two
   buffer proofs share one bench. `duplicates` still pairs short stretches of the two unit
