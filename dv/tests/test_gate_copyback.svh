@@ -183,7 +183,7 @@ endtask
 // Four changes to a list of four entries with no long list before them. The change times lie half
 // a clock period off the grid of the time of day and then on it, where the sample instant of one
 // cycle reaches the change time in ps but not at the ports. Each pair places the admin entry write
-// in R - 1 and in R, with STATUS read on the other side of the release.
+// in R - 1 and in R.
 task automatic test_gate_copyback_short_alone();
   localparam longint CycleNs = 200000;
   longint base_ns;
@@ -194,6 +194,7 @@ task automatic test_gate_copyback_short_alone();
   longint start_ps;
   logic [31:0] status;
   bit on_grid;
+  string grid;
   bit refuse;
   bit refused;
   int waits;
@@ -229,8 +230,9 @@ task automatic test_gate_copyback_short_alone();
     gate_change_at(base_ns, $sformatf("four entries alone, attempt %0d", attempt));
     change = base_ns * 1000;
     release_cycle = gate_release_cycle(change, 4);
+    grid = on_grid ? "on" : "half a period off";
     tb_info($sformatf("attempt %0d: change time %s the grid, S %0d (%0d from the instant in ps), R %0d",
-                      attempt, on_grid ? "on" : "half a period off", release_cycle - 80,
+                      attempt, grid, release_cycle - 80,
                       gate_cycle_of(change - tul_tb_gate_model_pkg::LeadPs), release_cycle));
 
     // The entry write in R - 1, or STATUS in R - 2 and the entry write in R, posted together and

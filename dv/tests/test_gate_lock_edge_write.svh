@@ -49,6 +49,7 @@ task automatic lock_edge_attempt(input bit is_change, input int offset, inout lo
   logic [31:0] status;
   logic [31:0] oper_base;
   bit refused;
+  bit went_ahead;
   int waits;
   int unsigned tag;
   string what;
@@ -97,25 +98,41 @@ task automatic lock_edge_attempt(input bit is_change, input int offset, inout lo
   gate_wait_until((opening + 2 * LockEdgeOpenNs) * 1000);
   gate_expect_opening(tag, opening * 1000, {what, ": class 2 frame"});
   apb_read(GateRegOperBaseNsec, oper_base);
+  went_ahead = oper_base == 32'(change_ns % 64'd1000000000);
   expect_equal({what, ": OPER_BASE_NSEC after the change time"}, oper_base,
                (refused ? change_ns : running_base_ns) % 64'd1000000000);
 
-  // an accepted CONFIG_CHANGE starts the same list again, whole cycles later
-  if (refused) begin
-    running_ns = change_ns;
-    running_base_ns = change_ns;
-  end else if (is_change) begin
+  // An accepted CONFIG_CHANGE is read back, which also keeps the gate model in step. The
+  // replacing change starts the same list again, whole cycles later.
+  replaced_ns = 0;
+  if (is_change && !refused) begin
     gate_read_change_time(replaced_ns);
-    if (replaced_ns <= change_ns || (replaced_ns - change_ns) % LockEdgeCycleNs != 0)
+    if (!went_ahead && (replaced_ns <= change_ns || (replaced_ns - change_ns) % LockEdgeCycleNs != 0))
       tb_error($sformatf("%s: the replacing change time %0d ns is not whole cycles after %0d ns", what,
                          replaced_ns, change_ns));
-    else begin
-      gate_wait_until(replaced_ns * 1000);
-      running_ns = replaced_ns;
-      running_base_ns = base_ns;
-    end
+  end
+  if (went_ahead) begin
+    running_ns = change_ns;
+    running_base_ns = change_ns;
+  end else if (replaced_ns > change_ns) begin
+    gate_wait_until(replaced_ns * 1000);
+    running_ns = replaced_ns;
+    running_base_ns = base_ns;
   end
   gate_wait_unlocked(what);
+
+  // After a response or a list that the rule does not give, the gate model can hold another list
+  // than the design, so one more change is left to run to bring both to the same list.
+  if (refused != (offset >= 0) || went_ahead != refused) begin
+    base_ns = running_ns + ((gate_now_ns() + 90000 - running_ns) / LockEdgeCycleNs + 1) * LockEdgeCycleNs;
+    apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
+    apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
+    gate_change_at(base_ns, {what, ": list set again"});
+    gate_wait_until(base_ns * 1000 + 1000000);
+    gate_wait_unlocked({what, ": list set again"});
+    running_ns = base_ns;
+    running_base_ns = base_ns;
+  end
 endtask
 
 task automatic test_gate_lock_edge_write();
@@ -126,7 +143,7 @@ task automatic test_gate_lock_edge_write();
 
   if (!$value$plusargs("edge_first=%d", first_offset)) first_offset = -8;
   if (!$value$plusargs("edge_last=%d", last_offset)) last_offset = 4;
-  tb_set_budget(150000 + 2 * (last_offset - first_offset + 1) * 80000);
+  tb_set_budget(150000 + 2 * (last_offset - first_offset + 1) * 120000);
   mac_ready_always();
   gate_start_clock();
   gate_set_mode(2, GateModeGated);

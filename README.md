@@ -95,7 +95,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95 | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
-| list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
+| list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, and for the admin entry writes in R - 1 and R of four-entry changes on and off the time grid | `make unit UNIT=gate_engine`, `make test TEST=gate_copyback_short_alone` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
