@@ -388,10 +388,19 @@ The prefetched next entry is kept through every replan. Whether it ends the cycl
 again in every cycle against the length the cycle will have next, so a cancel that lands at the end
 of a short entry still finds the successor ready.
 
+In a cycle that the change extends, the stored close of an entry counts the last entry at its
+nominal length. The first time-left stage therefore also compares each close with the nominal end
+of the cycle (``rem_free_cycle_q``). The subtraction of the entry end from the nominal end is shared
+by the eight classes, so the stage stays within two adder delays. A close that reaches the nominal
+end is replaced like one at or after the change time, but only once the change flow is in the swap
+state, because a cancel before that ends the cycle at the nominal end again.
+
 The change flow moves to the swap state, which refuses every cancel, once the executor reports the
 change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
-counted on the change can still be on the wire when a cancel takes it back, or from the start of
-the last entry of a cycle that the change extends, whose time left already counts on the extension.
+counted on the change can still be on the wire when a cancel takes it back. In a cycle that the
+change extends it is earlier, from the start of the last entry, whose own end is the change time,
+or from the cycle after the first time-left stage found an open gate that reaches the nominal end.
+Such a gate counts on the extension two cycles after the swap state begins.
 
 Time steps
 ~~~~~~~~~~
@@ -452,7 +461,11 @@ cancels around a short entry 0, because it simulates about 1,500 cycles a second
    * - changes and cancels near a boundary
      - a change that extends a cycle, changes that truncate a cycle at the end of entry 0 and
        inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a
-       cancel early in an extended cycle (taken) and 1 to 8 cycles before its own end (refused)
+       cancel early in an extended cycle (taken), in its entry 1, where two classes open to its
+       end begin (refused), and 1 to 8 cycles before its own end (refused)
+   * - change 3,295 ns after a cycle end, extending a 10 us cycle of four entries
+     - time left of gates that close before, exactly at and after the nominal end of the extended
+       cycle, a cancel in entry 0 (taken) and in entry 1 (refused)
    * - cancels from 8 cycles before to 24 cycles after the start of a cycle that the change cuts
        inside entry 1, after an entry 0 of 62 ns
      - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut

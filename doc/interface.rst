@@ -509,13 +509,19 @@ time c satisfies c - s <= ``OPER_CYCLE_TIME`` + ``OPER_CYCLE_EXT``. That cycle e
 cycle that contains c is truncated there, or the cycle before it is extended to c when c falls
 within ``OPER_CYCLE_EXT`` of that cycle's end. The new list starts its first cycle at c. From 30
 cycles after ``CHANGE_TIME`` is published, the time left of a class whose close falls at or after c
-is the time to c plus the time the class stays open in entry 0 of the new list.
+is the time to c plus the time the class stays open in entry 0 of the new list. In a cycle that is
+extended to c the last entry runs until c, so a class that is open without a break to the nominal
+end of that cycle closes at or after c. Its time left counts on this from the third cycle after
+``LIST_LOCKED`` is set, and before that it ends at the nominal end, because the change can still be
+cancelled.
 
 The swap begins, and ``LIST_LOCKED`` is set, at the first sample instant that lies 16,800 ns or
-less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus 256 ns). It begins
-earlier, at the start of the last entry, in a cycle that the change extends. From then on the
-change can no longer be cancelled, because a frame that was found to fit on the strength of the
-change could still be on the wire. ``LIST_LOCKED`` stays set until the release cycle, and in that
+less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus 256 ns). In a
+cycle that the change extends it begins earlier, one cycle after the first sample instant in an
+entry with a gate that stays open to the nominal end of the cycle, and at the latest at the start of
+the last entry. From then on the change can no longer be cancelled, because a frame that was found to
+fit on the strength of the change could still be on the wire.
+``LIST_LOCKED`` stays set until the release cycle, and in that
 time the new operational list is copied back into the admin bank, so that the admin list reads back
 what software wrote. Let S be the first cycle whose sample instant is at or after the change time,
 and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is exactly R = S + 4 x L + 64:

@@ -723,30 +723,37 @@ module tul_gate_executor
   end
 
   // The change becomes final before any time left that counts on it can be outrun by a cancel:
-  // once a frame reported to fit could still be on the wire at the change, and once the last
-  // entry of a cycle that the change extends is running.
-  assign near_o = armed_q && (rem_change_q <= rem_t'(LockAheadNs) || (extended && cur_cycle_end_q));
+  // once a frame reported to fit could still be on the wire at the change, and in a cycle that the
+  // change extends once an open gate counts on the extension or the last entry is running.
+  logic reach;
+
+  assign near_o = armed_q && (rem_change_q <= rem_t'(LockAheadNs)
+                              || (extended && (cur_cycle_end_q || reach)));
   assign swap_o = do_swap;
 
   // TIME LEFT
   tul_gate_timeleft #(
       .Classes(Classes)
   ) u_timeleft (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .gates_i     (cur_gates_q),
-      .close_i     (cur_close_q),
-      .hold_i      (cur_hold_q && mode_q == ExRun),
-      .closed_i    (mode_q == ExResync || lead_in_q),
-      .keep_hold_i (mode_q == ExResync),
-      .rem_end_i   (rem_end_q),
-      .endless_i   (endless_q),
-      .armed_i     (armed_q),
-      .rem_change_i(rem_change_q),
-      .extra_i     (extra_q),
-      .open_o      (open_o),
-      .time_left_o (time_left_o),
-      .hold_o      (hold_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .gates_i      (cur_gates_q),
+      .close_i      (cur_close_q),
+      .hold_i       (cur_hold_q && mode_q == ExRun),
+      .closed_i     (mode_q == ExResync || lead_in_q),
+      .keep_hold_i  (mode_q == ExResync),
+      .rem_end_i    (rem_end_q),
+      .endless_i    (endless_q),
+      .rem_nominal_i(rem_free_cycle_q),
+      .extended_i   (extended),
+      .final_i      (swap_ok_i),
+      .armed_i      (armed_q),
+      .rem_change_i (rem_change_q),
+      .extra_i      (extra_q),
+      .open_o       (open_o),
+      .time_left_o  (time_left_o),
+      .hold_o       (hold_o),
+      .reach_o      (reach)
   );
 
   // LONGEST WINDOW

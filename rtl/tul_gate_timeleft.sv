@@ -15,13 +15,17 @@ module tul_gate_timeleft
     input logic keep_hold_i,
     input rem_t rem_end_i,  // to the end of the entry
     input logic endless_i,  // entry without an end
+    input rem_t rem_nominal_i,  // to the end of the cycle without a cut or extension
+    input logic extended_i,  // the cycle runs past that end to the change
+    input logic final_i,  // the change can no longer be cancelled
     input logic armed_i,
     input rem_t rem_change_i,  // to the change time
     input time_left_t extra_i[Classes],
 
     output logic       [Classes-1:0] open_o,
     output time_left_t               time_left_o[Classes],
-    output logic                     hold_o
+    output logic                     hold_o,
+    output logic                     reach_o                // an open gate counts on the extension
 );
 
   `include "tul_assert.svh"
@@ -35,6 +39,15 @@ module tul_gate_timeleft
   logic               armed_a_q;
   rem_t               change_a_q;
   rem_t               beyond_a_q  [Classes];
+  logic [Classes-1:0] reach_a_q;
+  logic               final_a_q;
+
+  // In a cycle that the change extends, the stored close counts the last entry at its nominal
+  // length. A close that reaches the nominal end is therefore taken as open until the change, but
+  // only once the change is final, because a cancel would end the cycle at the nominal end again.
+  rem_t               tail;
+
+  assign tail = rem_nominal_i - rem_end_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,6 +56,8 @@ module tul_gate_timeleft
       endless_a_q <= 1'b1;
       armed_a_q   <= 1'b0;
       change_a_q  <= '0;
+      reach_a_q   <= '0;
+      final_a_q   <= 1'b0;
       for (int c = 0; c < Classes; c++) begin
         close_a_q[c]  <= '0;
         beyond_a_q[c] <= '0;
@@ -52,9 +67,11 @@ module tul_gate_timeleft
         open_a_q[c]   <= gates_i[c] && !closed_i;
         close_a_q[c]  <= rem_end_i + rem_t'({1'b0, close_i[c]});
         beyond_a_q[c] <= rem_change_i + rem_t'({1'b0, extra_i[c]});
+        reach_a_q[c]  <= extended_i && rem_t'({1'b0, close_i[c]}) >= tail;
       end
       endless_a_q <= endless_i;
       armed_a_q   <= armed_i;
+      final_a_q   <= final_i;
       change_a_q  <= rem_change_i;
       // The hold is kept through a resync and loaded again with the entry found.
       if (!keep_hold_i) begin
@@ -64,16 +81,17 @@ module tul_gate_timeleft
   end
 
   // STAGE B
-  // A close at or after the change time is replaced by the change time plus the time left in
-  // entry 0 of the new list.
+  // A close at or after the change time, or one that reaches the nominal end of an extended cycle
+  // of a final change, is replaced by the change time plus the time left in entry 0 of the new list.
   logic       [Classes-1:0] replace_b;
   rem_t                     chosen_b  [Classes];
   time_left_t               left_b    [Classes];
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      replace_b[c] = armed_a_q && (endless_a_q || close_a_q[c] >= change_a_q);
-      chosen_b[c]  = replace_b[c] ? beyond_a_q[c] : close_a_q[c];
+      replace_b[c] = armed_a_q && (endless_a_q || close_a_q[c] >= change_a_q
+                                 || (reach_a_q[c] && final_a_q));
+      chosen_b[c] = replace_b[c] ? beyond_a_q[c] : close_a_q[c];
       if ((!replace_b[c] && endless_a_q) || chosen_b[c] > rem_t'({1'b0, TimeLeftMax})) begin
         left_b[c] = TimeLeftMax;
       end else if (chosen_b[c] < 0) begin
@@ -107,6 +125,7 @@ module tul_gate_timeleft
   assign open_o      = open_b_q;
   assign time_left_o = left_b_q;
   assign hold_o      = hold_b_q;
+  assign reach_o     = armed_a_q && |(open_a_q & reach_a_q);
 
   // ASSERTIONS
   for (genvar c = 0; c < Classes; c++) begin : g_check

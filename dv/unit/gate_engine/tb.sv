@@ -252,9 +252,11 @@ module tb;
   endfunction
 
   // Entry in force at instant t of a list slot whose cycles start at origin, with an optional
-  // last cycle that ends at the change time.
+  // last cycle that ends at the change time. stretched is set when that cycle runs past its own
+  // end (nominal_end) to the change.
   task automatic locate(input int slot, input longint signed origin, input longint signed t,
-                        input bit cut, output int index, output longint signed entry_end);
+                        input bit cut, output int index, output longint signed entry_end,
+                        output longint signed nominal_end, output bit stretched);
     longint signed start;
     longint signed cycle_end;
     int low;
@@ -278,7 +280,15 @@ module tb;
     index = low;
     entry_end = (index == m_eff[slot] - 1 || start + m_end[slot][index] >= cycle_end)
               ? cycle_end : start + m_end[slot][index];
+    nominal_end = start + m_cycle[slot];
+    stretched = cycle_end > nominal_end;
   endtask
+
+  // A gate open to the nominal end of a stretched cycle counts on the change from this many cycles
+  // after LIST_LOCKED is seen set, and on the nominal end before.
+  localparam int unsigned LockToFinal = 3;
+  bit locked_hist[History];
+  bit change_final;
 
   // Expected state of every class at instant t. left_loose is the value before the change time
   // is known to the executor, which is also accepted while the model is in state 1.
@@ -288,10 +298,12 @@ module tb;
   task automatic model_at(input longint signed t, output logic [7:0] open, output bit hold_out);
     int index;
     longint signed entry_end;
+    longint signed nominal_end;
+    bit stretched;
     bit known;
     known = m_pend == 2 || m_pend == 3;
     if (known && t >= m_change) begin
-      locate(1, m_change, t, 1'b0, index, entry_end);
+      locate(1, m_change, t, 1'b0, index, entry_end, nominal_end, stretched);
       open = m_gates[1][index];
       hold_out = m_hold[1][index];
       for (int c = 0; c < Classes; c++) begin
@@ -308,19 +320,26 @@ module tb;
     end else begin
       int uncut_index;
       longint signed uncut_end;
-      locate(0, m_base[0], t, known, index, entry_end);
+      longint signed uncut_nominal;
+      bit uncut_stretched;
+      locate(0, m_base[0], t, known, index, entry_end, nominal_end, stretched);
       open = m_gates[0][index];
       hold_out = m_hold[0][index];
       // The executor cuts the cycle only once the change is armed, so the value accepted before
       // that uses the entry end of the uncut cycle.
-      locate(0, m_base[0], t, 1'b0, uncut_index, uncut_end);
+      locate(0, m_base[0], t, 1'b0, uncut_index, uncut_end, uncut_nominal, uncut_stretched);
       if (uncut_index != index) uncut_end = entry_end;
       for (int c = 0; c < Classes; c++) begin
         longint signed close_at;
         close_at = (m_eff[0] == 1) ? 64'sh7FFF_FFFF_FFFF_FFFF : entry_end + m_close[0][index][c];
         left_loose[c] = (m_eff[0] == 1) ? LeftMax : uncut_end + m_close[0][index][c] - t;
-        if (known && close_at >= m_change) left[c] = m_change - t + extra_of(c);
-        else left[c] = (m_eff[0] == 1) ? LeftMax : close_at - t;
+        // A gate open to the nominal end of a stretched cycle stays open until the change.
+        if (known && (close_at >= m_change
+                      || (stretched && change_final && close_at >= nominal_end))) begin
+          left[c] = m_change - t + extra_of(c);
+        end else begin
+          left[c] = (m_eff[0] == 1) ? LeftMax : close_at - t;
+        end
       end
     end
     for (int c = 0; c < Classes; c++) begin
@@ -392,6 +411,8 @@ module tb;
     else if (settle < 1000) settle++;
     enabled_seen = gate_cfg.gate_enabled;
     open_known_hist[cycle%History] = 1'b0;
+    locked_hist[cycle%History] = gate_status.list_locked;
+    change_final = locked_hist[(cycle-LockToFinal)%History];
     if (rst_n && since_reset > 20 && check_time) begin
       longint unsigned expected;
       bit expected_step;
@@ -1185,7 +1206,8 @@ module tb;
   // extension. A change 18 us into a cycle cuts it inside entry 0, far enough ahead for a cancel
   // just before that cycle starts, and a change 19 us in cuts it at the end of entry 0. For
   // extension the list has a 20 us cycle (9, 8 and 3 us) and a 30 us extension, and a change 18 us
-  // into a cycle extends the cycle before it. A cancel there is refused once its last entry runs.
+  // into a cycle extends the cycle before it. Classes 4 and 5 are open from entry 1 to the end of
+  // that cycle, so a cancel is refused from the start of entry 1, 11 us before its nominal end.
   task automatic install_boundary_list(input bit extension);
     set_entry(0, 8'h0F, 2'd0, extension ? 9000 : 19_000);
     set_entry(1, 8'hF0, 2'd0, extension ? 8000 : 4000);
@@ -1210,7 +1232,7 @@ module tb;
     bit refused;
     boundary = boundary_after(30_000);
     target = boundary + offset;
-    refused = extension && cancel_ns != 0 && cancel_ns < 3000;
+    refused = extension && cancel_ns != 0 && cancel_ns < 11_000;
     $display("  change %0d ns after the boundary at %0d, cancel %0d ns before", offset, boundary,
              cancel_ns);
     set_entry(0, 8'h55, 2'd0, 700);
@@ -1224,7 +1246,7 @@ module tb;
       while (now_instant() + 16 + cancel_ns < boundary) @(negedge clk);
       admin_strobe(!refused);
       repeat (20) @(negedge clk);
-      if (refused && !gate_status.list_locked) fail("last entry of an extended cycle not locked");
+      if (refused && !gate_status.list_locked) fail("extended cycle not locked");
       if (!refused && gate_status.config_pending) fail("cancel before the boundary not taken");
       if (!refused) begin
         run_ns(4_000);
@@ -1247,9 +1269,64 @@ module tb;
     install_boundary_list(1'b1);
     change_near_boundary(1'b1, 18_000, 0);
     change_near_boundary(1'b1, 18_000, 12_000);
+    change_near_boundary(1'b1, 18_000, 10_000);
     for (int k = 1; k <= 8; k++) begin
       if (!short_run || k == 1 || k == 8) change_near_boundary(1'b1, 18_000, k * 32 / 10);
     end
+  endtask
+
+  // CLOSE AT THE END OF AN EXTENDED CYCLE
+  // The running list has a 40 us cycle (10, 20, 5 and 5 us) and a 10 us extension, and the change
+  // falls 3,295 ns after a cycle end. Class 4 is open in entries 1 to 3, class 0 in entries 2 and
+  // 3, class 3 in entries 2, 3 and 0, and their gates stay open until the change. Class 2 closes at
+  // the end of entry 2 and classes 1 and 7 at the end of entry 0. Entry 1 starts 33,295 ns before
+  // the change, so a cancel in entry 0 is taken and one in entry 1 is refused only because class 4
+  // then counts on the extension. A cancel_ns of 0 lets the change land.
+  task automatic install_extended_list();
+    set_entry(0, 8'h8A, 2'd0, 10_000);
+    set_entry(1, 8'h14, 2'd0, 20_000);
+    set_entry(2, 8'h1D, 2'd0, 5_000);
+    set_entry(3, 8'h3B, 2'd0, 5_000);
+    write_list(4);
+    set_admin(4, 40_000, 10_000, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(4);
+    run_ns(6_000);
+  endtask
+
+  task automatic extended_close_change(input longint signed cancel_ns);
+    longint signed boundary;
+    longint signed target;
+    bit refused;
+    boundary = boundary_after(50_000);
+    target = boundary + 3_295;
+    refused = cancel_ns != 0 && cancel_ns < 30_000;
+    $display("  change %0d ns after the cycle end at %0d, cancel %0d ns before", target - boundary,
+             boundary, cancel_ns);
+    set_entry(0, 8'h55, 2'd0, 700);
+    set_entry(1, 8'hAA, 2'd0, 900);
+    write_list(2);
+    set_admin(2, 1600, 0, target);
+    request_change(1'b0);
+    if (m_change != target) fail("change time not the base time");
+    if (cancel_ns != 0) begin
+      while (now_instant() + 16 + cancel_ns < boundary) @(negedge clk);
+      admin_strobe(!refused);
+      repeat (20) @(negedge clk);
+      if (refused && !gate_status.list_locked) fail("cancel in entry 1 taken");
+      if (!refused && gate_status.config_pending) fail("cancel in entry 0 refused");
+    end
+    if (cancel_ns == 0 || refused) wait_change_done(2);
+    run_ns(target - now_instant() + 4_000);
+  endtask
+
+  task automatic test_extended_close();
+    $display("test: gates open to the end of a cycle that the change extends");
+    install_extended_list();
+    extended_close_change(35_000);
+    extended_close_change(0);
+    install_extended_list();
+    extended_close_change(25_000);
   endtask
 
   // CANCEL AROUND A SHORT FIRST ENTRY
@@ -1428,6 +1505,7 @@ module tb;
     test_same_value_cancel();
     test_release_cycle();
     test_boundary_changes();
+    test_extended_close();
     test_cancel_short_entry();
     test_change_after_long_frame();
     test_hold_across_change_and_step();

@@ -287,8 +287,10 @@ Deviations and weaknesses:
   with the class empty or the gate list disabled.
 - A pending change can no longer be cancelled from 16,800 ns before its change time, or from the
   start of the last entry of a cycle it extends, because a time left already reported may count on
-  it. The change-time margin for a frame on the wire uses the largest allowed frame (2,048 bytes at
-  1 Gb/s) rather than `MAX_FRAME`, which is stronger than required.
+  it. In a cycle it extends, the lock also begins at the first entry with a gate that stays open to
+  the nominal end of the cycle, because that gate then counts on the extension. The change-time
+  margin for a frame on the wire uses the largest allowed frame (2,048 bytes at 1 Gb/s) rather than
+  `MAX_FRAME`, which is stronger than required.
 - A frame offered by one selector while its class's express or preemptable status is still
   changing is refused until the class is idle, and that selector offers no other class meanwhile,
   for at most one frame time of the class. An express candidate whose class has a preemptable
