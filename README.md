@@ -218,17 +218,6 @@ The SDC applies to a unit as follows:
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_random` (Verilator, seed 7): the work-conservation monitor reports the port idle at cycle
-  250930 with the 841-byte head of class 0 eligible at 10 Gb/s, and the frame leaves at cycle 250970.
-  The change to phase 4 falls 3,295 ns after the end of a phase 3 cycle (extension 16,174 ns), so
-  that cycle is extended to the change time and its last entry (23) runs until then. Class 0 is
-  open in entries 21 to 23, but in entries 21 and 22 the gate engine reports the time left to the
-  nominal cycle end (155 ns at the sample of cycle 250918) instead of to the change time (about
-  3,452 ns). The replacement in `tul_gate_timeleft` only takes a close at or after the change time,
-  and the stored close of these entries counts entry 23 at its nominal length. The time left is
-  right again once entry 23 is in force. The fix is to also replace a close that reaches the
-  nominal end of a cycle that the change extends. The gate engine unit testbench's model takes the close
-  the same way, so `make unit UNIT=gate_engine` does not catch it.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
   entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
@@ -242,6 +231,13 @@ Found by reasoning, with no test yet:
 - A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
   before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
   later, after the swap has begun. The pending change is then neither cancelled nor replaced.
+- In a cycle that the change extends, the lock at the start of the last entry is set one cycle
+  after the executor enters that entry, and a cancel whose strobe reaches the change flow in that
+  cycle is still taken. The time left of the first two samples of the entry already counts on the
+  extension, so a frame selected on them can run past the nominal end of the cycle into a gate
+  that the old list closes there. The lock that starts at an earlier entry with a gate open to the
+  nominal end has no such window, because that gate counts on the extension only from the third
+  cycle after `LIST_LOCKED` is set.
 
 Targets and checks not met or not run:
 
