@@ -400,7 +400,8 @@ change near. That is 16,800 ns ahead of the change, so that no frame admitted on
 counted on the change can still be on the wire when a cancel takes it back. In a cycle that the
 change extends it is earlier, from the start of the last entry, whose own end is the change time,
 or from the cycle after the first time-left stage found an open gate that reaches the nominal end.
-Such a gate counts on the extension two cycles after the swap state begins.
+Such a gate counts on the extension from the first instant that the executor handles in the swap
+state.
 
 Time steps
 ~~~~~~~~~~
@@ -463,9 +464,10 @@ cancels around a short entry 0, because it simulates about 1,500 cycles a second
        inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a
        cancel early in an extended cycle (taken), in its entry 1, where two classes open to its
        end begin (refused), and 1 to 8 cycles before its own end (refused)
-   * - change 3,295 ns after a cycle end, extending a 10 us cycle of four entries
+   * - change 3,295 ns after a cycle end, extending a 40 us cycle of four entries
      - time left of gates that close before, exactly at and after the nominal end of the extended
-       cycle, a cancel in entry 0 (taken) and in entry 1 (refused)
+       cycle, a cancel in entry 0 (taken), a change that lands, and a cancel in entry 1 that only
+       the gate open to the nominal end locks (refused)
    * - cancels from 8 cycles before to 24 cycles after the start of a cycle that the change cuts
        inside entry 1, after an entry 0 of 62 ns
      - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut
