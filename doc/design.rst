@@ -466,8 +466,8 @@ cancels around a short entry 0, because it simulates about 1,500 cycles a second
        end begin (refused), and 1 to 8 cycles before its own end (refused)
    * - change 3,295 ns after a cycle end, extending a 40 us cycle of four entries
      - time left of gates that close before, exactly at and after the nominal end of the extended
-       cycle, a cancel in entry 0 (taken), a change that lands, and a cancel in entry 1 that only
-       the gate open to the nominal end locks (refused)
+       cycle, a cancel in entry 0 (taken), a change that lands, a cancel in entry 1 that only
+       the gate open to the nominal end locks (refused), and a 2 us step forward in entry 1
    * - cancels from 8 cycles before to 24 cycles after the start of a cycle that the change cuts
        inside entry 1, after an entry 0 of 62 ns
      - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut

@@ -291,7 +291,8 @@ module tb;
   bit change_final;
 
   // Expected state of every class at instant t. left_loose is the value before the change time
-  // is known to the executor, which is also accepted while the model is in state 1.
+  // is known to the executor, which is also accepted while the model is in state 1 and, because
+  // the executor arms the change again after a resync, in the loose window after a step.
   longint signed left[Classes];
   longint signed left_loose[Classes];
 
@@ -373,7 +374,7 @@ module tb;
   longint unsigned time_checks = 0;
   longint unsigned gate_checks = 0;
   longint unsigned steps_seen = 0;
-  longint signed loose_until = 0;  // instants before this accept closed gates (resync)
+  longint signed loose_until = 0;  // earlier instants accept closed gates and no change (resync)
   logic [7:0] expected_open_hist[History];
   bit open_known_hist[History];
 
@@ -471,7 +472,7 @@ module tb;
             fail($sformatf(
                  "class %0d at instant %0d: open %0b, expected %0b", c, t, info.open, exp_open));
           end else if (longint'(info.time_left) != exp_left
-                       && !((m_pend == 1 || m_pend == 3) && class_gated(
+                       && !((m_pend == 1 || m_pend == 3 || loose) && class_gated(
                   c
               ) && open[c] && longint'(info.time_left) == left_loose[c])) begin
             fail($sformatf(
@@ -1281,7 +1282,8 @@ module tb;
   // 3, class 3 in entries 2, 3 and 0, and their gates stay open until the change. Class 2 closes at
   // the end of entry 2 and classes 1 and 7 at the end of entry 0. Entry 1 starts 33,295 ns before
   // the change, so a cancel in entry 0 is taken and one in entry 1 is refused only because class 4
-  // then counts on the extension. A cancel_ns of 0 lets the change land.
+  // then counts on the extension. A cancel_ns of 0 lets the change land, after a time step of
+  // step_ns in entry 1 if that is not 0.
   task automatic install_extended_list();
     set_entry(0, 8'h8A, 2'd0, 10_000);
     set_entry(1, 8'h14, 2'd0, 20_000);
@@ -1294,7 +1296,8 @@ module tb;
     run_ns(6_000);
   endtask
 
-  task automatic extended_close_change(input longint signed cancel_ns);
+  task automatic extended_close_change(input longint signed cancel_ns,
+                                      input longint signed step_ns = 0);
     longint signed boundary;
     longint signed target;
     bit refused;
@@ -1316,8 +1319,13 @@ module tb;
       if (refused && !gate_status.list_locked) fail("cancel in entry 1 taken");
       if (!refused && gate_status.config_pending) fail("cancel in entry 0 refused");
     end
+    if (step_ns != 0) begin
+      while (now_instant() + 15_000 < boundary) @(negedge clk);
+      jump(step_ns);
+    end
     if (cancel_ns == 0 || refused) wait_change_done(2);
     run_ns(target - now_instant() + 4_000);
+    loose_until = 0;
   endtask
 
   task automatic test_extended_close();
@@ -1327,6 +1335,8 @@ module tb;
     extended_close_change(0);
     install_extended_list();
     extended_close_change(25_000);
+    install_extended_list();
+    extended_close_change(0, 2_000);
   endtask
 
   // CANCEL AROUND A SHORT FIRST ENTRY
