@@ -95,7 +95,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95 | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
-| list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
+| list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, and for the admin entry writes in R - 1 and R of four-entry changes on and off the time grid | `make unit UNIT=gate_engine`, `make test TEST=gate_copyback_short_alone` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
@@ -227,24 +227,12 @@ The SDC applies to a unit as follows:
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
-- `gate_random` (Verilator, seed 7): the work-conservation monitor reports the port idle at cycle
-  250930 with the 841-byte head of class 0 eligible at 10 Gb/s, and the frame leaves at cycle 250970.
-  The change to phase 4 falls 3,295 ns after the end of a phase 3 cycle (extension 16,174 ns), so
-  that cycle is extended to the change time and its last entry (23) runs until then. Class 0 is
-  open in entries 21 to 23, but in entries 21 and 22 the gate engine reports the time left to the
-  nominal cycle end (155 ns at the sample of cycle 250918) instead of to the change time (about
-  3,452 ns). The replacement in `tul_gate_timeleft` only takes a close at or after the change time,
-  and the stored close of these entries counts entry 23 at its nominal length. The time left is
-  right again once entry 23 is in force. The fix is to also replace a close that reaches the
-  nominal end of a cycle that the change extends. The gate engine unit testbench's model takes the close
-  the same way, so `make unit UNIT=gate_engine` does not catch it.
-- `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
-  changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
-  entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
-  does count the new list's length, and the copy-back ends 15 cycles after the swap. Only the
-  failing change time lies half a clock period off the grid of the others, so the design's swap
-  cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
-  engine unit testbench places no change time off the clock grid.
+- `gate_lock_edge_write`: writes of 0x0044 to 0x005C, each with the value it holds, and of
+  `CONFIG_CHANGE` are placed on every cycle from W - 8 to W + 4, W being the first cycle whose
+  sample instant lies 16,800 ns or less before the change time, in which the swap begins. A write
+  in W - 3 is accepted, yet the pending change is neither cancelled nor replaced, and the new list
+  takes over at its change time. Writes in W - 2 and W - 1 are refused, where the specification
+  accepts them and cancels or replaces the change. Icarus shows the same.
 
 Failing proof, listed in `formal/known_undecided.list`:
 
@@ -259,9 +247,13 @@ Failing proof, listed in `formal/known_undecided.list`:
 
 Found by reasoning, with no test yet:
 
-- A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
-  before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
-  later, after the swap has begun. The pending change is then neither cancelled nor replaced.
+- In a cycle that the change extends, the lock at the start of the last entry is set one cycle
+  after the executor enters that entry, and a cancel whose strobe reaches the change flow in that
+  cycle is still taken. The time left of the first two samples of the entry already counts on the
+  extension, so a frame selected on them can run past the nominal end of the cycle into a gate
+  that the old list closes there. The lock that starts at an earlier entry with a gate open to the
+  nominal end has no such window, because that gate counts on the extension only from the third
+  cycle after `LIST_LOCKED` is set.
 
 Targets and checks not met or not run:
 
@@ -310,8 +302,19 @@ Deviations and weaknesses:
   with the class empty or the gate list disabled.
 - A pending change can no longer be cancelled from 16,800 ns before its change time, or from the
   start of the last entry of a cycle it extends, because a time left already reported may count on
-  it. The change-time margin for a frame on the wire uses the largest allowed frame (2,048 bytes at
-  1 Gb/s) rather than `MAX_FRAME`, which is stronger than required.
+  it. In a cycle it extends, the lock also begins at the first entry with a gate that stays open to
+  the nominal end of the cycle, because that gate then counts on the extension. The change-time
+  margin for a frame on the wire uses the largest allowed frame (2,048 bytes at 1 Gb/s) rather than
+  `MAX_FRAME`, which is stronger than required.
+- After a time step, the executor arms a pending change again only once the resync has placed
+  the list, and the gates can open a few cycles before that (9 samples in the unit testbench, where
+  the change extends the cycle). In those samples the time left ignores the change. Where the change
+  extends the cycle, it is then shorter than the specification's. Where the change cuts the cycle,
+  a close after the change time is reported instead of the change time plus the time open in entry
+  0 of the new list, which can be longer, so a frame selected then could run past the change time
+  into a gate that the new list closes. The unit testbench accepts the value without the change in
+  the window after a step, and its only step while a change is near falls in a cycle that the
+  change extends.
 - A frame offered by one selector while its class's express or preemptable status is still
   changing is refused until the class is idle, and that selector offers no other class meanwhile,
   for at most one frame time of the class. An express candidate whose class has a preemptable
@@ -345,7 +348,10 @@ Deviations and weaknesses:
   `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the admin
   entry writes around the release cycle, without the register writes), `gate_random` (two phases
   with cycles of at most 20 us and no 1,024-entry list, against twelve) and the gate engine unit
-  testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only.
+  testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only,
+  because the 1,024-entry changes before them take over 20 minutes on Icarus, and
+  `gate_copyback_short_alone` runs the four-entry changes on both. `gate_lock_edge_write` places
+  the writes in W - 4 to W + 1 on Icarus, against W - 8 to W + 4.
 - The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
   class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and the two
   buffer proofs share one bench. `duplicates` still pairs short stretches of the two unit
