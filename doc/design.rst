@@ -388,10 +388,20 @@ The prefetched next entry is kept through every replan. Whether it ends the cycl
 again in every cycle against the length the cycle will have next, so a cancel that lands at the end
 of a short entry still finds the successor ready.
 
+In a cycle that the change extends, the stored close of an entry counts the last entry at its
+nominal length. The first time-left stage therefore also compares each close with the nominal end
+of the cycle (``rem_free_cycle_q``). The subtraction of the entry end from the nominal end is shared
+by the eight classes, so the stage stays within two adder delays. A close that reaches the nominal
+end is replaced like one at or after the change time, but only once the change flow is in the swap
+state, because a cancel before that ends the cycle at the nominal end again.
+
 The change flow moves to the swap state, which refuses every cancel, once the executor reports the
 change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
-counted on the change can still be on the wire when a cancel takes it back, or from the start of
-the last entry of a cycle that the change extends, whose time left already counts on the extension.
+counted on the change can still be on the wire when a cancel takes it back. In a cycle that the
+change extends it is earlier, from the start of the last entry, whose own end is the change time,
+or from the cycle after the first time-left stage found an open gate that reaches the nominal end.
+Such a gate counts on the extension from the first instant that the executor handles in the swap
+state.
 
 Time steps
 ~~~~~~~~~~
@@ -452,7 +462,12 @@ cancels around a short entry 0, because it simulates about 1,500 cycles a second
    * - changes and cancels near a boundary
      - a change that extends a cycle, changes that truncate a cycle at the end of entry 0 and
        inside it, a cancel 1 to 8 cycles before the start of a cycle cut inside entry 0 (taken), a
-       cancel early in an extended cycle (taken) and 1 to 8 cycles before its own end (refused)
+       cancel early in an extended cycle (taken), in its entry 1, where two classes open to its
+       end begin (refused), and 1 to 8 cycles before its own end (refused)
+   * - change 3,295 ns after a cycle end, extending a 40 us cycle of four entries
+     - time left of gates that close before, exactly at and after the nominal end of the extended
+       cycle, a cancel in entry 0 (taken), a change that lands, a cancel in entry 1 that only
+       the gate open to the nominal end locks (refused), and a 2 us step forward in entry 1
    * - cancels from 8 cycles before to 24 cycles after the start of a cycle that the change cuts
        inside entry 1, after an entry 0 of 62 ns
      - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut
@@ -531,9 +546,14 @@ classes, and its properties are written again as concurrent assertions for Veril
      - ``ClassOrder`` (order watch)
      - ``make unit UNIT=buffer_mgr``
    * - credit bounds (loCredit)
-     - k-induction, depth 1, not decided
-     - over 10 min
+     - k-induction, depth 1, nine tasks, pass
+     - 53 s to 5 min 22 s a task, 33 min 42 s in all
      - ``CreditAboveLo``, ``RemainingDebit``, ``DebitTailLegal``
+     - ``make unit UNIT=shaper``
+   * - credit bounds (hiCredit)
+     - BMC, depth 45, pass with D + 24 a multiple of 4, fails otherwise (known)
+     - 49 s and 19 s
+     - ``CreditBelowHi``
      - ``make unit UNIT=shaper``
    * - preemption (three proofs)
      - BMC, depths 38 to 50, pass
@@ -545,29 +565,61 @@ Run times are those of one job on a shared 8-core machine. The buffer manager pr
 with the buffer manager above, the preemption proofs in ``formal/preempt/README.md`` and the gate
 exclusion proof with the gate engine.
 
-The credit-bounds induction carries these strengthening invariants for every class, each of them
-an assertion of the same proof:
+The credit-bounds proof is one induction split into levels of invariants
+(``credit_bounds_level1`` to ``credit_bounds_level6``). The task of a level asserts the
+invariants of that level for every class and assumes those of the lower levels, which their own
+tasks prove. Level 5 is proved one class at a time, which is sound because the credit machines
+share no state. Every task also asserts the two invariants of ``tul_shaper_credit`` on the debit
+still owed (``RemainingDebit`` and ``DebitTailLegal``).
 
-- the debit still owed matches the remaining cycle count, tail and 1 Gb/s phase (in
-  ``tul_shaper_credit``),
-- every held increment is at most the 10 Gb/s one, and the registered lead gain at most 13 times
-  it,
-- the credit is 0 outside the CBS modes,
-- for every cycle of the selection lead since an eligible result with no start of the class, and
-  for the eligible result itself, the credit less the debit still owed is at least minus the lead
-  gain,
-- the fragments still to come of a preempted frame carry at least 60 bytes each, and the debit
-  owed plus their charge is at most the charge of the largest frame cut into the most fragments.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
 
-With them, the property to prove is that the credit less the debit owed less the charge to come
-is at least loCredit in every cycle. The solvers do not decide its induction step, because it is 40-bit arithmetic through the saturating
-credit update for four classes. The same step written alone as a one-cycle lemma takes 24 s with
-yices and 150 s with bitwuzla, and 3 s at 20 bits. The lower bound is therefore checked by
-simulation only (``CreditAboveLo`` in the shaper unit testbench and the top-level credit monitor).
-The upper bound is not proved either. The shaper unit testbench checks hiCredit of the highest CBS
-class in every cycle of its bound phases, including one in which a lower frame of the largest size
-is put on the wire each time the class becomes eligible (peak 4,048 bits against a hiCredit of
-4,240 bits, ``make unit UNIT=shaper``).
+   * - level
+     - invariants of every class
+   * - 1
+     - every held increment is at most the 10 Gb/s one, the credit is 0 outside the CBS modes,
+       and the fragments still to come of a preempted frame carry at least 60 bytes each
+   * - 2
+     - the registered lead gain is at most 13 times the 10 Gb/s increment, and the debit owed
+       plus the charge still to come is at most the charge of the largest frame cut into the most
+       fragments
+   * - 3
+     - after an eligible result from a cycle without a start of the class, the credit less the
+       debit owed is at least minus the lead gain
+   * - 4
+     - the same margin in every cycle of the selection lead since such a result, while the class
+       has not started a fragment
+   * - 5
+     - the credit less the debit owed and the charge still to come is at least loCredit
+   * - 6
+     - the credit is at least loCredit
+
+With every invariant in one task the step did not finish within the 900 s limit. Level by level,
+bitwuzla closes each step at the full 40-bit width, while yices did not finish level 3 of a single
+class within two minutes. The debit-owed check at 1 Gb/s used to multiply the cycle count by
+``Debit1GOther``, and no solver finished a step through that product. It is now scaled by 5, so
+that only shifts and a multiplication by 5 remain, and it accepts the same states as before.
+
+The proof takes the selection contract of the specification as assumptions, and it treats a cut
+fragment as one started with its cut length, which the shaper unit testbench checks. It is shown
+to fail on a copy of the credit machine in which the credit is not sign-extended into the
+eligibility sum. There the induction step of level 3 fails, and ``CreditAboveLo`` fires in the
+shaper unit testbench.
+
+The upper bound is not proved by induction. A second harness (``fv_credit_upper``) checks
+hiCredit of the highest CBS class by BMC to depth 45, at 10 Gb/s with f = 1/4 and no preemption.
+Its selection chooses one frame at a time, releases it no earlier than 12 cycles after its sample
+and once the wire is free, and gives the class under test every sample in which it is eligible
+with a head frame. With D + 24 a multiple of 4 the bound holds
+(``credit_bounds_upper_whole_words``), and the credit meets it exactly in step 37
+(``credit_bounds_upper_cover``). For any D it fails at step 38
+(``credit_bounds_upper_any_length``, a known failure), because the lower frame holds the wire to
+the next whole cycle, which hiCredit does not count. The shaper unit testbench checks hiCredit of
+the highest CBS class in every cycle of its bound phases, including one in which a lower frame of
+the largest size is put on the wire each time the class becomes eligible (peak 4,048 bits against
+a hiCredit of 4,240 bits, ``make unit UNIT=shaper``).
 
 Protocol models
 ---------------

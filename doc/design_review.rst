@@ -69,9 +69,8 @@ Plan review
      - Shaper unit testbench: every cycle of every class against a credit model, with random
        fragments, cuts, gates, modes and rates, and loCredit asserted in the phases that start
        frames only on eligibility. The preemption unit testbench checks that the last report for
-       every fragment equals its wire bytes. A proof of loCredit at 4 classes
-       (``formal/credit_bounds``) is set up and its induction step is not decided within the
-       proof time limit. hiCredit is checked in the shaper unit testbench.
+       every fragment equals its wire bytes. loCredit is proved at 4 classes by k-induction
+       (``formal/credit_bounds``). hiCredit is checked in the shaper unit testbench.
    * - R6
      - An idleSlope in bits per second exceeds the port rate after a rate drop, and credit grows
        without bound.
@@ -315,8 +314,9 @@ that found no fault is a review result and does not make the change verified.
        ``CONFIG_CHANGE`` and the reverse. Register writes in that cycle are the fault in C4. The
        list port checks the lock in the cycle the request is first valid, which is the first
        access cycle.
-       The refusals in the release cycle after a short list change are still open and listed as
-       known failing (``gate_copyback_short_early`` and ``gate_copyback_short_late``).
+       The refusals in the release cycle after a short list change came from the tests, which
+       counted S in ps. On the time grid the ports miss the change time by a few fs, and S is one
+       cycle later (``gate_copyback_short_alone``).
      - none
      - none needed
      - Read only. No regfile or gate engine test was run in this review.
@@ -333,8 +333,9 @@ that found no fault is a review result and does not make the change verified.
      - Fix: none yet. Either the register strobes reach the change flow in the access cycle, as
        the window's cancel does, or the access phase also refuses when the swap is decided in that
        cycle.
-     - Derived from the RTL, no test yet. A top-level test must place the access phase of the
-       write on the cycle before ``LIST_LOCKED`` reads 1.
+     - ``gate_lock_edge_write`` fails on it (known failing). The write is accepted and lost in
+       W - 3, and writes in W - 2 and W - 1 are refused, where W is the cycle in which the swap
+       begins by the rule of List change.
    * - C5
      - No fault found in the scaling of the fraction and in the exact fit, apart from C6 and C7.
        Cases worked, with u the fraction of the instant in 2^-16 ns as the engine holds it: u = 0, 1
