@@ -114,9 +114,9 @@ gate exclusion tasks of runs with 2 jobs on the same machine under a load of 15 
 
 | proof | property | method | result | time |
 | --- | --- | --- | --- | ---: |
-| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 76 s |
-| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 154 s |
-| `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | pass | 430 s |
+| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 52 s |
+| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 105 s |
+| `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | not decided (known) | 900 s |
 | `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 190 s |
 | `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 339 s |
 | `preempt_fragment_size` | fragment minimums, short frames never cut | BMC, depth 50 | pass | 65 s |
@@ -274,8 +274,10 @@ Targets and checks not met or not run:
   first reached within 10 minutes. The task reaches the wrap of the new list at step 18 but
   checks the time left only up to its second entry boundary, because the step that would check
   the wrap does not finish within the limit. It allows any time left up to the true close in a
-  cycle that the change extends, so it passes with the short time left of the `gate_random`
-  issue above. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do
+  cycle that the change extends, so it does not check that the time left there is not short.
+  With the time left in an extended cycle that reaches the change time, the swap task no longer
+  finishes within the limit and is listed in `formal/known_undecided.list`. It passed in 430 s on
+  the executor before that change, and on the present one it reached step 10 of 21 in 15 minutes. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do
   not reach the final fragment of a cut frame.
 - `make pnr` has been run to the end for the preemption controller only, which passes. One
   layout took 85 minutes on a shared machine, so the other eleven units and gate engine parts

@@ -41,9 +41,9 @@ runs until the change. A class that is open from an earlier entry through the la
 open until the change, and beyond it if entry 0 of list B opens it too. The compiled close of that
 earlier entry only counts the last entry at its nominal length when the class is closed in entry 0
 of list A. The proof allows any time left there up to the true close, which is the change time or
-the close in list B. It does not check that the time left is not short. The executor reports the
-nominal cycle end in that case at present, which is short, and the proof passes with it (the
-`gate_random` known issue in the README).
+the close in list B. It does not check that the time left is not short, and it passed with an
+executor that reported the nominal cycle end there, before the time left was taken to the change
+time.
 
 ## Tasks
 
@@ -125,10 +125,15 @@ the whole task, model build included.
 | --- | ---: | --- | ---: |
 | `install` | 22 | pass | 1 min 16 s |
 | `running` | 12 | pass | 2 min 34 s |
-| `swap` | 21 | pass | 7 min 10 s |
+| `swap` | 21 | pass, before the change below | 7 min 10 s |
 | `install_cover` | 22 | pass | 25 s |
 | `running_cover` | 16 | pass | 29 s |
 | `swap_cover` | 21 | pass | 7 min 33 s |
+
+These runs used the executor and time-left stages before the time left in a cycle that the change
+extends was taken to the change time. On the present RTL the `install` task passes in 52 s and the
+`running` task in 1 min 45 s, and the `swap` task reached step 10 of 21 in 15 minutes. It is therefore
+listed in `formal/known_undecided.list`, and `make formal` reports it as known undecided.
 
 The covers show where each event first occurs:
 
