@@ -233,7 +233,9 @@ Review of the landed design
      - medium
      - A swap task starts from an armed change and checks the time left across the swap and two
        entry boundaries of the new list (depth 21). It reaches the wrap of the new list but does
-       not check it, and it assumes the planner's state at its start without a proof.
+       not check it, and it assumes the planner's state at its start without a proof. It passed
+       before the time left in an extended cycle was taken to the change time and does not finish
+       within the limit since.
      - ``make formal PROOF=gate_exclusion_swap``
    * - L5
      - The four fakeram7 models were copies, and the Icarus run of the gate engine testbench took

@@ -110,7 +110,7 @@ run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocki
 `make formal` runs every task of `formal/*/*.sby` at 4 classes and 16 list entries, in parallel,
 with a limit of 900 s each. Each property is also a concurrent assertion in the Verilator builds.
 The times below are wall-clock times of one run with 4 jobs on a shared machine, and those of the
-gate exclusion tasks of runs with 2 jobs on the same machine under a load of 15 to 25.
+gate exclusion tasks of runs with 1 or 2 jobs on the same machine under a load of 15 to 25.
 
 | proof | property | method | result | time |
 | --- | --- | --- | --- | ---: |
