@@ -132,9 +132,9 @@ the whole task, model build included.
 
 These runs used the executor and time-left stages before the time left in a cycle that the change
 extends was taken to the change time. On the present RTL the `install` task passes in 52 s and the
-`running` task in 1 min 45 s. The `swap` task, run with sby alone, reached step 10 of 21 in 15
-minutes, so it is listed in `formal/known_undecided.list` and `make formal` reports it as known
-undecided.
+`running` task in 1 min 45 s. Run with sby alone, `swap_cover` passes in 5 min 37 s with the
+steps below, and the `swap` task reached step 10 of 21 in 15 minutes, so it is listed in
+`formal/known_undecided.list` and `make formal` reports it as known undecided.
 
 The covers show where each event first occurs:
 
