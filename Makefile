@@ -33,7 +33,7 @@ help:
 	@echo "make model           the Murphi protocol models in model/ (outside CI)"
 	@echo "make formal          every task of formal/*/*.sby, FORMAL_JOBS at once, FORMAL_TIMEOUT seconds each (PROOF=a,b)"
 	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 9 minutes)"
-	@echo "make gatesim         Icarus run of make synth's netlist from X, TEST=smoke_all_classes unless given"
+	@echo "make gatesim         Icarus runs of make synth's netlist from X: reset and GATESIM_CYCLES=$(GATESIM_CYCLES), then TEST=smoke unless given"
 	@echo "make pnr             OpenROAD flow layout of every unit in build/pnr, smallest first (hours), UNIT=name for one"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
@@ -189,11 +189,28 @@ pnr-unit:
 # GATE LEVEL
 # The synthesized netlist of make synth replaces the RTL under the top-level testbench. Icarus
 # starts every net at X, and TUL_GATE_LEVEL adds the check that the control outputs are known.
+# The netlist runs at about 5 cycles a second in Icarus, against about 700 for the RTL, so the
+# reset run stops GATESIM_CYCLES after the release and the default test is the short smoke.
 GATESIM_DIR     := build/gatesim
 GATESIM_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
-GATESIM_TEST     = $(or $(TEST),smoke_all_classes)
+GATESIM_TEST     = $(or $(TEST),smoke)
+GATESIM_CYCLES  ?= 100
+GATESIM_LIMIT   ?= 3600
 GATESIM_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# One run of the netlist: log name, then plusargs. An error line, a missing TEST PASSED or the
+# wall-clock limit of GATESIM_LIMIT seconds fails it.
+define gatesim_run
+@start=$$(date +%s); status=0; \
+	timeout $(GATESIM_LIMIT) vvp -n $(GATESIM_DIR)/tul_tb.vvp $(2) > $(GATESIM_DIR)/$(1).log 2>&1 || status=$$?; \
+	echo "gatesim: $(1) ran $$(( $$(date +%s) - start )) s, log in $(GATESIM_DIR)/$(1).log"; \
+	if [ $$status -eq 124 ]; then echo "gatesim: $(1) stopped at the limit of $(GATESIM_LIMIT) s"; exit 1; fi; \
+	if grep -qE '^\s*(\[[^]]*\]\s*)?(ERROR|FATAL|VVP ERROR)' $(GATESIM_DIR)/$(1).log; then \
+	  grep -m5 -E '(ERROR|FATAL)' $(GATESIM_DIR)/$(1).log; exit 1; fi; \
+	grep -q '^\s*TEST PASSED' $(GATESIM_DIR)/$(1).log || { tail -20 $(GATESIM_DIR)/$(1).log; exit 1; }; \
+	echo "gatesim: $(1) passed"
+endef
 
 .PHONY: gatesim
 gatesim:
@@ -205,10 +222,5 @@ gatesim:
 	  cat dv/tb/tul_tb.f; } > $(GATESIM_DIR)/files.f
 	iverilog -g2012 -DTUL_GATE_LEVEL -s tul_tb -o $(GATESIM_DIR)/tul_tb.vvp -c $(GATESIM_DIR)/files.f \
 	  > $(GATESIM_DIR)/build.log 2>&1 || { tail -30 $(GATESIM_DIR)/build.log; exit 1; }
-	@start=$$(date +%s); \
-	vvp -n $(GATESIM_DIR)/tul_tb.vvp +test=$(GATESIM_TEST) > $(GATESIM_DIR)/$(GATESIM_TEST).log 2>&1 || true; \
-	echo "gatesim: $(GATESIM_TEST) ran $$(( $$(date +%s) - start )) s, log in $(GATESIM_DIR)/$(GATESIM_TEST).log"; \
-	if grep -qE '^\s*(\[[^]]*\]\s*)?(ERROR|FATAL|VVP ERROR)' $(GATESIM_DIR)/$(GATESIM_TEST).log; then \
-	  grep -m5 -E '(ERROR|FATAL)' $(GATESIM_DIR)/$(GATESIM_TEST).log; exit 1; fi; \
-	grep -q '^\s*TEST PASSED' $(GATESIM_DIR)/$(GATESIM_TEST).log || { tail -20 $(GATESIM_DIR)/$(GATESIM_TEST).log; exit 1; }; \
-	echo "gatesim: $(GATESIM_TEST) passed"
+	$(call gatesim_run,reset,+test=smoke +gate_cycles=$(GATESIM_CYCLES))
+	$(call gatesim_run,$(GATESIM_TEST),+test=$(GATESIM_TEST))

@@ -38,6 +38,20 @@ def route_violations(log_path):
     return int(counts[-1])
 
 
+def step_minutes(log_dir):
+    """Wall-clock minutes of every flow step, from the closing line of its log."""
+    steps = {}
+    for log in sorted(log_dir.glob("[0-9]_*.log")):
+        times = re.findall(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text())
+        if not times:
+            raise ReportError(f"{log}: no elapsed time")
+        hours, minutes, seconds = times[-1]
+        steps[log.stem] = int(hours or 0) * 60 + int(minutes) + float(seconds) / 60
+    if not steps:
+        raise ReportError(f"{log_dir}: no step logs")
+    return steps
+
+
 def unit_result(pnr_dir, unit):
     design = f"tul_{unit}"
     base = pnr_dir / unit
@@ -46,18 +60,21 @@ def unit_result(pnr_dir, unit):
     values = read_summary(base / "reports" / "asap7" / design / "base" / "pnr_summary.txt")
     if values["design"] != design:
         raise ReportError(f"{base}: summary of {values['design']}, expected {design}")
-    values["drc"] = route_violations(base / "logs" / "asap7" / design / "base" / "5_2_route.log")
+    log_dir = base / "logs" / "asap7" / design / "base"
+    values["drc"] = route_violations(log_dir / "5_2_route.log")
+    values["steps"] = step_minutes(log_dir)
     return values
 
 
 def main():
     parser = argparse.ArgumentParser(description="Summarise the layouts of make pnr per unit.")
     parser.add_argument("--pnr", required=True, type=Path, help="make pnr work folder")
+    parser.add_argument("--steps", action="store_true", help="print the run time of every flow step")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     print(f"{'unit':14} {'cells':>7} {'macros':>6} {'area um2':>9} {'unrouted':>8} {'drc':>5} "
-          f"{'setup WC ps':>11} {'fail':>5} {'hold BC ps':>10} {'fail':>5}  result")
+          f"{'setup WC ps':>11} {'fail':>5} {'hold BC ps':>10} {'fail':>5} {'min':>5}  result")
     failed = False
     for unit in args.units:
         try:
@@ -73,7 +90,10 @@ def main():
         print(f"{unit:14} {item['cells']:>7} {item['macros']:>6} {float(item['area_um2']):9.0f} "
               f"{item['unrouted']:>8} {item['drc']:5} {float(item['setup_wc_worst_ps']):11.1f} "
               f"{item['setup_wc_failing']:>5} {float(item['hold_bc_worst_ps']):10.1f} "
-              f"{item['hold_bc_failing']:>5}  {'pass' if passed else 'FAIL'}")
+              f"{item['hold_bc_failing']:>5} {sum(item['steps'].values()):5.0f}  {'pass' if passed else 'FAIL'}")
+        if args.steps:
+            for step, minutes in item["steps"].items():
+                print(f"{'':14} {step:32} {minutes:6.1f} min")
         if float(item["setup_wc_worst_ps"]) < 0:
             print(f"{'':14} setup {item['setup_wc_start']} -> {item['setup_wc_end']}")
         if float(item["hold_bc_worst_ps"]) < 0:

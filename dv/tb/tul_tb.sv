@@ -290,6 +290,21 @@ module tul_tb;
                          irq_o));
     end
   end
+
+  // SHORT RUN
+  // A top-level test of full length runs for an hour or more on the netlist in Icarus, so
+  // +gate_cycles=N ends the run N cycles after the reset release, wherever the test has got to.
+  initial begin
+    int gate_cycles;
+    if ($value$plusargs("gate_cycles=%d", gate_cycles)) begin
+      wait (release_cycle >= 0);
+      repeat (gate_cycles) @(posedge clk_i);
+      $display("INFO run ended %0d cycles after the reset release", gate_cycles);
+      if (tb_error_count() == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", tb_error_count());
+      $finish;
+    end
+  end
 `endif
 
   // MODEL STEP

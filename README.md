@@ -133,33 +133,34 @@ reaches.
 copy under `build/syn`. Yosys with the slang frontend maps the full-size design onto ASAP7 RVT
 cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clock, setup at the
 slow corner (WC) and hold at the fast corner (BC). The seven units keep their own hierarchy so
-that cells can be counted per unit. The run takes about 9 minutes and fails on negative slack or on
-a report that is missing or cannot be parsed.
+that cells can be counted per unit. The run takes about 9 minutes on an idle machine and took 28
+with a load of about 20 on the 8 cores. It fails on negative slack or on a report that is missing
+or cannot be parsed.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 7,686 | |
-| buffer manager | 29,399 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 62,398 | 8 `fakeram7_256x256` |
+| enqueue | 7,836 | |
+| buffer manager | 29,255 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 62,524 | 8 `fakeram7_256x256` |
 | shaper | 25,786 | |
 | selection | 5,186 | |
 | preemption controller | 5,500 | |
 | register file | 19,072 | |
 | top level | 5 | |
-| total | 155,032 | 20 |
+| total | 155,164 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +400 ps | 0 of 24,736 |
-| hold | BC | +14 ps | 0 of 24,736 |
+| setup | WC | +400 ps | 0 of 24,734 |
+| hold | BC | +14 ps | 0 of 24,734 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 31 endpoints in the two read channels (FIFO count and pointers, frame records
-  and word index), worst +546 ps on a path from `tx_ready_i`, which the constraints let arrive at
+- Buffer manager, 32 endpoints in the two read channels (FIFO count and pointers, frame records
+  and word index), worst +520 ps on a path from `tx_ready_i`, which the constraints let arrive at
   half the period.
 - Register file, 54 endpoints, worst +784 ps from `paddr_i`.
 - Preemption controller, 16 endpoints, worst +819 ps from `tx_ready_i`.
@@ -169,7 +170,7 @@ slack, which hold more than about two adder delays of logic:
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
 with +75 ps. The enqueue now registers the request and the abort, and no enqueue endpoint has
-less than 1 ns of slack (worst +1,434 ps, from the held-cell counts into the enqueue's row state).
+less than 1 ns of slack (worst +1,382 ps, from the held-cell counts into the enqueue's row state).
 
 
 ### Layout
@@ -182,9 +183,10 @@ time-left blocks (about 33,000 cells), the compiler, the change logic, the list 
 its eight macros, the time base and the output stage. The registers of `tul_gate_engine` itself and
 the reset synchronizer of the top level are in no layout.
 
-Every run goes through floorplan, placement, clock tree, global and detailed routing on three
-threads. `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
-recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints one line per unit.
+Every run goes through floorplan, placement, clock tree, global and detailed routing on
+`PNR_CORES` threads (3 unless given). `syn/pnr_report.tcl` then extracts the routed wires with
+OpenRCX and times setup and recovery at WC and hold and removal at BC, and `scripts/pnr_report.py`
+prints one line per unit with the run time summed from the step logs (`--steps` lists every step).
 A unit passes with every net routed, no router DRC violation and no negative slack, and the
 script fails on anything else, including a report that is missing or cannot be parsed.
 
@@ -199,20 +201,20 @@ The SDC applies to a unit as follows:
 - A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
   controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
 
-| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
-| --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
-| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | `make pnr UNIT=preempt_ctrl` |
-| selection | | | not run | | | | `make pnr UNIT=tx_select` |
-| enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
-| register file | | | not run | | | | `make pnr UNIT=regfile` |
-| shaper | | | not run | | | | `make pnr UNIT=shaper_bank` |
-| gate output stage | | | not run | | | | `make pnr UNIT=gate_output` |
-| gate time base | | | not run | | | | `make pnr UNIT=gate_timebase` |
-| gate change logic | | | not run | | | | `make pnr UNIT=gate_change` |
-| gate compiler | | | not run | | | | `make pnr UNIT=gate_compiler` |
-| gate list RAM arbiter | | | not run | | | | `make pnr UNIT=gate_ram_arb` |
-| buffer manager | | | not run | | | | `make pnr UNIT=buffer_mgr` |
-| gate executor | | | not run | | | | `make pnr UNIT=gate_executor` |
+| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | run time | make target |
+| --- | ---: | ---: | --- | ---: | ---: | ---: | ---: | --- |
+| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | 85 min | `make pnr UNIT=preempt_ctrl` |
+| selection | 5,745 | 629 | yes | 0 | +1,089 ps | +19 ps | 52 min | `make pnr UNIT=tx_select` |
+| enqueue | | | not run | | | | | `make pnr UNIT=enqueue` |
+| register file | | | not run | | | | | `make pnr UNIT=regfile` |
+| shaper | | | not run | | | | | `make pnr UNIT=shaper_bank` |
+| gate output stage | | | not run | | | | | `make pnr UNIT=gate_output` |
+| gate time base | | | not run | | | | | `make pnr UNIT=gate_timebase` |
+| gate change logic | | | not run | | | | | `make pnr UNIT=gate_change` |
+| gate compiler | | | not run | | | | | `make pnr UNIT=gate_compiler` |
+| gate list RAM arbiter | | | not run | | | | | `make pnr UNIT=gate_ram_arb` |
+| buffer manager | | | not run | | | | | `make pnr UNIT=buffer_mgr` |
+| gate executor | | | not run | | | | | `make pnr UNIT=gate_executor` |
 
 ## Known issues
 
