@@ -216,6 +216,39 @@ The SDC applies to a unit as follows:
 | buffer manager | | | not run | | | | | `make pnr UNIT=buffer_mgr` |
 | gate executor | | | not run | | | | | `make pnr UNIT=gate_executor` |
 
+The run times are wall-clock times on a shared machine, the selection on two threads at a load of
+about 20 on the 8 cores. The detailed router takes most of a run. In the selection it took 42 of
+the 52 minutes, and its first three iterations took 34, because the first pass leaves 1,865
+violations, most of them M2 end-of-line keep-outs at cell pins. Global routing took 4 minutes and
+placement 3. The router got less than one core on average (29 minutes of CPU time in 39), so the
+load of the machine counts for more than any flow setting. A lower `PLACE_DENSITY` for the units
+placed below 40% should leave more room at the pins and fewer violations to repair, but that has
+not been measured.
+
+### Gate-level simulation
+
+`make gatesim` compiles the netlist of `make synth` with the ASAP7 RVT cell models and the fakeram7
+models under the top-level testbench in Icarus, which starts every net at X. With `TUL_GATE_LEVEL`
+the testbench also checks at every clock edge that no control output is unknown (`s_axis_tready_o`,
+`pready_o`, `pslverr_o`, the `tx_` controls and counts, and `irq_o`). Two runs are made:
+
+- the reset and the first 100 cycles after its release (`GATESIM_CYCLES`), with the smoke traffic
+  starting in them,
+- the smoke test of the testbench, one frame of every class at 10 Gb/s with the scoreboard and
+  counter checks (`TEST=` picks another top-level test).
+
+| run | cycles | result | run time |
+| --- | ---: | --- | ---: |
+| reset and 100 cycles | 103 | pass, every control output known from cycle 1 on | 26 s |
+| `smoke` | 746 | pass, 8 frames checked | 148 s |
+
+The netlist runs at about 6 cycles a second in Icarus on the loaded machine, against about 700 for
+the RTL, so `smoke_all_classes` (18,459 cycles) takes about an hour and was not run on the netlist.
+A profile of the smoke run puts the time in event propagation through the cell models: 37% in net
+fan-out, 15% in the flop primitives and 13% in the event queue. The fakeram7 models and the
+testbench take no visible share. The timing-check gates of the flop models, which feed only their
+`specify` conditions, cost about 40% of the run, but the models are used as shipped.
+
 ## Known issues
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
@@ -256,11 +289,13 @@ Targets and checks not met or not run:
   running list stops at depth 12, before the swap that cuts a running cycle (step 14) and before
   any entry of the list after it. The preemption proofs run at 10 Gb/s only, with a stand-in for
   selection, and do not reach the final fragment of a cut frame.
-- `make pnr` has been run to the end for the preemption controller only, which passes. One
-  layout took 85 minutes on a shared machine, so the other eleven units and gate engine parts
-  have not been laid out, nor the macro placement of the buffer manager and the gate list RAM.
-- `make gatesim` was stopped after 79 minutes without a result, so the synthesized netlist has not
-  yet been shown to leave reset with known outputs or to pass a top-level test.
+- `make pnr` has been run to the end for the preemption controller and selection, which pass.
+  One layout takes 50 to 90 minutes on a shared machine, so the other ten units and gate engine
+  parts have not been laid out, nor the macro placement of the buffer manager and the gate list
+  RAM.
+- `make gatesim` runs the netlist through reset and 100 cycles and through the short smoke test.
+  `smoke_all_classes` and every longer test have not been run on the netlist, because the netlist
+  runs about a hundred times slower than the RTL in Icarus.
 - The design has about 155,000 cells against 20,000 to 45,000 in the plan, most of them in the
   gate engine (62,000), buffer manager (29,000), shaper (26,000) and register file (19,000).
 - `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
