@@ -209,19 +209,20 @@ The SDC applies to a unit as follows:
 | register file | | | not run | | | | | `make pnr UNIT=regfile` |
 | shaper | | | not run | | | | | `make pnr UNIT=shaper_bank` |
 | gate output stage | | | not run | | | | | `make pnr UNIT=gate_output` |
-| gate time base | | | not run | | | | | `make pnr UNIT=gate_timebase` |
+| gate time base | 7,761 | 1,245 | yes | 0 | +1,272 ps | +23 ps | 48 min | `make pnr UNIT=gate_timebase` |
 | gate change logic | | | not run | | | | | `make pnr UNIT=gate_change` |
 | gate compiler | | | not run | | | | | `make pnr UNIT=gate_compiler` |
 | gate list RAM arbiter | | | not run | | | | | `make pnr UNIT=gate_ram_arb` |
 | buffer manager | | | not run | | | | | `make pnr UNIT=buffer_mgr` |
 | gate executor | | | not run | | | | | `make pnr UNIT=gate_executor` |
 
-The run times are wall-clock times on a shared machine, the selection on two threads at a load of
-about 20 on the 8 cores. The detailed router takes most of a run. In the selection it took 42 of
-the 52 minutes, and its first three iterations took 34, because the first pass leaves 1,865
-violations, most of them M2 end-of-line keep-outs at cell pins. Global routing took 4 minutes and
-placement 3. The router got less than one core on average (29 minutes of CPU time in 39), so the
-load of the machine counts for more than any flow setting. A lower `PLACE_DENSITY` for the units
+The run times are wall-clock times on a shared machine, the selection and the gate time base on
+two threads at a load of about 20 on the 8 cores. The detailed router takes most of a run, 42 of
+52 minutes in the selection and 37 of 48 in the gate time base. Its first three iterations take
+most of that, because the first pass leaves 1,865 and 1,605 violations, most of them on M2 at cell
+pins (end-of-line keep-outs, spacing and shorts). Global routing took 4 and 6 minutes and placement
+about 3. The router got less than one core on average (29 minutes of CPU time in 39, and 25 in 31),
+so the load of the machine counts for more than any flow setting. A lower `PLACE_DENSITY` for the units
 placed below 40% should leave more room at the pins and fewer violations to repair, but that has
 not been measured.
 
@@ -289,9 +290,9 @@ Targets and checks not met or not run:
   running list stops at depth 12, before the swap that cuts a running cycle (step 14) and before
   any entry of the list after it. The preemption proofs run at 10 Gb/s only, with a stand-in for
   selection, and do not reach the final fragment of a cut frame.
-- `make pnr` has been run to the end for the preemption controller and selection, which pass.
-  One layout takes 50 to 90 minutes on a shared machine, so the other ten units and gate engine
-  parts have not been laid out, nor the macro placement of the buffer manager and the gate list
+- `make pnr` has been run to the end for the preemption controller, selection and gate time base,
+  which pass. One layout takes 50 to 90 minutes on a shared machine, so the other nine units and
+  gate engine parts have not been laid out, nor the macro placement of the buffer manager and the gate list
   RAM.
 - `make gatesim` runs the netlist through reset and 100 cycles and through the short smoke test.
   `smoke_all_classes` and every longer test have not been run on the netlist, because the netlist
