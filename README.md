@@ -238,14 +238,15 @@ the testbench also checks at every clock edge that no control output is unknown 
 - the smoke test of the testbench, one frame of every class at 10 Gb/s with the scoreboard and
   counter checks (`TEST=` picks another top-level test).
 
-| run | cycles | result | run time |
-| --- | ---: | --- | ---: |
-| reset and 100 cycles | 103 | pass, every control output known from cycle 1 on | 26 s |
-| `smoke` | 746 | pass, 8 frames checked | 148 s |
+| run | cycles | result | run time | make target |
+| --- | ---: | --- | ---: | --- |
+| reset and 100 cycles | 103 | pass, every control output known from cycle 1 on | 43 s | `make gatesim` |
+| `smoke` | 746 | pass, 8 frames checked | 190 s | `make gatesim` |
 
-The netlist runs at about 6 cycles a second in Icarus on the loaded machine, against about 700 for
-the RTL, so `smoke_all_classes` (18,459 cycles) takes about an hour and was not run on the netlist.
-A profile of the smoke run puts the time in event propagation through the cell models: 37% in net
+The compile takes about 2 minutes and loading the netlist about 15 s. After that the netlist runs
+at 4 to 9 cycles a second in Icarus on the loaded machine, against about 700 for the RTL
+(`make test TEST=smoke_all_classes SIM=icarus`), so `smoke_all_classes` (18,459 cycles) would take
+one to two hours and was not run on the netlist. A profile of the smoke run (perf) puts the time in event propagation through the cell models: 37% in net
 fan-out, 15% in the flop primitives and 13% in the event queue. The fakeram7 models and the
 testbench take no visible share. The timing-check gates of the flop models, which feed only their
 `specify` conditions, cost about 40% of the run, but the models are used as shipped.
