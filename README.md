@@ -69,7 +69,7 @@ make model     # Murphi models of the fragment stream and the controller pipelin
 make formal    # SymbiYosys proofs in parallel, with a time limit each
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 make pnr       # OpenROAD flow layout unit by unit, UNIT= for one (outside CI, hours)
-make gatesim   # the synthesized netlist from X in Icarus under one top-level test (outside CI)
+make gatesim   # the synthesized netlist from X in Icarus, reset run and one top-level test (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
@@ -235,8 +235,8 @@ the testbench also checks at every clock edge that no control output is unknown 
 
 - the reset and the first 100 cycles after its release (`GATESIM_CYCLES`), with the smoke traffic
   starting in them,
-- the smoke test of the testbench, one frame of every class at 10 Gb/s with the scoreboard and
-  counter checks (`TEST=` picks another top-level test).
+- the smoke test of the testbench, one frame of every class with the scoreboard and counter
+  checks (`TEST=` picks another top-level test).
 
 | run | cycles | result | run time | make target |
 | --- | ---: | --- | ---: | --- |
@@ -246,10 +246,12 @@ the testbench also checks at every clock edge that no control output is unknown 
 The compile takes about 2 minutes and loading the netlist about 15 s. After that the netlist runs
 at 4 to 9 cycles a second in Icarus on the loaded machine, against about 700 for the RTL
 (`make test TEST=smoke_all_classes SIM=icarus`), so `smoke_all_classes` (18,459 cycles) would take
-one to two hours and was not run on the netlist. A profile of the smoke run (perf) puts the time in event propagation through the cell models: 37% in net
-fan-out, 15% in the flop primitives and 13% in the event queue. The fakeram7 models and the
-testbench take no visible share. The timing-check gates of the flop models, which feed only their
-`specify` conditions, cost about 40% of the run, but the models are used as shipped.
+one to two hours and was not run on the netlist. A profile of the smoke run (perf) puts the time in
+event propagation through the cell models, with 37% in net fan-out, 15% in the flop primitives and
+13% in the event queue. The behavioural code, which holds the fakeram7 models and the testbench,
+takes less than 1%. The flop models also contain gates that only feed their `specify` conditions.
+A copy of the models without them ran the smoke test in 86 s against 148 s for the shipped models
+(both under perf at the time), but `make gatesim` uses the models as shipped.
 
 ## Known issues
 
