@@ -612,11 +612,11 @@ The upper bound is not proved by induction. A second harness (``fv_credit_upper`
 hiCredit of the highest CBS class by BMC to depth 45, at 10 Gb/s with f = 1/4 and no preemption.
 Its selection chooses one frame at a time, releases it no earlier than 12 cycles after its sample
 and once the wire is free, and gives the class under test every sample in which it is eligible
-with a head frame. With D + 24 a multiple of 4 the bound holds
+with a head frame. The bound counts the lower frame's wire time rounded up to whole slots,
+because the next fragment starts only in the slot after its last word. It holds for any D
+(``credit_bounds_upper_any_length``) and for D + 24 a multiple of 4
 (``credit_bounds_upper_whole_words``), and the credit meets it exactly in step 37
-(``credit_bounds_upper_cover``). For any D it fails at step 38
-(``credit_bounds_upper_any_length``, a known failure), because the lower frame holds the wire to
-the next whole cycle, which hiCredit does not count. The shaper unit testbench checks hiCredit of
+(``credit_bounds_upper_cover``). The shaper unit testbench checks hiCredit of
 the highest CBS class in every cycle of its bound phases, including one in which a lower frame of
 the largest size is put on the wire each time the class becomes eligible (peak 4,048 bits against
 a hiCredit of 4,240 bits, ``make unit UNIT=shaper``).

@@ -754,10 +754,12 @@ upper bound therefore depends on the interference that the class sees, which we 
   which adds at most one frame of its own,
 - the classes in CBS modes above it, which are limited by their own credit.
 
-For the highest class in a CBS mode this gives hiCredit = f x (8 x (D + 24) + 13 x 32) bits, and
-8 x (D + 24) bits more in gated with CBS mode. For a lower class c the interference of the CBS
-classes above it adds, as in IEEE 802.1Q Annex L, 8 x (D + 24) bits for each such class d and
-the bits that class d can send on its credit, hiCredit[d] / (1 - f[d]).
+A frame of D fabric bytes holds the wire for W = 32 x ceil((D + 24) / 4) bit times, because its
+last fragment occupies the wire up to the end of the slot of its last word. For the highest class
+in a CBS mode this gives hiCredit = f x (W + 13 x 32) bits, and W bits more in gated with CBS mode.
+For a lower class c the interference of the CBS classes above it adds, as in IEEE 802.1Q Annex L,
+W bits for each such class d and the bits that class d can send on its credit,
+hiCredit[d] / (1 - f[d]).
 
 The lower bound is the subject of a proof for four classes by k-induction at depth 1
 (``formal/credit_bounds``), for every rate, mode, gate and head sequence and any mix of fragments

@@ -183,7 +183,7 @@ module tul_tb_cbs
     bit  open_ended;
     int  largest;
     largest = max_frame - FcsBytes;
-    frame_bits = real'(8 * (largest + WireExtraBytes));
+    frame_bits = real'(32 * ((largest + WireExtraBytes + 3) / 4));  // wire held to a whole slot
     cut_bits   = real'(8 * (largest + WireExtraBytes * (largest / 60)));
     for (int c = ClassCount - 1; c >= 0; c--) begin
       lo_bits[c] = -(cut_bits + real'(LeadBits) * slope_fraction(c));

@@ -160,10 +160,11 @@ module fv_credit_upper
   end
 
   // PROPERTY
-  // hiCredit = f x (8 x (D + 24) + 13 x 32) bits, with f = slope / 2^20 and credit in 2^-20 bits
+  // hiCredit = f x (W + 13 x 32) bits, W = 32 x ceil((D + 24) / 4), with f = slope / 2^20 and
+  // credit in 2^-20 bits
   wide_t hi_credit;
 
-  assign hi_credit = wide_t'(Slope) * wide_t'(8 * (32'(max_data_q) + OverheadBytes) + 13 * 32);
+  assign hi_credit = wide_t'(Slope) * wide_t'(32 * ((32'(max_data_q) + OverheadBytes + 3) / 4) + 13 * 32);
 
   always_comb begin
     if (rst_n) begin

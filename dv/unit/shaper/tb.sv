@@ -280,7 +280,7 @@ module tb;
   // hiCredit of the highest CBS class, which holds in the phases where every other class is
   // strict and at most one lower frame is on the wire when the class becomes eligible. Only
   // CBS mode is checked, as no bound phase runs gated with CBS.
-  localparam longint HiBits = (MaxData + OverheadBytes) * 8 + LeadFactor * 32;
+  localparam longint HiBits = (MaxData + OverheadBytes + 3) / 4 * 32 + LeadFactor * 32;
 
   longint credit_peak = 0;
 

@@ -122,7 +122,7 @@ The times below are wall-clock times of one run with 4 jobs on a shared machine.
 | `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame | BMC, depths 38 and 40 | pass | 64 s, 96 s |
 | `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 53 s to 322 s a task, 2,022 s in all |
 | `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 49 s |
-| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | fails at step 38 (known) | 19 s |
+| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | pass | 60 s |
 
 The credit-bounds times are those of tasks run two at a time (`make formal
 PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20. The
@@ -233,17 +233,6 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   in W - 3 is accepted, yet the pending change is neither cancelled nor replaced, and the new list
   takes over at its change time. Writes in W - 2 and W - 1 are refused, where the specification
   accepts them and cancels or replaces the change. Icarus shows the same.
-
-Failing proof, listed in `formal/known_undecided.list`:
-
-- `credit_bounds_upper_any_length`: hiCredit counts a lower frame on the wire as 8 x (D + 24)
-  bits of wait, but the next fragment starts only at the next whole cycle. With D = 62 at
-  10 Gb/s and f = 1/4, the lower frame is chosen in the sample before the head of the CBS class
-  arrives with credit 0, and the class gains for 22 + 13 cycles instead of 21.5 + 13. Its credit
-  reaches 280 bits against a hiCredit of 276 bits. The excess is up to 0.75 of one increment
-  whenever D + 24 is not a multiple of 4 (`MAX_FRAME` 1522, for example). The shaper unit
-  testbench runs with D + 24 = 2,068, a multiple of 4. Rounding the wait in hiCredit up to whole
-  cycles would close the gap.
 
 Found by reasoning, with no test yet:
 
