@@ -144,7 +144,9 @@ cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clo
 slow corner (WC) and hold at the fast corner (BC). The seven units keep their own hierarchy so
 that cells can be counted per unit. The run takes about 9 minutes on an idle machine and took 28
 with a load of about 20 on the 8 cores. It fails on negative slack or on a report that is missing
-or cannot be parsed.
+or cannot be parsed. The figures below, and the netlist that `make gatesim` runs, are from the
+design before the latest changes to `tul_gate_executor`, `tul_gate_timeleft` and
+`tul_shaper_credit`, which have not been synthesized yet.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
