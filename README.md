@@ -69,7 +69,7 @@ make model     # Murphi models of the fragment stream and the controller pipelin
 make formal    # SymbiYosys proofs in parallel, with a time limit each
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 make pnr       # OpenROAD flow layout unit by unit, UNIT= for one (outside CI, hours)
-make gatesim   # the synthesized netlist from X in Icarus under one top-level test (outside CI)
+make gatesim   # the synthesized netlist from X in Icarus, reset run and one top-level test (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
@@ -124,7 +124,7 @@ gate exclusion tasks of runs with 1 or 2 jobs on the same machine under a load o
 | `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame | BMC, depths 38 and 40 | pass | 64 s, 96 s |
 | `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 53 s to 322 s a task, 2,022 s in all |
 | `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 49 s |
-| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | fails at step 38 (known) | 19 s |
+| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | pass | 60 s |
 
 The credit-bounds times are those of tasks run two at a time (`make formal
 PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20. The
@@ -144,33 +144,36 @@ reaches.
 copy under `build/syn`. Yosys with the slang frontend maps the full-size design onto ASAP7 RVT
 cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clock, setup at the
 slow corner (WC) and hold at the fast corner (BC). The seven units keep their own hierarchy so
-that cells can be counted per unit. The run takes about 9 minutes and fails on negative slack or on
-a report that is missing or cannot be parsed.
+that cells can be counted per unit. The run takes about 9 minutes on an idle machine and took 28
+with a load of about 20 on the 8 cores. It fails on negative slack or on a report that is missing
+or cannot be parsed. The figures below, and the netlist that `make gatesim` runs, are from the
+design before the latest changes to `tul_gate_executor`, `tul_gate_timeleft` and
+`tul_shaper_credit`, which have not been synthesized yet.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 7,686 | |
-| buffer manager | 29,399 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 62,398 | 8 `fakeram7_256x256` |
+| enqueue | 7,836 | |
+| buffer manager | 29,255 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 62,524 | 8 `fakeram7_256x256` |
 | shaper | 25,786 | |
 | selection | 5,186 | |
 | preemption controller | 5,500 | |
 | register file | 19,072 | |
 | top level | 5 | |
-| total | 155,032 | 20 |
+| total | 155,164 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +400 ps | 0 of 24,736 |
-| hold | BC | +14 ps | 0 of 24,736 |
+| setup | WC | +400 ps | 0 of 24,734 |
+| hold | BC | +14 ps | 0 of 24,734 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 31 endpoints in the two read channels (FIFO count and pointers, frame records
-  and word index), worst +546 ps on a path from `tx_ready_i`, which the constraints let arrive at
+- Buffer manager, 32 endpoints in the two read channels (FIFO count and pointers, frame records
+  and word index), worst +520 ps on a path from `tx_ready_i`, which the constraints let arrive at
   half the period.
 - Register file, 54 endpoints, worst +784 ps from `paddr_i`.
 - Preemption controller, 16 endpoints, worst +819 ps from `tx_ready_i`.
@@ -180,7 +183,7 @@ slack, which hold more than about two adder delays of logic:
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
 with +75 ps. The enqueue now registers the request and the abort, and no enqueue endpoint has
-less than 1 ns of slack (worst +1,434 ps, from the held-cell counts into the enqueue's row state).
+less than 1 ns of slack (worst +1,382 ps, from the held-cell counts into the enqueue's row state).
 
 
 ### Layout
@@ -193,9 +196,10 @@ time-left blocks (about 33,000 cells), the compiler, the change logic, the list 
 its eight macros, the time base and the output stage. The registers of `tul_gate_engine` itself and
 the reset synchronizer of the top level are in no layout.
 
-Every run goes through floorplan, placement, clock tree, global and detailed routing on three
-threads. `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
-recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints one line per unit.
+Every run goes through floorplan, placement, clock tree, global and detailed routing on
+`PNR_CORES` threads (3 unless given). `syn/pnr_report.tcl` then extracts the routed wires with
+OpenRCX and times setup and recovery at WC and hold and removal at BC, and `scripts/pnr_report.py`
+prints one line per unit with the run time summed from the step logs (`--steps` lists every step).
 A unit passes with every net routed, no router DRC violation and no negative slack, and the
 script fails on anything else, including a report that is missing or cannot be parsed.
 
@@ -210,20 +214,57 @@ The SDC applies to a unit as follows:
 - A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
   controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
 
-| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
-| --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
-| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | `make pnr UNIT=preempt_ctrl` |
-| selection | | | not run | | | | `make pnr UNIT=tx_select` |
-| enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
-| register file | | | not run | | | | `make pnr UNIT=regfile` |
-| shaper | | | not run | | | | `make pnr UNIT=shaper_bank` |
-| gate output stage | | | not run | | | | `make pnr UNIT=gate_output` |
-| gate time base | | | not run | | | | `make pnr UNIT=gate_timebase` |
-| gate change logic | | | not run | | | | `make pnr UNIT=gate_change` |
-| gate compiler | | | not run | | | | `make pnr UNIT=gate_compiler` |
-| gate list RAM arbiter | | | not run | | | | `make pnr UNIT=gate_ram_arb` |
-| buffer manager | | | not run | | | | `make pnr UNIT=buffer_mgr` |
-| gate executor | | | not run | | | | `make pnr UNIT=gate_executor` |
+| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | run time | make target |
+| --- | ---: | ---: | --- | ---: | ---: | ---: | ---: | --- |
+| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | 85 min | `make pnr UNIT=preempt_ctrl` |
+| selection | 5,745 | 629 | yes | 0 | +1,089 ps | +19 ps | 52 min | `make pnr UNIT=tx_select` |
+| enqueue | | | not run | | | | | `make pnr UNIT=enqueue` |
+| register file | | | not run | | | | | `make pnr UNIT=regfile` |
+| shaper | | | not run | | | | | `make pnr UNIT=shaper_bank` |
+| gate output stage | | | not run | | | | | `make pnr UNIT=gate_output` |
+| gate time base | 7,761 | 1,245 | yes | 0 | +1,272 ps | +23 ps | 48 min | `make pnr UNIT=gate_timebase` |
+| gate change logic | | | not run | | | | | `make pnr UNIT=gate_change` |
+| gate compiler | | | not run | | | | | `make pnr UNIT=gate_compiler` |
+| gate list RAM arbiter | | | not run | | | | | `make pnr UNIT=gate_ram_arb` |
+| buffer manager | | | not run | | | | | `make pnr UNIT=buffer_mgr` |
+| gate executor | | | not run | | | | | `make pnr UNIT=gate_executor` |
+
+The run times are wall-clock times on a shared machine, the selection and the gate time base on
+two threads at a load of about 20 on the 8 cores. The detailed router takes most of a run, 42 of
+52 minutes in the selection and 37 of 48 in the gate time base. Its first three iterations take
+most of that, because the first pass leaves 1,865 and 1,605 violations, most of them on M2 at cell
+pins (end-of-line keep-outs, spacing and shorts). Global routing took 4 and 6 minutes and placement
+about 3. The router got less than one core on average (29 minutes of CPU time in 39, and 25 in 31),
+so the load of the machine counts for more than any flow setting. A lower `PLACE_DENSITY` for the units
+placed below 40% should leave more room at the pins and fewer violations to repair, but that has
+not been measured.
+
+### Gate-level simulation
+
+`make gatesim` compiles the netlist of `make synth` with the ASAP7 RVT cell models and the fakeram7
+models under the top-level testbench in Icarus, which starts every net at X. With `TUL_GATE_LEVEL`
+the testbench also checks at every clock edge that no control output is unknown (`s_axis_tready_o`,
+`pready_o`, `pslverr_o`, the `tx_` controls and counts, and `irq_o`). Two runs are made:
+
+- the reset and the first 100 cycles after its release (`GATESIM_CYCLES`), with the smoke traffic
+  starting in them,
+- the smoke test of the testbench, one frame of every class with the scoreboard and counter
+  checks (`TEST=` picks another top-level test).
+
+| run | cycles | result | run time | make target |
+| --- | ---: | --- | ---: | --- |
+| reset and 100 cycles | 103 | pass, every control output known from cycle 1 on | 43 s | `make gatesim` |
+| `smoke` | 746 | pass, 8 frames checked | 190 s | `make gatesim` |
+
+The compile takes about 2 minutes and loading the netlist about 15 s. After that the netlist runs
+at 4 to 9 cycles a second in Icarus on the loaded machine, against about 700 for the RTL
+(`make test TEST=smoke_all_classes SIM=icarus`), so `smoke_all_classes` (18,459 cycles) would take
+one to two hours and was not run on the netlist. A profile of the smoke run (perf) puts the time in
+event propagation through the cell models, with 37% in net fan-out, 15% in the flop primitives and
+13% in the event queue. The behavioural code, which holds the fakeram7 models and the testbench,
+takes less than 1%. The flop models also contain gates that only feed their `specify` conditions.
+A copy of the models without them ran the smoke test in 86 s against 148 s for the shipped models
+(both under perf at the time), but `make gatesim` uses the models as shipped.
 
 ## Known issues
 
@@ -235,17 +276,6 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   in W - 3 is accepted, yet the pending change is neither cancelled nor replaced, and the new list
   takes over at its change time. Writes in W - 2 and W - 1 are refused, where the specification
   accepts them and cancels or replaces the change. Icarus shows the same.
-
-Failing proof, listed in `formal/known_undecided.list`:
-
-- `credit_bounds_upper_any_length`: hiCredit counts a lower frame on the wire as 8 x (D + 24)
-  bits of wait, but the next fragment starts only at the next whole cycle. With D = 62 at
-  10 Gb/s and f = 1/4, the lower frame is chosen in the sample before the head of the CBS class
-  arrives with credit 0, and the class gains for 22 + 13 cycles instead of 21.5 + 13. Its credit
-  reaches 280 bits against a hiCredit of 276 bits. The excess is up to 0.75 of one increment
-  whenever D + 24 is not a multiple of 4 (`MAX_FRAME` 1522, for example). The shaper unit
-  testbench runs with D + 24 = 2,068, a multiple of 4. Rounding the wait in hiCredit up to whole
-  cycles would close the gap.
 
 Found by reasoning, with no test yet:
 
@@ -277,13 +307,16 @@ Targets and checks not met or not run:
   cycle that the change extends, so it does not check that the time left there is not short.
   With the time left in an extended cycle that reaches the change time, the swap task no longer
   finishes within the limit and is listed in `formal/known_undecided.list`. It passed in 430 s on
-  the executor before that change, and on the present one it reached step 10 of 21 in 15 minutes. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do
-  not reach the final fragment of a cut frame.
-- `make pnr` has been run to the end for the preemption controller only, which passes. One
-  layout took 85 minutes on a shared machine, so the other eleven units and gate engine parts
-  have not been laid out, nor the macro placement of the buffer manager and the gate list RAM.
-- `make gatesim` was stopped after 79 minutes without a result, so the synthesized netlist has not
-  yet been shown to leave reset with known outputs or to pass a top-level test.
+  the executor before that change, and on the present one it reached step 10 of 21 in 15
+  minutes. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do not
+  reach the final fragment of a cut frame.
+- `make pnr` has been run to the end for the preemption controller, selection and gate time base,
+  which pass. One layout takes 50 to 90 minutes on a shared machine, so the other nine units and
+  gate engine parts have not been laid out, nor the macro placement of the buffer manager and the gate list
+  RAM.
+- `make gatesim` runs the netlist through reset and 100 cycles and through the short smoke test.
+  `smoke_all_classes` and every longer test have not been run on the netlist, because the netlist
+  runs about a hundred times slower than the RTL in Icarus.
 - The design has about 155,000 cells against 20,000 to 45,000 in the plan, most of them in the
   gate engine (62,000), buffer manager (29,000), shaper (26,000) and register file (19,000).
 - `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
