@@ -175,7 +175,7 @@ Each fault was applied to a copy of the RTL in `build/`:
 | `tul_gate_executor`: time left beyond a change counted for a class closed in entry 0 of the new list | `install` fails at step 18 (`TimeLeftSteady`) | unit testbench stopped by its own time left check first |
 | `tul_gate_timeleft`: time left 8 ns too long | `running` fails at step 7 | `gate_ext_change` stopped by `GateExclusion`, unit testbench stopped by its own time left check first |
 | `tul_gate_timeleft`: every close replaced by the change time plus the time in entry 0 of the new list once a change is armed, also a close before the change | `swap` fails at step 7 | `gate_ext_change` stopped by `GateExclusion`, unit testbench stopped by its own time left check first |
-| `tul_gate_executor`: entry 0 of the new list ends one time step early after the swap | `swap` has no failure up to step 15, where the run was stopped | unit testbench stopped by `TimeLeftSteady` |
+| `tul_gate_executor`: entry 0 of the new list ends one time step early after the swap | `swap` has no failure up to step 18, where the run was stopped | unit testbench and `gate_ext_change` stopped by `TimeLeftSteady` |
 
 The simulation runs of the first three faults used the executor from before the cancel fix, and
 their proof runs the present one. The last two were run on the present RTL.
