@@ -178,7 +178,8 @@ Each fault was applied to a copy of the RTL in `build/`:
 | `tul_gate_executor`: entry 0 of the new list ends one time step early after the swap | `swap` has no failure up to step 18, where the run was stopped | unit testbench and `gate_ext_change` stopped by `TimeLeftSteady` |
 
 The simulation runs of the first three faults used the executor from before the cancel fix, and
-their proof runs the present one. The last two were run on the present RTL.
+their proof runs a later one. The last two were run on the RTL before the time left in an
+extended cycle was taken to the change time.
 
 The proof does not find the last fault. After the swap the time left follows the shortened entry,
 so it stays consistent with the gates, and no promise made before the swap reaches the end of
