@@ -166,11 +166,14 @@ state of the gate list. Both run in every test and only see traffic once preempt
      - Preemption
    * - first legal boundary
      - A preemptable fragment does not pass a legal boundary while an express frame is waiting or a
-       hold is in force (see the readings below for the instants).
-     - Preemption
+       hold is in force, or two cycles after a time step seen during the fragment (see the
+       readings below for the instants). No hold is judged in the extension of a cycle that a
+       change stretches, because the monitor does not follow its last entry there.
+     - Preemption, Yield
    * - reason for a cut
      - After a cut the next fragment is the express frame, starting exactly when the wire is free
-       unless its first word is refused, or else a hold is in force.
+       unless its first word is refused, or else a hold is in force or a step was seen during the
+       cut fragment.
      - Preemption
    * - hold and precedence
      - No preemptable fragment starts while a hold is in force at its selection instant, or while
@@ -594,6 +597,16 @@ set back to strict before the final drain.
        STATUS after a cancel, CHANGE_ERRORS, DROP_NOWINDOW 0, and the monitors on every frame.
        Prints ``MEASURED gate_random`` with the entries run, changes, cancels, steps and frames.
      - Gate control list, List change, Time of day
+   * - ``gate_random_steps``
+     - The phases of ``gate_random`` with steps in every phase. Once CHANGE_TIME is read back, one
+       step while the change is pending, before or after its swap begins, forward to before or
+       past the change time or backward by up to 30 us. Some backward steps of the steady run land
+       up to two cycles (40 us at most) before the change time of the running list. Half the
+       phases run with preemption active, random preemptable classes and a random
+       ``ADD_FRAG_SIZE``. No class is in gated with CBS mode.
+     - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
+       ``MEASURED gate_random_steps`` with the count of each kind of step.
+     - Time of day, List change, Yield
    * - ``gate_pending_replace``
      - A change one second ahead, then the time set back a day. A new CONFIG_CHANGE, then two
        pending changes cancelled by an admin write of a new value and of the same value.
@@ -852,12 +865,25 @@ Where the specification leaves a detail open, the monitors and tests take this r
   exact cycle of the drop is not compared, only the fate, the counter and the cells after a quiet
   time.
 - The old list is cut or stretched by the change time alone, whichever cycle the CONFIG_CHANGE fell
-  in. The tests write the change well before the cycle that ends at the change time.
+  in. The directed tests write the change well before the cycle that ends at the change time.
+- The specification does not say what happens when the change time is only computed after the
+  nominal end of the cycle that it would extend. This happens with a base time in the past, whose
+  change time lies about 18.6 us after CONFIG_CHANGE, when ``OPER_CYCLE_EXT`` is longer than that.
+  When that nominal end lies before CONFIG_CHANGE plus the 66 us compile bound, the gate model
+  accepts a fragment that keeps its gate under either reading: the cycle extended to the change
+  time, or the cycle ending at its nominal end and the next one cut at the change time. Fragments
+  from ``OPER_CYCLE_EXT`` before the earliest change time on wait for CHANGE_TIME to be read back.
 - A fragment that starts in the cycle a step arrives in, or which is on the wire at a step, is not
   judged by the gate checks, because the specification lets such a frame start or finish under a
   closed gate.
 - The specification does not say which list is in force when a backward step lands before the
-  change time of the operational list. The tests keep every backward step after that change time.
+  change time of the operational list. We take it that the operational list stays in force, with
+  its cycles counted from its base time by whole cycle times in both directions, because the list
+  before it is gone from the block. Only ``gate_random_steps`` makes such steps.
+- A step while a change is pending keeps the change time. The old list runs up to it with its last
+  cycle cut or extended by the change time as usual. A forward step past the change time puts the
+  new list in force at the stepped time, whether or not the swap had begun, and a backward step
+  after the swap has begun does not undo it, so the new list takes over at the change time.
 - The credit monitor sees a new list from the change time read back, and it does not model the
   closure of gated classes for up to 1.5 us after a step, whose length the specification leaves
   open. ``gate_random`` therefore puts no class in gated with CBS mode in a phase with a base time

@@ -82,6 +82,7 @@ package tul_tb_gate_model_pkg;
   int unsigned steps_seen;
   int unsigned step_exempt;      // fragments on the wire at a step or started right after one
   int unsigned entries_run;
+  int unsigned either_reading;   // fragments kept only by the cut reading of a late extension
   longint      entry_end_ps;     // end of the entry in force, 0 to look it up again
 
   // RESET
@@ -112,6 +113,8 @@ package tul_tb_gate_model_pkg;
     steps_seen        = 0;
     step_exempt       = 0;
     entries_run       = 0;
+    either_reading    = 0;
+    cut_reading       = 1'b0;
     entry_end_ps      = 0;
     gm_reset();
   endfunction
@@ -171,6 +174,7 @@ package tul_tb_gate_model_pkg;
   longint      found_from;
   longint      found_stop;
   longint      found_boundary;
+  bit          cut_reading;  // the cycle that contains the change time is cut, none is extended
 
   // End of a list: the start of the one that replaced it, or never
   function automatic longint list_end(input int slot);
@@ -208,7 +212,8 @@ package tul_tb_gate_model_pkg;
     found_start  = start;
     found_length = length;
     if (finish == NeverPs) return;
-    stretched = base + (floor_div(finish - period - list_ext[slot] - base + period - 1, period)) * period;
+    if (cut_reading) stretched = base + floor_div(finish - 1 - base, period) * period;
+    else stretched = base + (floor_div(finish - period - list_ext[slot] - base + period - 1, period)) * period;
     if (stretched < list_start[slot]) stretched = list_start[slot];
     if (t >= stretched) begin
       found_start  = stretched;
@@ -568,6 +573,15 @@ package tul_tb_gate_model_pkg;
           end
           steps_seen++;
           entry_end_ps = 0;
+
+          // The list before the operational one is gone from the block, so a backward step to
+          // before the change time keeps the operational list, its cycles counted from its base.
+          if (list_valid[SlotOper] && now_ps < list_start[SlotOper] &&
+              gm_time_at(now_cycle - 1) >= list_start[SlotOper]) begin
+            list_valid[SlotPrevious] = 1'b0;
+            list_start[SlotOper] = -NeverPs;
+            tb_note("gate model: step to before the change time, the operational list stays");
+          end
           tb_note($sformatf("gate model: step of %0d ps to %0d ns", delta - ClockPs, now_ps / 1000));
         end
         if (segment_count == SegmentDepth) begin
@@ -586,6 +600,67 @@ package tul_tb_gate_model_pkg;
     count_entries(now_ps);
   endfunction
 
+  // LATE EXTENSION
+  // Nominal end of the cycle that the change extends, when that end may come before the block has
+  // computed the change time, or NeverPs. The change is then only known after the cycle it would
+  // extend has ended, and a cut of the next cycle at the change time is accepted as well.
+  function automatic longint late_extension_end(input int slot);
+    longint finish;
+    longint stretched;
+    longint period;
+    if (slot < 0 || !list_valid[slot]) return NeverPs;
+    finish = list_end(slot);
+    if (finish == NeverPs || list_ext[slot] == 0) return NeverPs;
+    period = list_cycle[slot];
+    stretched = list_base[slot] +
+                floor_div(finish - period - list_ext[slot] - list_base[slot] + period - 1, period) * period;
+    if (stretched + period >= finish) return NeverPs;
+    if (stretched + period >= pending_write_ps + CompileBoundNs * 1000 + LeadPs) return NeverPs;
+    return stretched + period;
+  endfunction
+
+  string judge_first;
+  string judge_second;
+
+  // Errors of a fragment against the list, the first two kept in judge_first and judge_second
+  function automatic int judge(input int cls, input longint selected, input longint port,
+                               input longint bytes, input longint byte_ps, input bit fit,
+                               input longint port_cycle);
+    longint close;
+    longint first_byte;
+    longint wire_end;
+    int     errors;
+    errors = 0;
+    judge_first = "";
+    judge_second = "";
+    first_byte = port + 8 * byte_ps;
+    wire_end   = port + (8 + bytes + 4) * byte_ps;
+    close = gm_close_after(cls, first_byte);
+    if (close < wire_end) begin
+      judge_first = $sformatf("gate: class %0d fragment at cycle %0d has bytes on the wire at %0d ns while its gate is closed (wire busy to %0d ns)",
+                              cls, port_cycle, close / 1000, wire_end / 1000);
+      errors++;
+    end
+    if (!fit) return errors;
+    if (!gm_open(cls, selected)) begin
+      if (errors == 0) judge_first = $sformatf("gate: class %0d frame at cycle %0d selected for %0d ps while its gate is closed",
+                                               cls, port_cycle, selected);
+      else judge_second = $sformatf("gate: class %0d frame at cycle %0d selected for %0d ps while its gate is closed",
+                                    cls, port_cycle, selected);
+      errors++;
+    end else begin
+      close = gm_close_after(cls, selected);
+      if (close != NeverPs && close - selected < (8 + bytes + 4) * byte_ps) begin
+        if (errors == 0) judge_first = $sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
+                                                 cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - selected);
+        else judge_second = $sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
+                                      cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - selected);
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
   // FRAGMENT CHECKS
   // A fragment of `bytes` data bytes whose port instant is `port` and whose selection used the
   // instant `instant`. Every byte, its FCS included, must be on the wire while the gate is open,
@@ -593,11 +668,12 @@ package tul_tb_gate_model_pkg;
   function automatic void check_now(input int cls, input longint instant, input longint port,
                                     input longint bytes, input longint byte_ps, input bit fit,
                                     input longint port_cycle);
-    longint close;
-    longint first_byte;
-    longint wire_end;
     longint end_cycle;
     longint selected;
+    longint late_end;
+    int     errors;
+    string  first;
+    string  second;
 
     // A start in the cycle a step arrives in cannot be cancelled, and a fragment on the wire at a
     // step finishes, so neither is judged. A start that a step inside the lead should have
@@ -611,23 +687,28 @@ package tul_tb_gate_model_pkg;
     if (step_between(port_cycle - TxLeadCycles, port_cycle - 1)) selected = port;
 
     fragments_checked++;
-    first_byte = port + 8 * byte_ps;
-    wire_end   = port + (8 + bytes + 4) * byte_ps;
-    close = gm_close_after(cls, first_byte);
-    if (close < wire_end)
-      tb_error($sformatf("gate: class %0d fragment at cycle %0d has bytes on the wire at %0d ns while its gate is closed (wire busy to %0d ns)",
-                         cls, port_cycle, close / 1000, wire_end / 1000));
-    if (!fit) return;
-    fits_checked++;
-    if (!gm_open(cls, selected))
-      tb_error($sformatf("gate: class %0d frame at cycle %0d selected for %0d ps while its gate is closed",
-                         cls, port_cycle, selected));
-    else begin
-      close = gm_close_after(cls, selected);
-      if (close != NeverPs && close - selected < (8 + bytes + 4) * byte_ps)
-        tb_error($sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
-                           cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - selected));
+    if (fit) fits_checked++;
+    errors = judge(cls, selected, port, bytes, byte_ps, fit, port_cycle);
+    if (errors == 0) return;
+    first = judge_first;
+    second = judge_second;
+
+    // late extension
+    late_end = late_extension_end(slot_at(selected));
+    if (late_end == NeverPs) late_end = late_extension_end(slot_at(port));
+    if (late_end != NeverPs && port + (12 + bytes) * byte_ps > late_end) begin
+      cut_reading = 1'b1;
+      errors = judge(cls, selected, port, bytes, byte_ps, fit, port_cycle);
+      cut_reading = 1'b0;
+      if (errors == 0) begin
+        either_reading++;
+        tb_note($sformatf("gate model: class %0d fragment at cycle %0d kept by the cut reading of a late extension",
+                          cls, port_cycle));
+        return;
+      end
     end
+    tb_error(first);
+    if (second != "") tb_error(second);
   endfunction
 
   function automatic void gm_check_fragment(input int cls, input longint instant,
@@ -635,7 +716,8 @@ package tul_tb_gate_model_pkg;
                                             input longint byte_ps, input bit fit,
                                             input longint port_cycle);
     if (!follows_list(cls)) return;
-    if (list_valid[SlotPending] && !pending_known && port + (12 + bytes) * byte_ps >= earliest_change()) begin
+    if (list_valid[SlotPending] && !pending_known &&
+        port + (12 + bytes) * byte_ps >= earliest_change() - list_ext[SlotOper]) begin
       if (defer_count == DeferDepth) begin
         tb_error("gate model: too many fragments wait for a change time");
         return;
@@ -665,9 +747,9 @@ package tul_tb_gate_model_pkg;
     if (defer_count > 0)
       tb_error($sformatf("gate model: %0d fragments never checked, CHANGE_TIME was not read back",
                          defer_count));
-    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d fragments not judged at a step, %0d entries run",
+    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d fragments not judged at a step, %0d entries run, %0d fragments kept by the cut reading of a late extension",
                       fragments_checked, fits_checked, changes_taken, cancels_seen, steps_seen,
-                      step_exempt, entries_run));
+                      step_exempt, entries_run, either_reading));
   endfunction
 
 endpackage

@@ -38,6 +38,7 @@ module tul_tb_preempt_mon
   localparam int     ListDepth     = 1024;
   localparam longint HistoryDepth  = 64;
   localparam longint BoundaryPs    = 4000;  // instants this close to an entry edge are not judged
+  localparam longint StepThresholdPs = 8000;
   localparam longint StableCycles  = 2 * TxLeadCycles + 4;
   localparam longint RefusalShadow = TxLeadCycles + CancelRestartCycles;
   localparam longint YieldCycles   = 2;     // yield decision to the earliest last word
@@ -61,12 +62,14 @@ module tul_tb_preempt_mon
   longint      admin_interval [ListDepth];
   int          admin_length;
   longint      admin_cycle;
+  longint      admin_ext;
   logic [31:0] change_low;
 
   // OPERATIONAL AND PENDING LISTS
   bit          oper_valid;
   longint      oper_base_ps;
   longint      oper_cycle_ps;
+  longint      oper_ext_ps;
   int          oper_length;
   longint      oper_interval [ListDepth];
   bit          oper_hold [ListDepth];
@@ -74,6 +77,7 @@ module tul_tb_preempt_mon
   bit          pending_known;
   longint      pending_time_ps;
   longint      pending_cycle_ps;
+  longint      pending_ext_ps;
   int          pending_length;
   logic [9:0]  pending_ctrl [ListDepth];
   longint      pending_interval [ListDepth];
@@ -84,6 +88,7 @@ module tul_tb_preempt_mon
   longint      active_since;
   bit          active_previous;
   longint      last_refusal;
+  longint      last_step;
 
   // TRANSMIT STATE
   bit          in_fragment;
@@ -138,6 +143,7 @@ module tul_tb_preempt_mon
     oper_valid    = 1'b1;
     oper_base_ps  = pending_time_ps;
     oper_cycle_ps = pending_cycle_ps;
+    oper_ext_ps   = pending_ext_ps;
     oper_length   = pending_length;
     for (int i = 0; i < pending_length; i++) oper_interval[i] = pending_interval[i];
 
@@ -153,6 +159,14 @@ module tul_tb_preempt_mon
     pending_valid = 1'b0;
   endfunction
 
+  // Start of the last cycle of the operational list before the pending change
+  function automatic longint extended_start();
+    longint span;
+    span = pending_time_ps - oper_cycle_ps - oper_ext_ps - oper_base_ps;
+    if (span <= 0) return oper_base_ps;
+    return oper_base_ps + (span + oper_cycle_ps - 1) / oper_cycle_ps * oper_cycle_ps;
+  endfunction
+
   // Hold state at an instant: 1 in force, 0 released, -1 not known
   function automatic int hold_at(input longint t_ps);
     longint offset;
@@ -166,6 +180,11 @@ module tul_tb_preempt_mon
     end
     if (!oper_valid) return 0;
     if (t_ps < oper_base_ps) return -1;
+
+    // The last entry of a cycle that a change extends runs to the change time, which this model
+    // does not follow, so the extension is not judged.
+    if (pending_valid && pending_known && oper_ext_ps > 0 &&
+        t_ps >= extended_start() + oper_cycle_ps) return -1;
     offset      = (t_ps - oper_base_ps) % oper_cycle_ps;
     entry_start = 0;
     if (offset < BoundaryPs || offset > oper_cycle_ps - BoundaryPs) return -1;
@@ -239,6 +258,7 @@ module tul_tb_preempt_mon
       end
       16'h0048: if (pwrite_i) admin_length = int'(pwdata_i[10:0]);
       16'h004C: if (pwrite_i) admin_cycle = longint'(pwdata_i);
+      16'h0050: if (pwrite_i) admin_ext = longint'(pwdata_i);
       16'h0040: if (pwrite_i) begin
         // The operational list survives a disable and runs again when the list is enabled
         gate_enabled = pwdata_i[0];
@@ -247,6 +267,7 @@ module tul_tb_preempt_mon
           pending_known    = 1'b0;
           pending_length   = admin_length;
           pending_cycle_ps = admin_cycle * 1000;
+          pending_ext_ps   = admin_ext * 1000;
           for (int i = 0; i < admin_length; i++) begin
             pending_ctrl[i]     = admin_ctrl[i];
             pending_interval[i] = admin_interval[i] * 1000;
@@ -268,6 +289,8 @@ module tul_tb_preempt_mon
   function automatic string yield_reason(input longint at);
     int cls;
     if (hold_at(instant_ps(at - YieldCycles) + TxLeadCycles * ClockPs) == 1) return "a hold";
+    if (last_step >= fragment_start && last_step <= at - YieldCycles)
+      return $sformatf("a time step at %0d", last_step);
     cls = express_waiting_class(at - 2 * YieldCycles);
     if (cls >= 0) return $sformatf("class %0d express frame 0x%08h", cls,
                                    fr_tag[queue_at(cls, 0)]);
@@ -367,7 +390,8 @@ module tul_tb_preempt_mon
       if (!tx_final_o) begin
         cut_waiting   = 1'b1;
         cut_wire_free = wire_free;
-        cut_by_hold   = hold_ahead(cycle);
+        // a step during the fragment also makes it yield, and the remainder may follow the cut
+        cut_by_hold   = hold_ahead(cycle) || (last_step >= fragment_start && last_step <= cycle);
       end
     end
   endfunction
@@ -391,6 +415,7 @@ module tul_tb_preempt_mon
     pending_known  = 1'b0;
     admin_length   = 1;
     admin_cycle    = 1000000;
+    admin_ext      = 0;
     config_written = cycle;
     for (int c = 0; c < ClassCount; c++) begin
       mode_of[c]      = 0;
@@ -414,6 +439,7 @@ module tul_tb_preempt_mon
     active_since = 0;
     active_previous = 1'b0;
     last_refusal = -1000;
+    last_step    = -1000;
     for (int i = 0; i < HistoryDepth; i++) ptp_history[i] = 0;
     for (int i = 0; i < ListDepth; i++) begin
       admin_ctrl[i]     = '0;
@@ -427,6 +453,9 @@ module tul_tb_preempt_mon
     bit active;
     cycle = longint'(tb_now());
     ptp_history[int'(cycle % HistoryDepth)] = ptp_to_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i);
+    if (cycle > 1 && (instant_ps(cycle) < instant_ps(cycle - 1) ||
+                      instant_ps(cycle) - instant_ps(cycle - 1) > ClockPs + StepThresholdPs))
+      last_step = cycle;
     active = preempt_enable && mac_verified_i && rst_ni;
     if (active && !active_previous) active_since = cycle;
     active_previous = active;

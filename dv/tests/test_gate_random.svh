@@ -45,6 +45,16 @@ int unsigned random_holds;
 int unsigned random_change_errors;
 int unsigned random_modes [5];
 
+// WIDER STEPS, GATE_RANDOM_STEPS ONLY
+bit          random_wide;
+bit          random_preempt;
+int unsigned random_pending_early;
+int unsigned random_pending_locked;
+int unsigned random_over_change;
+int unsigned random_before_list;
+int unsigned random_preempt_phases;
+int unsigned random_preempt_steps;
+
 // TRAFFIC AND TIME
 task automatic random_tick();
   int length;
@@ -183,16 +193,71 @@ endtask
 task automatic random_step(input longint list_start_ns);
   longint delta_ns;
   longint room_ns;
+  longint reach_ns;
   int     pick;
+  bit     behind;
   pick = $urandom_range(2);
   delta_ns = pick == 0 ? 9 + $urandom_range(91) : pick == 1 ? 100 + $urandom_range(4900) :
              5000 + $urandom_range(25000);
   room_ns = gate_now_ns() - list_start_ns - 1000;
-  if ($urandom_range(1) == 0 && room_ns > 9) begin
+  behind = 1'b0;
+  if (random_wide) behind = $urandom_range(2) == 0;
+  if (behind) begin
+    // lands 1 ns to two cycles, at most 40 us, before the change time of the running list
+    reach_ns = 2 * random_oper_cycle_ns;
+    if (reach_ns > 40000) reach_ns = 40000;
+    delta_ns = -(gate_now_ns() - list_start_ns + 1 + $urandom_range(int'(reach_ns)));
+    random_before_list++;
+    random_backward++;
+  end else if ($urandom_range(1) == 0 && room_ns > 9) begin
     if (delta_ns > room_ns) delta_ns = room_ns;
     delta_ns = -delta_ns;
     random_backward++;
   end else random_forward++;
+  if (random_preempt) random_preempt_steps++;
+  ptp_step_at(tb_now() + 2, delta_ns);
+  random_wait_cycles(4);
+endtask
+
+// One step while a change is pending and CHANGE_TIME is known, either before its swap begins or
+// after, forward to before or past the change time, or backward by up to 30 us.
+task automatic random_pending_step(input longint change_ns);
+  longint swap_ns;
+  longint now_ns;
+  longint from_ns;
+  longint delta_ns;
+  int     pick;
+  bit     locked;
+  swap_ns = change_ns - RandomLockNs;
+  now_ns  = gate_now_ns();
+  if (now_ns + 3000 < swap_ns && $urandom_range(1) == 0) begin
+    random_wait_until((now_ns + $urandom_range(int'(swap_ns - now_ns - 3000))) * 1000);
+    locked = 1'b0;
+  end else if (now_ns + 3000 < change_ns) begin
+    from_ns = now_ns > swap_ns + 500 ? now_ns : swap_ns + 500;
+    if (from_ns + 1000 >= change_ns) return;
+    random_wait_until((from_ns + $urandom_range(int'(change_ns - 1000 - from_ns))) * 1000);
+    locked = 1'b1;
+  end else return;
+
+  now_ns = gate_now_ns();
+  pick = $urandom_range(3);
+  if (pick == 0) begin
+    delta_ns = -(9 + $urandom_range(29991));
+    random_backward++;
+  end else if (pick == 1 && change_ns - now_ns > 200) begin
+    delta_ns = 9 + $urandom_range(int'(change_ns - now_ns - 100 < 30000 ? change_ns - now_ns - 100 : 30000));
+    random_forward++;
+  end else begin
+    delta_ns = change_ns - now_ns + 1 + $urandom_range(5000);
+    random_over_change++;
+    random_forward++;
+  end
+  if (locked) random_pending_locked++;
+  else random_pending_early++;
+  if (random_preempt) random_preempt_steps++;
+  tb_note($sformatf("gate_random: step of %0d ns at %0d ns, change at %0d ns, swap %s", delta_ns,
+                    now_ns, change_ns, locked ? "begun" : "not begun"));
   ptp_step_at(tb_now() + 2, delta_ns);
   random_wait_cycles(4);
 endtask
@@ -201,7 +266,7 @@ endtask
 // Gated with CBS mode is left out of phases whose change can take effect before CHANGE_TIME is
 // read back (a base time in the past) and of phases with time steps. The credit monitor sees the
 // new list only from that read, and it does not model the closure of up to 1.5 us after a step.
-task automatic random_modes_set(input bit gated_cbs);
+task automatic random_modes_set(input bit gated_cbs, input logic [7:0] preemptable);
   int mode;
   int pick;
   for (int c = 0; c < ClassCount; c++) begin
@@ -210,9 +275,9 @@ task automatic random_modes_set(input bit gated_cbs);
     if (mode == 4 && !gated_cbs) mode = 3;
     if (mode == 1 || mode == 4)
       apb_write(class_register(c, RegIdleSlope), 32'(20'd52429 + 20'($urandom_range(471859))));
-    gate_set_mode(c, mode);
+    apb_write(class_register(c, RegClassMode), 32'(mode) | 32'(preemptable[c]) << 4);
     random_modes[mode]++;
-    tb_note($sformatf("gate_random: class %0d mode %0d", c, mode));
+    tb_note($sformatf("gate_random: class %0d mode %0d%s", c, mode, preemptable[c] ? ", preemptable" : ""));
   end
 endtask
 
@@ -234,6 +299,7 @@ task automatic test_gate_random();
   bit     stepping;
   bit     replaced;
   bit     quick;
+  logic [7:0] preemptable;
 
   if (!$value$plusargs("phases=%d", phases)) phases = 12;
   long_phase = phases / 2;
@@ -247,6 +313,7 @@ task automatic test_gate_random();
   end
   tb_set_budget(300000 + longint'(phases) * 250000);
   mac_ready_always();
+  if (random_wide) mac_set_verified(1'b1);
   gate_start_clock();
   random_list_running = 1'b0;
   random_traffic_on = 1'b0;
@@ -259,7 +326,18 @@ task automatic test_gate_random();
     random_load_milli = random_load(rate);
     future = phase == 0 || $urandom_range(4) >= 2;
     stepping = !future || $urandom_range(1) == 0;
-    random_modes_set(future && !stepping);
+    preemptable = 8'h00;
+    if (random_wide) begin
+      stepping = 1'b1;
+      random_preempt = $urandom_range(1) == 0;
+      if (random_preempt) preemptable = 8'($urandom_range(254, 1));
+    end
+    random_modes_set(future && !stepping, preemptable);
+    if (random_preempt) begin
+      apb_write(RegAddFragSize, 32'($urandom_range(3)));
+      apb_write(RegCtrl, 32'd1);
+      random_preempt_phases++;
+    end
     random_traffic_on = 1'b1;
 
     // NEW LIST
@@ -302,7 +380,8 @@ task automatic test_gate_random();
       if (pick == 0) begin
         apb_write(RegAdminCycleExt, 32'(random_ext_ns));
         random_cancels++;
-        expect_read(RegStatus, 32'(mac_rate_now) << 4 | 32'h80 | (32'(mac_verified_i) << 2),
+        expect_read(RegStatus, 32'(mac_rate_now) << 4 | 32'h80 | (32'(mac_verified_i) << 2) |
+                               (32'(random_preempt && mac_verified_i) << 6),
                     $sformatf("phase %0d STATUS after a cancel", phase));
         random_wait_cycles($urandom_range(300));
       end else if (pick == 1) begin
@@ -319,6 +398,7 @@ task automatic test_gate_random();
     end
     change = change_ns * 1000;
     random_changes++;
+    if (random_wide && future) random_pending_step(change_ns);
 
     // SWAP AND COPY-BACK
     random_wait_until(change);
@@ -357,6 +437,10 @@ task automatic test_gate_random();
     // DRAIN
     random_traffic_on = 1'b0;
     wait_drain(DrainTimeoutCycles);
+    if (random_preempt) begin
+      apb_write(RegCtrl, 32'd0);
+      random_preempt = 1'b0;
+    end
     tb_info($sformatf("phase %0d: rate %0d, %0d entries, cycle %0d ns, extension %0d ns, base %s, %s, change at %0d ns",
                       phase, rate, random_length, random_cycle_ns, random_ext_ns,
                       future ? "ahead" : "past", replaced ? "cancelled or replaced once" : "taken as written",
@@ -379,6 +463,15 @@ task automatic test_gate_random();
            sent_total());
   $display("MEASURED gate_random: modes strict %0d, CBS %0d, gated %0d, gated with CBS %0d",
            random_modes[0], random_modes[1], random_modes[3], random_modes[4]);
+  if (random_wide) begin
+    $display("MEASURED gate_random_steps: %0d steps while a change was pending before its swap and %0d after it began, %0d past the change time, %0d backward to before the change time of the running list",
+             random_pending_early, random_pending_locked, random_over_change, random_before_list);
+    $display("MEASURED gate_random_steps: %0d phases with preemption active, %0d steps in them, %0d cuts",
+             random_preempt_phases, random_preempt_steps, u_mac.cut_count);
+    if (phases >= 8 && (random_pending_early == 0 || random_pending_locked == 0 ||
+                        random_over_change == 0 || random_before_list == 0 || random_preempt_steps == 0))
+      tb_error("gate_random_steps: the seed left out a kind of step");
+  end
   if (random_changes != phases) tb_error("gate_random: a phase ended without its change");
   if (tul_tb_gate_model_pkg::fragments_checked == 0) tb_error("gate_random: no fragment was checked against the list");
   if (phases >= 8 && (random_forward == 0 || random_backward == 0 || random_cancels == 0 ||

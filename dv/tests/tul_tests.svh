@@ -147,6 +147,7 @@ endfunction
 `include "test_gate_head_drop.svh"
 `include "test_gate_pending_replace.svh"
 `include "test_gate_random.svh"
+`include "test_gate_random_steps.svh"
 `include "test_gate_step_range.svh"
 
 // DISPATCH
@@ -222,6 +223,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_head_drop)
 `TUL_TEST_PROCESS(gate_pending_replace)
 `TUL_TEST_PROCESS(gate_random)
+`TUL_TEST_PROCESS(gate_random_steps)
 `TUL_TEST_PROCESS(gate_step_range)
 
 task automatic run_test(input string name);
