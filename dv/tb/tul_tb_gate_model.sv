@@ -83,6 +83,7 @@ package tul_tb_gate_model_pkg;
   int unsigned step_exempt;      // fragments on the wire at a step or started right after one
   int unsigned entries_run;
   int unsigned either_reading;   // fragments kept only by the cut reading of a late extension
+  bit          cut_reading;  // the cycle that contains the change time is cut, none is extended
   longint      entry_end_ps;     // end of the entry in force, 0 to look it up again
 
   // RESET
@@ -174,7 +175,6 @@ package tul_tb_gate_model_pkg;
   longint      found_from;
   longint      found_stop;
   longint      found_boundary;
-  bit          cut_reading;  // the cycle that contains the change time is cut, none is extended
 
   // End of a list: the start of the one that replaced it, or never
   function automatic longint list_end(input int slot);

@@ -397,11 +397,12 @@ module tul_tb_preempt_mon
   endfunction
 
   // A hold justifies a cut that ends before it, if it comes into force before the frame could
-  // have reached another boundary and cleared the wire.
+  // have reached another boundary and cleared the wire. A hold state the model cannot tell, as
+  // before CHANGE_TIME of a pending change is read back, may be a hold too.
   function automatic bit hold_ahead(input longint at);
     longint reach;
     reach = TxLeadCycles + wire_cycles(first_fragment_min(), 2'(fragment_rate));
-    for (longint k = 0; k <= reach; k++) if (hold_at(instant_ps(at) + k * ClockPs) == 1) return 1'b1;
+    for (longint k = 0; k <= reach; k++) if (hold_at(instant_ps(at) + k * ClockPs) != 0) return 1'b1;
     return 1'b0;
   endfunction
 

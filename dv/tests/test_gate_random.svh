@@ -48,6 +48,7 @@ int unsigned random_modes [5];
 // WIDER STEPS, GATE_RANDOM_STEPS ONLY
 bit          random_wide;
 bit          random_preempt;
+bit          random_short_of_change;  // no step past the change time, to probe beyond that fault
 int unsigned random_pending_early;
 int unsigned random_pending_locked;
 int unsigned random_over_change;
@@ -248,6 +249,9 @@ task automatic random_pending_step(input longint change_ns);
   end else if (pick == 1 && change_ns - now_ns > 200) begin
     delta_ns = 9 + $urandom_range(int'(change_ns - now_ns - 100 < 30000 ? change_ns - now_ns - 100 : 30000));
     random_forward++;
+  end else if (random_short_of_change && change_ns - now_ns > 200) begin
+    delta_ns = 9 + $urandom_range(int'(change_ns - now_ns - 100 < 30000 ? change_ns - now_ns - 100 : 30000));
+    random_forward++;
   end else begin
     delta_ns = change_ns - now_ns + 1 + $urandom_range(5000);
     random_over_change++;
@@ -302,6 +306,7 @@ task automatic test_gate_random();
   logic [7:0] preemptable;
 
   if (!$value$plusargs("phases=%d", phases)) phases = 12;
+  random_short_of_change = $test$plusargs("short_of_change");
   long_phase = phases / 2;
   random_cycle_cap_ns = 60000;
 
@@ -469,7 +474,8 @@ task automatic test_gate_random();
     $display("MEASURED gate_random_steps: %0d phases with preemption active, %0d steps in them, %0d cuts",
              random_preempt_phases, random_preempt_steps, u_mac.cut_count);
     if (phases >= 8 && (random_pending_early == 0 || random_pending_locked == 0 ||
-                        random_over_change == 0 || random_before_list == 0 || random_preempt_steps == 0))
+                        (random_over_change == 0 && !random_short_of_change) ||
+                        random_before_list == 0 || random_preempt_steps == 0))
       tb_error("gate_random_steps: the seed left out a kind of step");
   end
   if (random_changes != phases) tb_error("gate_random: a phase ended without its change");
