@@ -48,7 +48,7 @@ int unsigned random_modes [5];
 // WIDER STEPS, GATE_RANDOM_STEPS ONLY
 bit          random_wide;
 bit          random_preempt;
-bit          random_short_of_change;  // no step past the change time, to probe beyond that fault
+bit          random_no_crossing;  // no forward step across the swap start or the change time
 int unsigned random_pending_early;
 int unsigned random_pending_locked;
 int unsigned random_over_change;
@@ -227,6 +227,7 @@ task automatic random_pending_step(input longint change_ns);
   longint now_ns;
   longint from_ns;
   longint delta_ns;
+  longint room_ns;
   int     pick;
   bit     locked;
   swap_ns = change_ns - RandomLockNs;
@@ -246,11 +247,12 @@ task automatic random_pending_step(input longint change_ns);
   if (pick == 0) begin
     delta_ns = -(9 + $urandom_range(29991));
     random_backward++;
-  end else if (pick == 1 && change_ns - now_ns > 200) begin
+  end else if (pick == 1 && change_ns - now_ns > 200 && !random_no_crossing) begin
     delta_ns = 9 + $urandom_range(int'(change_ns - now_ns - 100 < 30000 ? change_ns - now_ns - 100 : 30000));
     random_forward++;
-  end else if (random_short_of_change && change_ns - now_ns > 200) begin
-    delta_ns = 9 + $urandom_range(int'(change_ns - now_ns - 100 < 30000 ? change_ns - now_ns - 100 : 30000));
+  end else if (random_no_crossing) begin
+    room_ns = (locked ? change_ns : swap_ns) - now_ns - 100;
+    delta_ns = 9 + $urandom_range(int'(room_ns < 30000 ? room_ns : 30000));
     random_forward++;
   end else begin
     delta_ns = change_ns - now_ns + 1 + $urandom_range(5000);
@@ -277,6 +279,10 @@ task automatic random_modes_set(input bit gated_cbs, input logic [7:0] preemptab
     pick = $urandom_range(19);
     mode = pick < 4 ? 0 : pick < 8 ? 1 : pick < 15 ? 3 : 4;
     if (mode == 4 && !gated_cbs) mode = 3;
+
+    // The credit monitor's hiCredit counts interference by class number, but an express class of
+    // any number goes ahead of a preemptable one, so a preemptable class is kept out of CBS modes.
+    if (preemptable[c] && mode == 1) mode = 0;
     if (mode == 1 || mode == 4)
       apb_write(class_register(c, RegIdleSlope), 32'(20'd52429 + 20'($urandom_range(471859))));
     apb_write(class_register(c, RegClassMode), 32'(mode) | 32'(preemptable[c]) << 4);
@@ -306,7 +312,7 @@ task automatic test_gate_random();
   logic [7:0] preemptable;
 
   if (!$value$plusargs("phases=%d", phases)) phases = 12;
-  random_short_of_change = $test$plusargs("short_of_change");
+  random_no_crossing = $test$plusargs("no_crossing");
   long_phase = phases / 2;
   random_cycle_cap_ns = 60000;
 
@@ -474,7 +480,7 @@ task automatic test_gate_random();
     $display("MEASURED gate_random_steps: %0d phases with preemption active, %0d steps in them, %0d cuts",
              random_preempt_phases, random_preempt_steps, u_mac.cut_count);
     if (phases >= 8 && (random_pending_early == 0 || random_pending_locked == 0 ||
-                        (random_over_change == 0 && !random_short_of_change) ||
+                        (random_over_change == 0 && !random_no_crossing) ||
                         random_before_list == 0 || random_preempt_steps == 0))
       tb_error("gate_random_steps: the seed left out a kind of step");
   end
