@@ -603,7 +603,8 @@ set back to strict before the final drain.
        past the change time or backward by up to 30 us. Some backward steps of the steady run land
        up to two cycles (40 us at most) before the change time of the running list. Half the
        phases run with preemption active, random preemptable classes and a random
-       ``ADD_FRAG_SIZE``. No class is in gated with CBS mode.
+       ``ADD_FRAG_SIZE``, and no preemptable class is in CBS mode. No class is in gated with CBS
+       mode. ``+no_crossing`` leaves out forward steps across the swap start or the change time.
      - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
        ``MEASURED gate_random_steps`` with the count of each kind of step.
      - Time of day, List change, Yield

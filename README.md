@@ -229,6 +229,20 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   right again once entry 23 is in force. The fix is to also replace a close that reaches the
   nominal end of a cycle that the change extends. The gate engine unit testbench's model takes the close
   the same way, so `make unit UNIT=gate_engine` does not catch it.
+- `gate_random` (Verilator, seed 14): the credit monitor reports class 7, in gated with CBS mode
+  at 10 Gb/s, at 6,178.8 bits against hiCredit 5,773.8 at cycle 540209. Its 1,082-byte head waits
+  about 1,700 cycles under the 1,024-entry list, whose windows of 32 to 100 ns are all shorter than
+  the frame. The credit rises in every one of them, as the credit rules say, but the specification
+  derives hiCredit for this mode with only one frame of the class's own waiting for a fit. The
+  bound or the rule has to change, and the design is not at fault as the specification stands.
+- `gate_random_steps` (Verilator, seed 11): in phase 2 a forward step of 16,544 ns is taken
+  12,735 ns before the change time, after the swap has begun, and lands 3,815 ns past the change
+  time. The assertion TimeLeftSteady on the gate executor's outputs fails 113 cycles later, so a
+  time left already reported is broken. Forward steps from before the swap to within 16,800 ns of
+  the change time do the same, and a step from before the swap to past the change time leaves
+  `CONFIG_PENDING` set and stops on the executor's own `change_missed` assertion. The change
+  should take effect at the first sample instant at or after its change time whatever the steps
+  (test plan, Readings of the specification).
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
   entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
@@ -236,6 +250,18 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   failing change time lies half a clock period off the grid of the others, so the design's swap
   cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
   engine unit testbench places no change time off the clock grid.
+
+We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, with the gate
+model as it was before the fix named in the table.
+
+| seeds | outcome |
+| --- | --- |
+| 1 to 3, 5, 6, 8, 10, 13, 15, 18 to 22, 28 to 30, 33, 34, 36, 40 | pass |
+| 7, 11, 38 | port idle with an eligible head before the nominal end of a cycle that the change extends, the known time-left fault (11 and 38 traced, 7 as above) |
+| 12, 16, 24, 32 | port idle with an eligible head, not traced |
+| 11, 12, 14, 25, 26, 35 | credit above hiCredit, as for seed 14 above (11 and 14 traced, both in the 1,024-entry list) |
+| 4 | a fragment in the extension of a cycle, judged before the change time was read back (a gate model fault, now fixed) |
+| 9, 11, 16, 17, 23, 27, 31, 32, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed |
 
 Found by reasoning, with no test yet:
 
@@ -270,8 +296,13 @@ Targets and checks not met or not run:
 - `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
   that mode when the base time lies in the past, because the credit monitor does not model the
   closure of up to 1.5 us after a step and sees a new list only from the change time read back.
-  Steps with preemption active, steps while a change is pending and backward steps to before the
-  change time of the running list are not generated either.
+  `gate_random_steps` steps in every phase and therefore has no class in that mode. It keeps
+  preemptable classes out of CBS mode, because the credit monitor counts the interference behind
+  hiCredit by class number, while an express class of any number goes ahead of a preemptable one.
+- `gate_random_steps` stops at its first pending step across the swap start, the fault above, so
+  at its regression seed it does not reach the backward steps to before the change time of the
+  running list or the steps with preemption active. `+no_crossing` leaves those forward steps out
+  to probe beyond the fault. It is not in the regression.
 
 Deviations and weaknesses:
 
@@ -320,8 +351,9 @@ Deviations and weaknesses:
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
   `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the admin
-  entry writes around the release cycle, without the register writes), `gate_random` (two phases
-  with cycles of at most 20 us and no 1,024-entry list, against twelve) and the gate engine unit
+  entry writes around the release cycle, without the register writes), `gate_random` and
+  `gate_random_steps` (two phases with cycles of at most 20 us and no 1,024-entry list, against
+  twelve) and the gate engine unit
   testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only.
 - The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
   class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and the two
