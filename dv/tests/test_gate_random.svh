@@ -190,7 +190,7 @@ endtask
 
 // TIME STEPS
 // A backward step stays after the change time of the running list, because the list before it is
-// gone from the block.
+// gone from the block. Only gate_random_steps also lands before that change time.
 task automatic random_step(input longint list_start_ns);
   longint delta_ns;
   longint room_ns;
