@@ -238,11 +238,13 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 - `gate_random_steps` (Verilator, seed 11): in phase 2 a forward step of 16,544 ns is taken
   12,735 ns before the change time, after the swap has begun, and lands 3,815 ns past the change
   time. The assertion TimeLeftSteady on the gate executor's outputs fails 113 cycles later, so a
-  time left already reported is broken. Forward steps from before the swap to within 16,800 ns of
-  the change time do the same, and a step from before the swap to past the change time leaves
-  `CONFIG_PENDING` set and stops on the executor's own `change_missed` assertion. The change
-  should take effect at the first sample instant at or after its change time whatever the steps
-  (test plan, Readings of the specification).
+  time left already reported is broken. The same happens at other seeds for a forward step taken
+  after the swap has begun that lands before the change time (5,915 ns, taken 7,073 ns before
+  it), and for one from before the swap into it (12,271 ns, landing 8,386 ns before the change
+  time). A step from before the swap to past the change time (62,135 ns) leaves `CONFIG_PENDING`
+  set in four STATUS reads and then stops on the executor's own `change_missed` assertion. The
+  change should take effect at the first sample instant at or after its change time whatever the
+  steps (test plan, Readings of the specification). Backward steps in the swap passed.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
   entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
@@ -301,8 +303,9 @@ Targets and checks not met or not run:
   hiCredit by class number, while an express class of any number goes ahead of a preemptable one.
 - `gate_random_steps` stops at its first pending step across the swap start, the fault above, so
   at its regression seed it does not reach the backward steps to before the change time of the
-  running list or the steps with preemption active. `+no_crossing` leaves those forward steps out
-  to probe beyond the fault. It is not in the regression.
+  running list or the steps with preemption active. `+no_crossing` leaves out forward steps that
+  land in the swap or are taken after it has begun, to probe beyond the fault. It is not in the
+  regression.
 
 Deviations and weaknesses:
 
