@@ -244,7 +244,8 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   time). A step from before the swap to past the change time (62,135 ns) leaves `CONFIG_PENDING`
   set in four STATUS reads and then stops on the executor's own `change_missed` assertion. The
   change should take effect at the first sample instant at or after its change time whatever the
-  steps (test plan, Readings of the specification). Backward steps in the swap passed.
+  steps (test plan, Readings of the specification). A backward step of 10,092 ns taken after the
+  swap had begun was followed by no error.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
   entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
@@ -301,6 +302,17 @@ Targets and checks not met or not run:
   `gate_random_steps` steps in every phase and therefore has no class in that mode. It keeps
   preemptable classes out of CBS mode, because the credit monitor counts the interference behind
   hiCredit by class number, while an express class of any number goes ahead of a preemptable one.
+- `gate_random_steps` with `+no_crossing`, at seed 4 on the build of this test before that option
+  also left out forward steps after the swap had begun, found a hang. In phase 7 (1 Gb/s, a list of
+  23 entries with a 50,085 ns cycle, class 5 gated and the only preemptable class, preemption
+  active) a backward step of 26,717 ns lands 5,360 ns before the change time of the running list.
+  Class 5 is open and released for 5,820 ns in every cycle (entries 10 to 12), but its 319-byte
+  and 141-byte frames never leave, and the drain stops after 400,000 cycles. This holds under any
+  reading of the list in force, since the time reaches the change time again 5,360 ns later.
+- At seed 1 with `+no_crossing`, on the same build, the preemption monitor reports twice at
+  2.5 Gb/s that an express frame after the cut of a resumed fragment starts one cycle after the
+  wire is free (cycles 172914 and 179607). No step lies near either. We have not found whether the
+  block or the monitor's wire time is off by the cycle.
 - `gate_random_steps` stops at its first pending step across the swap start, the fault above, so
   at its regression seed it does not reach the backward steps to before the change time of the
   running list or the steps with preemption active. `+no_crossing` leaves out forward steps that
