@@ -149,6 +149,7 @@ endfunction
 `include "test_gate_random.svh"
 `include "test_gate_random_steps.svh"
 `include "test_gate_step_range.svh"
+`include "test_gate_lock_edge_write.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -216,6 +217,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_copyback)
 `TUL_TEST_PROCESS(gate_copyback_short_early)
 `TUL_TEST_PROCESS(gate_copyback_short_late)
+`TUL_TEST_PROCESS(gate_copyback_short_alone)
 `TUL_TEST_PROCESS(gate_last_entry_cut)
 `TUL_TEST_PROCESS(gate_reset_mid)
 `TUL_TEST_PROCESS(gate_cancel_boundary)
@@ -225,6 +227,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_random)
 `TUL_TEST_PROCESS(gate_random_steps)
 `TUL_TEST_PROCESS(gate_step_range)
+`TUL_TEST_PROCESS(gate_lock_edge_write)
 
 task automatic run_test(input string name);
   -> test_start;

@@ -95,7 +95,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95 | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
-| list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
+| list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, and for the admin entry writes in R - 1 and R of four-entry changes on and off the time grid | `make unit UNIT=gate_engine`, `make test TEST=gate_copyback_short_alone` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
@@ -246,13 +246,12 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   change should take effect at the first sample instant at or after its change time whatever the
   steps (test plan, Readings of the specification). A backward step of 10,092 ns taken after the
   swap had begun was followed by no error.
-- `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
-  changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
-  entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
-  does count the new list's length, and the copy-back ends 15 cycles after the swap. Only the
-  failing change time lies half a clock period off the grid of the others, so the design's swap
-  cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
-  engine unit testbench places no change time off the clock grid.
+- `gate_lock_edge_write`: writes of 0x0044 to 0x005C, each with the value it holds, and of
+  `CONFIG_CHANGE` are placed on every cycle from W - 8 to W + 4, W being the first cycle whose
+  sample instant lies 16,800 ns or less before the change time, in which the swap begins. A write
+  in W - 3 is accepted, yet the pending change is neither cancelled nor replaced, and the new list
+  takes over at its change time. Writes in W - 2 and W - 1 are refused, where the specification
+  accepts them and cancels or replaces the change. Icarus shows the same.
 
 We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, with the gate
 model as it was before the fix named in the table.
@@ -265,12 +264,6 @@ model as it was before the fix named in the table.
 | 11, 12, 14, 25, 26, 35 | credit above hiCredit, as for seed 14 above (11 and 14 traced, both in the 1,024-entry list) |
 | 4 | a fragment in the extension of a cycle, judged before the change time was read back (a gate model fault, now fixed) |
 | 9, 11, 16, 17, 23, 27, 31, 32, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed |
-
-Found by reasoning, with no test yet:
-
-- A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
-  before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
-  later, after the swap has begun. The pending change is then neither cancelled nor replaced.
 
 Targets and checks not met or not run:
 
@@ -369,7 +362,10 @@ Deviations and weaknesses:
   entry writes around the release cycle, without the register writes), `gate_random` and
   `gate_random_steps` (two phases with cycles of at most 20 us and no 1,024-entry list, against
   twelve) and the gate engine unit
-  testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only.
+  testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only,
+  because the 1,024-entry changes before them take over 20 minutes on Icarus, and
+  `gate_copyback_short_alone` runs the four-entry changes on both. `gate_lock_edge_write` places
+  the writes in W - 4 to W + 1 on Icarus, against W - 8 to W + 4.
 - The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
   class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and the two
   buffer proofs share one bench. `duplicates` still pairs short stretches of the two unit
