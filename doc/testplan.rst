@@ -620,8 +620,8 @@ set back to strict before the final drain.
        up to two cycles (40 us at most) before the change time of the running list. Half the
        phases run with preemption active, random preemptable classes and a random
        ``ADD_FRAG_SIZE``, and no preemptable class is in CBS mode. No class is in gated with CBS
-       mode. ``+no_crossing`` leaves out forward steps that land in the swap or are taken after it
-       has begun.
+       mode. With ``+no_crossing`` every step while a change is pending lands before its swap
+       begins.
      - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
        ``MEASURED gate_random_steps`` with the count of each kind of step.
      - Time of day, List change, Yield

@@ -48,7 +48,7 @@ int unsigned random_modes [5];
 // WIDER STEPS, GATE_RANDOM_STEPS ONLY
 bit          random_wide;
 bit          random_preempt;
-bit          random_no_crossing;  // no forward step into or inside the swap
+bit          random_no_crossing;  // every pending step lands before the swap begins
 int unsigned random_pending_early;
 int unsigned random_pending_locked;
 int unsigned random_over_change;
@@ -244,7 +244,10 @@ task automatic random_pending_step(input longint change_ns);
 
   now_ns = gate_now_ns();
   pick = $urandom_range(3);
-  if (pick == 0 || (random_no_crossing && locked)) begin
+  if (random_no_crossing && locked) begin
+    delta_ns = -(now_ns - swap_ns + 100 + $urandom_range(20000));
+    random_backward++;
+  end else if (pick == 0) begin
     delta_ns = -(9 + $urandom_range(29991));
     random_backward++;
   end else if (pick == 1 && change_ns - now_ns > 200 && !random_no_crossing) begin
