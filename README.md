@@ -238,14 +238,15 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 - `gate_random_steps` (Verilator, seed 11): in phase 2 a forward step of 16,544 ns is taken
   12,735 ns before the change time, after the swap has begun, and lands 3,815 ns past the change
   time. The assertion TimeLeftSteady on the gate executor's outputs fails 113 cycles later, so a
-  time left already reported is broken. The same happens at other seeds for a forward step taken
-  after the swap has begun that lands before the change time (5,915 ns, taken 7,073 ns before
-  it), and for one from before the swap into it (12,271 ns, landing 8,386 ns before the change
-  time). A step from before the swap to past the change time (62,135 ns) leaves `CONFIG_PENDING`
-  set in four STATUS reads and then stops on the executor's own `change_missed` assertion. The
-  change should take effect at the first sample instant at or after its change time whatever the
-  steps (test plan, Readings of the specification). A backward step of 10,092 ns taken after the
-  swap had begun was followed by no error.
+  time left already reported is broken. The same happens at other seeds for every step we saw
+  land less than 16,800 ns before the change time of a pending change: forward or backward after
+  the swap has begun (+5,915 ns and -5,625 ns, both taken 7,073 ns before the change time), and
+  forward from before the swap (12,271 ns, landing 8,386 ns before the change time). A step from
+  before the swap to past the change time (62,135 ns) leaves `CONFIG_PENDING` set in four STATUS
+  reads and then stops on the executor's own `change_missed` assertion. The change should take
+  effect at the first sample instant at or after its change time whatever the steps (test plan,
+  Readings of the specification). A backward step of 10,092 ns taken after the swap had begun,
+  which lands before the swap would begin, was followed by no error.
 - `gate_lock_edge_write`: writes of 0x0044 to 0x005C, each with the value it holds, and of
   `CONFIG_CHANGE` are placed on every cycle from W - 8 to W + 4, W being the first cycle whose
   sample instant lies 16,800 ns or less before the change time, in which the swap begins. A write
@@ -295,22 +296,22 @@ Targets and checks not met or not run:
   `gate_random_steps` steps in every phase and therefore has no class in that mode. It keeps
   preemptable classes out of CBS mode, because the credit monitor counts the interference behind
   hiCredit by class number, while an express class of any number goes ahead of a preemptable one.
-- `gate_random_steps` with `+no_crossing`, at seed 4 on the build of this test before that option
-  also left out forward steps after the swap had begun, found a hang. In phase 7 (1 Gb/s, a list of
+- `gate_random_steps` at seed 4 with an earlier `+no_crossing`, which only left out forward steps
+  across the swap start or the change time, found a hang. In phase 7 (1 Gb/s, a list of
   23 entries with a 50,085 ns cycle, class 5 gated and the only preemptable class, preemption
   active) a backward step of 26,717 ns lands 5,360 ns before the change time of the running list.
   Class 5 is open and released for 5,820 ns in every cycle (entries 10 to 12), but its 319-byte
   and 141-byte frames never leave, and the drain stops after 400,000 cycles. This holds under any
   reading of the list in force, since the time reaches the change time again 5,360 ns later.
-- At seed 1 with `+no_crossing`, on the same build, the preemption monitor reports twice at
+- At seed 1 with that option the preemption monitor reports twice at
   2.5 Gb/s that an express frame after the cut of a resumed fragment starts one cycle after the
   wire is free (cycles 172914 and 179607). No step lies near either. We have not found whether the
   block or the monitor's wire time is off by the cycle.
-- `gate_random_steps` stops at its first pending step across the swap start, the fault above, so
-  at its regression seed it does not reach the backward steps to before the change time of the
-  running list or the steps with preemption active. `+no_crossing` leaves out forward steps that
-  land in the swap or are taken after it has begun, to probe beyond the fault. It is not in the
-  regression.
+- `gate_random_steps` stops at its first pending step that lands in the swap or past it, the
+  fault above, so at its regression seed it does not reach the backward steps to before the
+  change time of the running list or the steps with preemption active. With `+no_crossing` every
+  step while a change is pending lands before its swap begins, to probe beyond the fault. It is
+  not in the regression.
 
 Deviations and weaknesses:
 
