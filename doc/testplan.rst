@@ -895,6 +895,9 @@ Where the specification leaves a detail open, the monitors and tests take this r
   accepts a fragment that keeps its gate under either reading: the cycle extended to the change
   time, or the cycle ending at its nominal end and the next one cut at the change time. Fragments
   from ``OPER_CYCLE_EXT`` before the earliest change time on wait for CHANGE_TIME to be read back.
+- A step that arrives in cycle s is seen for the yield in cycle s + 1, when it has been
+  registered, so a preemptable fragment on the wire must end at the first legal word presented in
+  cycle s + 3 or later.
 - A fragment that starts in the cycle a step arrives in, or which is on the wire at a step, is not
   judged by the gate checks, because the specification lets such a frame start or finish under a
   closed gate.

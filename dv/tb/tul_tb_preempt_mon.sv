@@ -289,7 +289,8 @@ module tul_tb_preempt_mon
   function automatic string yield_reason(input longint at);
     int cls;
     if (hold_at(instant_ps(at - YieldCycles) + TxLeadCycles * ClockPs) == 1) return "a hold";
-    if (last_step >= fragment_start && last_step <= at - YieldCycles)
+    // a step is registered at the end of the cycle it arrives in, so it is seen one cycle later
+    if (last_step >= fragment_start && last_step + 1 <= at - YieldCycles)
       return $sformatf("a time step at %0d", last_step);
     cls = express_waiting_class(at - 2 * YieldCycles);
     if (cls >= 0) return $sformatf("class %0d express frame 0x%08h", cls,
