@@ -303,6 +303,13 @@ Targets and checks not met or not run:
   Class 5 is open and released for 5,820 ns in every cycle (entries 10 to 12), but its 319-byte
   and 141-byte frames never leave, and the drain stops after 400,000 cycles. This holds under any
   reading of the list in force, since the time reaches the change time again 5,360 ns later.
+- With `+no_crossing` while it still allowed backward steps into the swap, the drain also timed
+  out at seeds 3 and 11, with frames of class 2 and class 5 left for 400,000 cycles while
+  preemption was active. At seed 11 the 1,437-byte class 5 frame, preemptable and gated, left as
+  soon as preemption was switched off. We have not checked whether its list had a released window
+  long enough for it. A preemptable frame that only fits windows under a hold is never sent while
+  preemption is active, and no drop rule of the specification covers it, so the generator can
+  make such a case, and these two runs are not classified.
 - At seed 1 with that option the preemption monitor reports twice at
   2.5 Gb/s that an express frame after the cut of a resumed fragment starts one cycle after the
   wire is free (cycles 172914 and 179607). No step lies near either. We have not found whether the
