@@ -314,6 +314,16 @@ Targets and checks not met or not run:
   2.5 Gb/s that an express frame after the cut of a resumed fragment starts one cycle after the
   wire is free (cycles 172914 and 179607). No step lies near either. We have not found whether the
   block or the monitor's wire time is off by the cycle.
+- With `+no_crossing` as it now stands, seeds 1, 2, 4 and 11 of `gate_random_steps` ran to the end
+  on Verilator (50 to 102 s each). They made 17 backward steps to before the change time of the
+  running list, 40 steps while a change was pending and 64 steps with preemption active, and the
+  gate checks found nothing in 2,042 fragments, so the block keeps the running list after such a
+  backward step as we read the specification. Every seed still fails: the drain times out one to
+  three times per run with preemption active, and the frames left (of class 0, 3 or 5) leave once
+  preemption is switched off; the preemption monitor reports a preemptable start under a hold at
+  seeds 4 and 11 and the late express start above at seed 1. None of these is classified. The
+  yield reports two cycles after a step in these runs came from the monitor, which now takes a
+  step as seen one cycle after it arrives.
 - `gate_random_steps` stops at its first pending step that lands in the swap or past it, the
   fault above, so at its regression seed it does not reach the backward steps to before the
   change time of the running list or the steps with preemption active. With `+no_crossing` every
