@@ -320,7 +320,7 @@ Targets and checks not met or not run:
   gate checks found nothing in 2,042 fragments, so the block keeps the running list after such a
   backward step as we read the specification. Every seed still fails: the drain times out one to
   three times per run with preemption active, and the frames left (of class 0, 3 or 5) leave once
-  preemption is switched off; the preemption monitor reports a preemptable start under a hold at
+  preemption is switched off. The preemption monitor reports a preemptable start under a hold at
   seeds 4 and 11 and the late express start above at seed 1. None of these is classified. The
   yield reports two cycles after a step in these runs came from the monitor, which now takes a
   step as seen one cycle after it arrives.
