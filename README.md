@@ -270,6 +270,35 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
 
+- `gate_random` (Verilator, seed 7): the work-conservation monitor reports the port idle at cycle
+  250930 with the 841-byte head of class 0 eligible at 10 Gb/s, and the frame leaves at cycle 250970.
+  The change to phase 4 falls 3,295 ns after the end of a phase 3 cycle (extension 16,174 ns), so
+  that cycle is extended to the change time and its last entry (23) runs until then. Class 0 is
+  open in entries 21 to 23, but in entries 21 and 22 the gate engine reports the time left to the
+  nominal cycle end (155 ns at the sample of cycle 250918) instead of to the change time (about
+  3,452 ns). The replacement in `tul_gate_timeleft` only takes a close at or after the change time,
+  and the stored close of these entries counts entry 23 at its nominal length. The time left is
+  right again once entry 23 is in force. The fix is to also replace a close that reaches the
+  nominal end of a cycle that the change extends. The gate engine unit testbench's model takes the close
+  the same way, so `make unit UNIT=gate_engine` does not catch it.
+- `gate_random` (Verilator, seed 14): the credit monitor reports class 7, in gated with CBS mode
+  at 10 Gb/s, at 6,178.8 bits against hiCredit 5,773.8 at cycle 540209. Its 1,082-byte head waits
+  about 1,700 cycles under the 1,024-entry list, whose windows of 32 to 100 ns are all shorter than
+  the frame. The credit rises in every one of them, as the credit rules say, but the specification
+  derives hiCredit for this mode with only one frame of the class's own waiting for a fit. The
+  bound or the rule has to change, and the design is not at fault as the specification stands.
+- `gate_random_steps` (Verilator, seed 11): in phase 2 a forward step of 16,544 ns is taken
+  12,735 ns before the change time, after the swap has begun, and lands 3,815 ns past the change
+  time. The assertion TimeLeftSteady on the gate executor's outputs fails 113 cycles later, so a
+  time left already reported is broken. The same happens at other seeds for every step we saw
+  land less than 16,800 ns before the change time of a pending change: forward or backward after
+  the swap has begun (+5,915 ns and -5,625 ns, both taken 7,073 ns before the change time), and
+  forward from before the swap (12,271 ns, landing 8,386 ns before the change time). A step from
+  before the swap to past the change time (62,135 ns) leaves `CONFIG_PENDING` set in four STATUS
+  reads and then stops on the executor's own `change_missed` assertion. The change should take
+  effect at the first sample instant at or after its change time whatever the steps (test plan,
+  Readings of the specification). A backward step of 10,092 ns taken after the swap had begun,
+  which lands before the swap would begin, was followed by no error.
 - `gate_lock_edge_write`: writes of 0x0044 to 0x005C, each with the value it holds, and of
   `CONFIG_CHANGE` are placed on every cycle from W - 8 to W + 4, W being the first cycle whose
   sample instant lies 16,800 ns or less before the change time, in which the swap begins. A write
@@ -286,6 +315,17 @@ Found by reasoning, with no test yet:
   that the old list closes there. The lock that starts at an earlier entry with a gate open to the
   nominal end has no such window, because that gate counts on the extension only from the third
   cycle after `LIST_LOCKED` is set.
+We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, with the gate
+model as it was before the fix named in the table.
+
+| seeds | outcome |
+| --- | --- |
+| 1 to 3, 5, 6, 8, 10, 13, 15, 18 to 22, 28 to 30, 33, 34, 36, 40 | pass |
+| 7, 11, 38 | port idle with an eligible head before the nominal end of a cycle that the change extends, the known time-left fault (11 and 38 traced, 7 as above) |
+| 12, 16, 24, 32 | port idle with an eligible head, not traced |
+| 11, 12, 14, 25, 26, 35 | credit above hiCredit, as for seed 14 above (11 and 14 traced, both in the 1,024-entry list) |
+| 4 | a fragment in the extension of a cycle, judged before the change time was read back (a gate model fault, now fixed) |
+| 9, 11, 16, 17, 23, 27, 31, 32, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed |
 
 Targets and checks not met or not run:
 
@@ -328,8 +368,42 @@ Targets and checks not met or not run:
 - `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
   that mode when the base time lies in the past, because the credit monitor does not model the
   closure of up to 1.5 us after a step and sees a new list only from the change time read back.
-  Steps with preemption active, steps while a change is pending and backward steps to before the
-  change time of the running list are not generated either.
+  `gate_random_steps` steps in every phase and therefore has no class in that mode. It keeps
+  preemptable classes out of CBS mode, because the credit monitor counts the interference behind
+  hiCredit by class number, while an express class of any number goes ahead of a preemptable one.
+- `gate_random_steps` at seed 4 with an earlier `+no_crossing`, which only left out forward steps
+  across the swap start or the change time, found a hang. In phase 7 (1 Gb/s, a list of
+  23 entries with a 50,085 ns cycle, class 5 gated and the only preemptable class, preemption
+  active) a backward step of 26,717 ns lands 5,360 ns before the change time of the running list.
+  Class 5 is open and released for 5,820 ns in every cycle (entries 10 to 12), but its 319-byte
+  and 141-byte frames never leave, and the drain stops after 400,000 cycles. This holds under any
+  reading of the list in force, since the time reaches the change time again 5,360 ns later.
+- With `+no_crossing` while it still allowed backward steps into the swap, the drain also timed
+  out at seeds 3 and 11, with frames of class 2 and class 5 left for 400,000 cycles while
+  preemption was active. At seed 11 the 1,437-byte class 5 frame, preemptable and gated, left as
+  soon as preemption was switched off. We have not checked whether its list had a released window
+  long enough for it. A preemptable frame that only fits windows under a hold is never sent while
+  preemption is active, and no drop rule of the specification covers it, so the generator can
+  make such a case, and these two runs are not classified.
+- At seed 1 with that option the preemption monitor reports twice at
+  2.5 Gb/s that an express frame after the cut of a resumed fragment starts one cycle after the
+  wire is free (cycles 172914 and 179607). No step lies near either. We have not found whether the
+  block or the monitor's wire time is off by the cycle.
+- With `+no_crossing` as it now stands, seeds 1, 2, 4 and 11 of `gate_random_steps` ran to the end
+  on Verilator (50 to 102 s each). They made 17 backward steps to before the change time of the
+  running list, 40 steps while a change was pending and 64 steps with preemption active, and the
+  gate checks found nothing in 2,042 fragments, so the block keeps the running list after such a
+  backward step as we read the specification. Every seed still fails: the drain times out one to
+  three times per run with preemption active, and the frames left (of class 0, 3 or 5) leave once
+  preemption is switched off. The preemption monitor reports a preemptable start under a hold at
+  seeds 4 and 11 and the late express start above at seed 1. None of these is classified. The
+  yield reports two cycles after a step in these runs came from the monitor, which now takes a
+  step as seen one cycle after it arrives.
+- `gate_random_steps` stops at its first pending step that lands in the swap or past it, the
+  fault above, so at its regression seed it does not reach the backward steps to before the
+  change time of the running list or the steps with preemption active. With `+no_crossing` every
+  step while a change is pending lands before its swap begins, to probe beyond the fault. It is
+  not in the regression.
 
 Deviations and weaknesses:
 
@@ -393,8 +467,9 @@ Deviations and weaknesses:
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
   `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the admin
-  entry writes around the release cycle, without the register writes), `gate_random` (two phases
-  with cycles of at most 20 us and no 1,024-entry list, against twelve) and the gate engine unit
+  entry writes around the release cycle, without the register writes), `gate_random` and
+  `gate_random_steps` (two phases with cycles of at most 20 us and no 1,024-entry list, against
+  twelve) and the gate engine unit
   testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only,
   because the 1,024-entry changes before them take over 20 minutes on Icarus, and
   `gate_copyback_short_alone` runs the four-entry changes on both. `gate_lock_edge_write` places
