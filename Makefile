@@ -40,7 +40,7 @@ help:
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
 	@echo "           FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) (a proof past it fails)"
 	@echo "dv/tests/regress.list        NAME SEED [verilator] [icarus], or unit:NAME SEED ..."
-	@echo "dv/tests/known_failing.list  NAME reason"
+	@echo "dv/tests/known_failing.list  NAME or NAME@SEED, then the reason"
 	@echo "mutants/table.tsv            drawn by scripts/mutant_draw.py UNIT; test is NAME [SEED],"
 	@echo "                             status is active, dropped-build or dropped-line-gone"
 	@echo "mutants/waivers.tsv          ID<tab>reason, at most two"

@@ -429,12 +429,14 @@ def main():
     for test, (status, detail) in zip(tests, results):
         label = f"{test.name} seed {test.seed}"
         print(f"{status:<11} {test.sim:<9} {label:<40} {detail}")
+        # A known-failing entry names a test, or one seed of it as name@seed.
+        key = next((k for k in (f"{test.name}@{test.seed}", test.name) if k in known), None)
         if status == "PASS":
             passed += 1
-            if test.name in known:
+            if key:
                 known_passed.append(f"{test.sim} {label}")
-        elif test.name in known:
-            known_failed.append(f"{test.sim} {label} ({known[test.name]})")
+        elif key:
+            known_failed.append(f"{test.sim} {label} ({known[key]})")
         else:
             failed += 1
     if known_failed:

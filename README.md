@@ -268,19 +268,9 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 
 ## Known issues
 
-Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
+Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
+or one seed of it as `name@seed`):
 
-- `gate_random` (Verilator, seed 7): the work-conservation monitor reports the port idle at cycle
-  250930 with the 841-byte head of class 0 eligible at 10 Gb/s, and the frame leaves at cycle 250970.
-  The change to phase 4 falls 3,295 ns after the end of a phase 3 cycle (extension 16,174 ns), so
-  that cycle is extended to the change time and its last entry (23) runs until then. Class 0 is
-  open in entries 21 to 23, but in entries 21 and 22 the gate engine reports the time left to the
-  nominal cycle end (155 ns at the sample of cycle 250918) instead of to the change time (about
-  3,452 ns). The replacement in `tul_gate_timeleft` only takes a close at or after the change time,
-  and the stored close of these entries counts entry 23 at its nominal length. The time left is
-  right again once entry 23 is in force. The fix is to also replace a close that reaches the
-  nominal end of a cycle that the change extends. The gate engine unit testbench's model takes the close
-  the same way, so `make unit UNIT=gate_engine` does not catch it.
 - `gate_random` (Verilator, seed 14): the credit monitor reports class 7, in gated with CBS mode
   at 10 Gb/s, at 6,178.8 bits against hiCredit 5,773.8 at cycle 540209. Its 1,082-byte head waits
   about 1,700 cycles under the 1,024-entry list, whose windows of 32 to 100 ns are all shorter than
