@@ -515,7 +515,9 @@ The swap begins, and ``LIST_LOCKED`` is set, at the first sample instant that li
 less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus 256 ns). It begins
 earlier, at the start of the last entry, in a cycle that the change extends. From then on the
 change can no longer be cancelled, because a frame that was found to fit on the strength of the
-change could still be on the wire. ``LIST_LOCKED`` stays set until the release cycle, and in that
+change could still be on the wire. The engine evaluates an instant ahead of its sample, so
+``LIST_LOCKED`` reads 1 from two cycles before the first cycle whose sample instant lies at or past
+that point. ``LIST_LOCKED`` stays set until the release cycle, and in that
 time the new operational list is copied back into the admin bank, so that the admin list reads back
 what software wrote. Let S be the first cycle whose sample instant is at or after the change time,
 and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is exactly R = S + 4 x L + 64:
@@ -532,7 +534,10 @@ While a change is pending and its swap has not begun, every accepted write to 0x
 to the admin list window cancels the change (``CONFIG_PENDING`` clears), also when it writes the
 value the register already holds. A new ``CONFIG_CHANGE`` in that time replaces the pending change
 with the admin values then in force. A cancel restores the old list's own cycle boundaries at once.
-A write in the cycle the swap begins is refused.
+The lock is checked, and the cancel or replacement is taken, in the access phase of the write (for
+the admin list window, in its first access cycle). A write in the last cycle in which
+``LIST_LOCKED`` reads 0 therefore cancels or replaces the change, and a write in the first cycle in
+which it reads 1, where the swap begins, is refused.
 
 The gate list engine is described with its own tests in the design notes, and the known-issues
 list in the README says which of its features are built.

@@ -140,14 +140,12 @@ module tul_regfile
   class_t cqf_odd_q;
   class_t cqf_even_q;
   logic gate_enabled_q;
-  logic admin_write_q;
   logic [NumClasses-1:0] admin_gate_states_q;
   logic [ListLenWidth-1:0] admin_list_len_q;
   logic [IntervalWidth-1:0] admin_cycle_time_q;
   logic [IntervalWidth-1:0] admin_cycle_ext_q;
   logic [PtpNsecWidth-1:0] admin_base_nsec_q;
   logic [PtpSecWidth-1:0] admin_base_sec_q;
-  logic config_change_q;
   logic irq_q;
 
   class_mode_e mode_q[Classes];
@@ -377,6 +375,21 @@ module tul_regfile
   assign commit_global = commit && access_global_q;
   assign commit_class = commit && access_class_q;
 
+  // LIST CHANGE STROBES
+  // The change flow takes a lockable write in its access cycle, because the swap can begin in the
+  // next cycle and would then drop it. The strobes come from the registered access state, which
+  // marks the access cycle under the APB protocol, to keep the APB inputs off this path.
+  logic access_final;
+  logic change_write;
+  logic admin_write;
+  logic config_change;
+
+  assign access_final = access_decoded_q && pready_q;
+  assign change_write = access_final && access_write_q && access_lockable_q && !access_error_q
+                     && !gate_status_i.list_locked;
+  assign admin_write = change_write && access_word_q != WordGateCtrl;
+  assign config_change = change_write && access_word_q == WordGateCtrl;
+
   // GLOBAL REGISTERS
   logic [1:0] irq_clear;
   logic       irq_write;
@@ -402,16 +415,11 @@ module tul_regfile
       admin_cycle_ext_q <= '0;
       admin_base_nsec_q <= '0;
       admin_base_sec_q <= '0;
-      config_change_q <= 1'b0;
-      admin_write_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       // Set events win over a clear in the same cycle
       irq_status_q <= (irq_status_q & ~irq_clear) | {refused, list_change_done_i};
       irq_q <= |(irq_status_q & irq_enable_q);
-      config_change_q <= commit_global && access_word_q == WordGateCtrl && access_wdata_q[1];
-      admin_write_q <= commit_global && access_word_q >= WordAdminGateStates
-          && access_word_q <= WordAdminBaseSecHi;
 
       if (refused) begin
         error_addr_q <= access_addr_q;
@@ -644,7 +652,7 @@ module tul_regfile
   // OUTPUTS
   assign pready_o = pready_q;
   assign pslverr_o = refused;
-  assign config_change_o = config_change_q;
+  assign config_change_o = config_change;
   assign list_req_o = list_req_q;
   assign irq_o = irq_q;
 
@@ -659,7 +667,7 @@ module tul_regfile
 
   always_comb begin
     gate_cfg_o.gate_enabled = gate_enabled_q;
-    gate_cfg_o.admin_write = admin_write_q;
+    gate_cfg_o.admin_write = admin_write;
     gate_cfg_o.admin_gate_states = admin_gate_states_q;
     gate_cfg_o.admin_list_len = admin_list_len_q;
     gate_cfg_o.admin_cycle_time = admin_cycle_time_q;
@@ -688,6 +696,9 @@ module tul_regfile
               rst_ni)
   `TUL_ASSERT(LateDecodeWaits, late_decode |-> !pready_o, clk_i, rst_ni)
   `TUL_ASSERT(ReservedWithinBuffer, 32'(reserved_total_q) <= NumCells, clk_i, rst_ni)
+  `TUL_ASSERT(AccessFinalIsAccess, access_final |-> access_done, clk_i, rst_ni)
+  `TUL_ASSERT(AccessDoneIsFinal, access_done |-> access_final, clk_i, rst_ni)
+  `TUL_ASSERT(ChangeWriteCommits, change_write |-> commit_global, clk_i, rst_ni)
   `TUL_ASSERT(ConfigChangeIsPulse, config_change_o |=> !config_change_o, clk_i, rst_ni)
 
 endmodule
