@@ -392,6 +392,15 @@ The change flow moves to the swap state, which refuses every cancel, once the ex
 change near. That is 16,800 ns ahead of the change, so that no frame admitted on a time left that
 counted on the change can still be on the wire when a cancel takes it back, or from the start of
 the last entry of a cycle that the change extends, whose time left already counts on the extension.
+``LIST_LOCKED`` follows the swap state. The executor works four cycles ahead of the gate outputs, so
+the lock reads 1 two cycles before the first output whose instant lies past the lock point.
+
+The register file raises the cancel and ``CONFIG_CHANGE`` strobes in the access cycle of the write,
+so that the lock check and the cancel fall in the same cycle, as they do in the first access cycle
+of the list window. The strobes are decoded from the registered access state, which under the APB
+protocol marks the access cycle, so no APB input reaches the change flow. A write in the last
+cycle before the lock therefore cancels or replaces the change, and one in the next cycle is
+refused.
 
 Time steps
 ~~~~~~~~~~
@@ -425,8 +434,9 @@ The unit testbench (``make unit UNIT=gate_engine``) compiles every list it write
 and checks the gate state, time left, longest window and hold of every class in every cycle, and the
 delayed gate state one lead later. Icarus runs a shorter sequence (``+short``) that leaves out the
 long entries, the list of 1,024 entries, the compile boundary, two of the three cut entries, the
-cancel and replace sequence, six of the eight cancel distances before a cut cycle and 31 of the 33
-cancels around a short entry 0, because it simulates about 1,500 cycles a second.
+cancel and replace sequence, six of the eight cancel distances before a cut cycle, 31 of the 33
+cancels around a short entry 0, two of the four admin strobes around the lock and the change off
+the clock grid after the list of 1,024, because it simulates about 1,500 cycles a second.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +467,16 @@ cancels around a short entry 0, because it simulates about 1,500 cycles a second
        inside entry 1, after an entry 0 of 62 ns
      - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut
        dropped at once
+   * - register strobes from two cycles before to one cycle after the last unlocked cycle, in a
+       cycle that the change cuts
+     - the lock cycle, cancel and replacement taken in the last unlocked cycle and ignored once
+       locked
+   * - the same strobes before a cycle that the change extends (``+test=lock_edge_extension``,
+       Verilator only)
+     - known failing (README)
+   * - change time 1.6 ns from the sample instants on both sides, on a list of four entries and
+       after two changes of the list of 1,024
+     - the lock release cycle off the clock grid (the second case left out by ``+short``)
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation

@@ -1086,11 +1086,12 @@ module tb;
   endtask
 
   task automatic change_with_release(input int len, input bit write_at_release,
-                                     input longint signed cycle_ns = 1000);
+                                     input longint signed cycle_ns = 1000,
+                                     input longint signed base = 0);
     longint unsigned swap_seen;
     longint unsigned release_at;
     bit error;
-    set_admin(len, cycle_ns, 0, now_instant() + 40_000);
+    set_admin(len, cycle_ns, 0, base != 0 ? base : now_instant() + 40_000);
     request_change(1'b0);
     while (now_instant() < m_change) @(negedge clk);
     swap_seen = cycle;
@@ -1154,6 +1155,51 @@ module tb;
       request_change(1'b0);
       wait_change_done(8);
       change_with_release(4, round == 1, CycleNs);
+    end
+  endtask
+
+  // CHANGE TIME OFF THE CLOCK GRID
+  // Five cycles advance exactly 16 ns, so a change time 2 ns past an instant whose fraction is
+  // 0.4 ns lies 1.6 ns after one sample instant and 1.6 ns before the next, at any multiple of
+  // 16 ns later.
+  function automatic longint signed off_grid_time(input longint signed ahead);
+    return now_instant() + 2 + ahead / 16 * 16;
+  endfunction
+
+  task automatic wait_fraction_tenths(input int unsigned tenths);
+    do @(negedge clk); while (tenths_of(cycle, GateLatency) != tenths);
+  endtask
+
+  task automatic test_release_off_grid();
+    $display("test: lock release after a change time half a clock period off the grid");
+    set_entry(0, 8'h81, 2'd0, MinIntervalNs);
+    set_entry(1, 8'h42, 2'd0, 300);
+    set_entry(2, 8'h24, 2'd1, 300);
+    set_entry(3, 8'h18, 2'd2, 200);
+    write_list(4);
+    for (int round = 0; round < 2; round++) begin
+      wait_fraction_tenths(4);
+      change_with_release(4, round == 1, 1000, off_grid_time(40_000));
+    end
+  endtask
+
+  // The four entries after two changes to the full list, as in test_short_after_full
+  task automatic test_short_after_full_off_grid();
+    localparam longint signed CycleNs = 200_000;
+    $display("test: four entries after a list of 1024, change time off the clock grid");
+    for (int i = 0; i < Entries; i++) begin
+      set_entry(i, (i % 2 == 0) ? 8'hFF : 8'h5A, 2'd0, (i == 0) ? 32 : (i == 3) ? 200 : 150 + i % 5);
+    end
+    write_list(Entries);
+    set_admin(Entries, CycleNs, 0, now_instant() + 300_000);
+    request_change(1'b0);
+    wait_change_done(8);
+    set_admin(Entries, CycleNs, 0, m_change + CycleNs);
+    request_change(1'b0);
+    wait_change_done(8);
+    for (int round = 0; round < 2; round++) begin
+      wait_fraction_tenths(4);
+      change_with_release(4, round == 1, CycleNs, off_grid_time(110_000));
     end
   endtask
 
@@ -1296,6 +1342,98 @@ module tb;
     end
   endtask
 
+  // STROBES AROUND THE START OF THE SWAP
+  // The list locks two cycles after the executor instant first reaches the lock point (16,800 ns
+  // before the change time, or the start of the last entry of a cycle the change extends). A
+  // register strobe in the last unlocked cycle W must cancel or replace the change, and one in W + 1
+  // must leave it alone. The lock point is watched 8 cycles ahead, from inputs already driven.
+  task automatic wait_lock_edge(input longint signed lock_point, output longint unsigned last_unlocked);
+    while (longint'(instant_of(cycle + 8, TimeLatency)) < lock_point) @(negedge clk);
+    last_unlocked = cycle + 9;
+  endtask
+
+  task automatic strobe_at_lock_edge(input bit extension, input bit request, input int offset);
+    longint signed boundary;
+    longint signed target;
+    longint signed lock_point;
+    longint unsigned last_unlocked;
+    longint unsigned strobe_cycle;
+    bit locked;
+    boundary = boundary_after(30_000);
+    target = boundary + (extension ? 18_000 : 17_008);
+    lock_point = extension ? boundary - 3000 : target - 16_800;
+    $display("  %s in cycle W %0d, change %0d ns after the boundary at %0d",
+             request ? "CONFIG_CHANGE" : "admin write", offset, target - boundary, boundary);
+    set_entry(0, 8'h55, 2'd0, 700);
+    set_entry(1, 8'hAA, 2'd0, 900);
+    write_list(2);
+    set_admin(2, 1600, 0, target);
+    request_change(1'b0);
+    if (m_change != target) fail("change time not the base time");
+    wait_lock_edge(lock_point, last_unlocked);
+    strobe_cycle = longint'(last_unlocked) + longint'(offset);
+
+    // A CONFIG_CHANGE that is taken replaces the change with one 8,000 ns later. The model keeps
+    // the old change until the replacement reaches the outputs, like a cancel.
+    if (request && offset <= 0) begin
+      set_admin(2, 1600, 0, target + 8000);
+      while (cycle < strobe_cycle) @(negedge clk);
+      if (gate_status.list_locked) fail($sformatf("LIST_LOCKED 1 in cycle W %0d", offset));
+      config_change = 1'b1;
+      cancel_cycle = cycle;
+      @(negedge clk);
+      config_change = 1'b0;
+      repeat (CancelLatency + 1) @(negedge clk);
+      compile_slot(1, target + 8000, 1600, 0, 2);
+      m_pend = 1;
+      while (longint'(gate_status.config_change_time) == last_change_time
+             || !gate_status.config_pending) begin
+        @(negedge clk);
+        if (gate_status.list_locked) begin
+          fail("CONFIG_CHANGE in the last unlocked cycle did not replace the change");
+          break;
+        end
+      end
+      m_change = longint'(gate_status.config_change_time);
+      m_pend = 3;
+      repeat (30) @(negedge clk);
+      m_pend = 2;
+      last_change_time = m_change;
+      if (m_change != target + 8000) fail("replacement change time not its base time");
+      wait_change_done(2);
+    end else begin
+      while (cycle < strobe_cycle) @(negedge clk);
+      if (gate_status.list_locked !== (offset > 0)) begin
+        fail($sformatf("LIST_LOCKED %0b in cycle W %0d", gate_status.list_locked, offset));
+      end
+      locked = gate_status.list_locked;
+      if (request) config_change = 1'b1;
+      else gate_cfg.admin_write = 1'b1;
+      if (!locked) cancel_cycle = cycle;
+      @(negedge clk);
+      config_change = 1'b0;
+      gate_cfg.admin_write = 1'b0;
+      repeat (20) @(negedge clk);
+      if (!locked && (gate_status.config_pending || gate_status.list_locked)) begin
+        fail("admin write in the last unlocked cycle did not cancel the change");
+      end
+      if (locked) wait_change_done(2);
+    end
+    run_ns(4_000);
+    install_boundary_list(extension);
+  endtask
+
+  task automatic test_lock_edge_strobes(input bit extension);
+    $display("test: register strobes from W - 2 to W + 1 in a cycle the change %s",
+             extension ? "extends" : "cuts");
+    install_boundary_list(extension);
+    for (int offset = -2; offset <= 1; offset++) begin
+      if (!short_run || offset >= 0) strobe_at_lock_edge(extension, 1'b0, offset);
+    end
+    strobe_at_lock_edge(extension, 1'b1, 0);
+    strobe_at_lock_edge(extension, 1'b1, 1);
+  endtask
+
   // SECOND READING CASES
   // A change requested 2 us before a boundary of a 10 us list with a past base time lands on the
   // first boundary that leaves a frame of the largest size room to finish.
@@ -1409,8 +1547,20 @@ module tb;
 
     // Icarus runs about 1,500 cycles a second, so its short run leaves out the long entries, the
     // list of 1,024 entries, the compile boundary, two of the three cut entries, the cancel and
-    // replace sequence, six of the eight cancel distances and 31 of the cancels around entry 0.
+    // replace sequence, six of the eight cancel distances, 31 of the cancels around entry 0, two of
+    // the admin strobes around the lock and the change off the grid after the list of 1,024.
     short_run = $test$plusargs("short");
+
+    // The strobes before an extended cycle run alone, as a known failing case
+    if ($test$plusargs("test=lock_edge_extension")) begin
+      test_reset_state();
+      test_single_entry();
+      test_lock_edge_strobes(1'b1);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("ERROR %0d checks failed", errors);
+      $finish;
+    end
+
     test_reset_state();
     test_steps();
     test_list_window();
@@ -1427,8 +1577,10 @@ module tb;
     if (!short_run) test_cancel_and_replace();
     test_same_value_cancel();
     test_release_cycle();
+    test_release_off_grid();
     test_boundary_changes();
     test_cancel_short_entry();
+    test_lock_edge_strobes(1'b0);
     test_change_after_long_frame();
     test_hold_across_change_and_step();
     test_replace_after_step_back();
@@ -1436,6 +1588,7 @@ module tb;
     test_steps_long_entries();
     if (!short_run) test_full_list();
     if (!short_run) test_short_after_full();
+    if (!short_run) test_short_after_full_off_grid();
     test_reset_mid_schedule();
 
     if (time_checks < 400) fail("time base checked too few times");

@@ -95,7 +95,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95 | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
-| list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries | `make unit UNIT=gate_engine` |
+| list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, also with change times half a clock period off the grid | `make unit UNIT=gate_engine` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
@@ -236,12 +236,14 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   failing change time lies half a clock period off the grid of the others, so the design's swap
   cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
   engine unit testbench places no change time off the clock grid.
-
-Found by reasoning, with no test yet:
-
-- A write of 0x0044 to 0x005C or of `CONFIG_CHANGE` whose access phase falls in the last cycle
-  before `LIST_LOCKED` reads 1 is accepted, but its strobe reaches the change flow one cycle
-  later, after the swap has begun. The pending change is then neither cancelled nor replaced.
+- `unit:gate_engine/lock_edge_extension` (Verilator only): before a cycle that a change extends,
+  an admin write strobe in the last cycle in which `LIST_LOCKED` reads 0 cancels the change after
+  the executor has already computed the first instant of the last entry with the extension (class
+  2 open for 21,699 ns). The time left then drops to the nominal cycle end, which the assertion
+  `TimeLeftSteady` reports. A list window write whose first access cycle falls there reaches the
+  change flow by the same path (read from the RTL, not run).
+  The lock in an extended cycle has to rise one cycle earlier, before the executor reaches the last
+  entry.
 
 Targets and checks not met or not run:
 
