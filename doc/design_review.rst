@@ -328,11 +328,20 @@ that found no fault is a review result and does not make the change verified.
        admin list window write in W is not affected, because the list port raises its cancel in
        the first access cycle.
      - medium
-     - Fix: none yet. Either the register strobes reach the change flow in the access cycle, as
-       the window's cancel does, or the access phase also refuses when the swap is decided in that
-       cycle.
-     - Derived from the RTL, no test yet. A top-level test must place the access phase of the
-       write on the cycle before ``LIST_LOCKED`` reads 1.
+     - The register file raises ``admin_write`` and ``config_change_o`` in the access cycle,
+       decoded from its registered access state, so the lock check and the cancel or replacement
+       fall in one cycle for the registers as for the window. No APB input reaches the change
+       flow. Before a cycle that the change extends, a cancel in W - 1 (run) or W (by reasoning)
+       still comes after the executor has counted on the extension, so the lock must rise earlier
+       there (README, known issues).
+     - ``make unit UNIT=gate_engine``: strobes in W - 2 to W + 1 before a cycle that the change
+       cuts, cancel and replacement taken in W and ignored in W + 1 (passes).
+       ``unit:gate_engine/lock_edge_extension``: the same before an extended cycle (known
+       failing). ``gate_lock_edge_write`` (top level, Verilator) was run on the fixed design
+       before it was added here: every accepted write from 20 to 15 cycles before its lock cycle
+       cancelled the change, and every write from 14 to 6 cycles before it was refused with the
+       list locked. The run failed only on the register monitor, which expected the write 14
+       cycles before to be accepted.
    * - C5
      - No fault found in the scaling of the fraction and in the exact fit, apart from C6 and C7.
        Cases worked, with u the fraction of the instant in 2^-16 ns as the engine holds it: u = 0, 1
