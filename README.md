@@ -242,8 +242,9 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   2 open for 21,699 ns). The time left then drops to the nominal cycle end, which the assertion
   `TimeLeftSteady` reports. A list window write whose first access cycle falls there reaches the
   change flow by the same path (read from the RTL, not run).
-  The lock in an extended cycle has to rise one cycle earlier, before the executor reaches the last
-  entry.
+  A cancel in the next cycle would come too late as well, so the lock in an extended cycle has to
+  read 1 from the cycle in which the executor computes the first instant of the last entry, two
+  cycles earlier than now.
 
 Targets and checks not met or not run:
 
