@@ -231,11 +231,16 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   the same way, so `make unit UNIT=gate_engine` does not catch it.
 - `gate_copyback_short_early` and `gate_copyback_short_late` (Verilator only): after two or four
   changes to a 1,024-entry list, the second change to a list of four entries refuses an admin
-  entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. The lock release
-  does count the new list's length, and the copy-back ends 15 cycles after the swap. Only the
-  failing change time lies half a clock period off the grid of the others, so the design's swap
-  cycle and the test's S probably differ by one cycle there. This is not confirmed, and the gate
-  engine unit testbench places no change time off the clock grid.
+  entry write whose access phase begins in the release cycle R = S + 4 x 4 + 64. That change time
+  (1,036,000 ns after the start of the second) falls exactly on a sample instant of the test's
+  time, while the others lie half a clock period between two. The 1588 model drives that instant's
+  fraction as 39,321 units of 2^-16 ns (0.59999 ns), so the sample instant that the block is given
+  lies 9 fs before the change time, and the swap, S and the release all come one cycle later than
+  the test's S, which rounds the time to whole ps. The design counts the release from the first
+  sample instant at or after the change time, off the grid too (gate engine unit testbench), and
+  released exactly at R = S + 4 x L + 64 for the other changes of `gate_copyback_short_early`.
+  `gate_copyback_short_late` fails the same way and was not traced. The test's S has to be taken
+  from the 1588 value as driven.
 - `unit:gate_engine/lock_edge_extension` (Verilator only): before a cycle that a change extends,
   an admin write strobe in the last cycle in which `LIST_LOCKED` reads 0 cancels the change after
   the executor has already computed the first instant of the last entry with the extension (class
