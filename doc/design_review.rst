@@ -341,7 +341,8 @@ that found no fault is a review result and does not make the change verified.
        before it was added here: every accepted write from 20 to 15 cycles before its lock cycle
        cancelled the change, and every write from 14 to 6 cycles before it was refused with the
        list locked. The run failed only on the register monitor, which expected the write 14
-       cycles before to be accepted.
+       cycles before to be accepted. With the previous register file the same run accepted the
+       write 15 cycles before and left the change pending.
    * - C5
      - No fault found in the scaling of the fraction and in the exact fit, apart from C6 and C7.
        Cases worked, with u the fraction of the instant in 2^-16 ns as the engine holds it: u = 0, 1
