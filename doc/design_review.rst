@@ -313,8 +313,9 @@ that found no fault is a review result and does not make the change verified.
        ``CONFIG_CHANGE`` and the reverse. Register writes in that cycle are the fault in C4. The
        list port checks the lock in the cycle the request is first valid, which is the first
        access cycle.
-       The refusals in the release cycle after a short list change are still open and listed as
-       known failing (``gate_copyback_short_early`` and ``gate_copyback_short_late``).
+       The refusals in the release cycle after a short list change came from the tests, which
+       counted S in ps. On the time grid the ports miss the change time by a few fs, and S is one
+       cycle later (``gate_copyback_short_alone``).
      - none
      - none needed
      - Read only. No regfile or gate engine test was run in this review.
@@ -331,18 +332,18 @@ that found no fault is a review result and does not make the change verified.
      - The register file raises ``admin_write`` and ``config_change_o`` in the access cycle,
        decoded from its registered access state, so the lock check and the cancel or replacement
        fall in one cycle for the registers as for the window. No APB input reaches the change
-       flow. Before a cycle that the change extends, a cancel in W - 1 (run) or W (by reasoning)
-       still comes after the executor has counted on the extension, so the lock must rise earlier
-       there (README, known issues).
-     - ``make unit UNIT=gate_engine``: strobes in W - 2 to W + 1 before a cycle that the change
-       cuts, cancel and replacement taken in W and ignored in W + 1 (passes).
+       flow. Not fixed: ``LIST_LOCKED`` still reads 1 from W - 2, so writes in W - 2 and W - 1
+       are refused where List change accepts them, and before a cycle that the change extends a
+       cancel in the last unlocked cycle still comes after the executor has counted on the
+       extension (README, known issues).
+     - ``make unit UNIT=gate_engine``: strobes from two cycles before to one cycle after the last
+       unlocked cycle before a cycle that the change cuts, cancel and replacement taken in the
+       last unlocked cycle and ignored once locked (passes).
        ``unit:gate_engine/lock_edge_extension``: the same before an extended cycle (known
-       failing). ``gate_lock_edge_write`` (top level, Verilator) was run on the fixed design
-       before it was added here: every accepted write from 20 to 15 cycles before its lock cycle
-       cancelled the change, and every write from 14 to 6 cycles before it was refused with the
-       list locked. The run failed only on the register monitor, which expected the write 14
-       cycles before to be accepted. With the previous register file the same run accepted the
-       write 15 cycles before and left the change pending.
+       failing). ``gate_lock_edge_write`` (Verilator) was run on the fixed register file before
+       it was added here: every write up to W - 3 was accepted and cancelled the change, and
+       every write from W - 2 on was refused with the list locked. With the previous register
+       file the same run accepted the write in W - 3 and left the change pending.
    * - C5
      - No fault found in the scaling of the fraction and in the exact fit, apart from C6 and C7.
        Cases worked, with u the fraction of the instant in 2^-16 ns as the engine holds it: u = 0, 1
