@@ -541,7 +541,7 @@ with the admin values then in force. A cancel restores the old list's own cycle 
 The lock is checked, and the cancel or replacement is taken, in the access phase of the write (for
 the admin list window, in its first access cycle). A write in the last cycle in which
 ``LIST_LOCKED`` reads 0 therefore cancels or replaces the change, and a write in the first cycle in
-which it reads 1, where the swap begins, is refused.
+which it reads 1 is refused.
 
 The gate list engine is described with its own tests in the design notes, and the known-issues
 list in the README says which of its features are built.
