@@ -486,9 +486,9 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
        cycle that the change cuts
      - the lock cycle, cancel and replacement taken in the last unlocked cycle and ignored once
        locked
-   * - the same strobes before a cycle that the change extends (``+test=lock_edge_extension``,
-       Verilator only)
-     - known failing (README)
+   * - the same strobes before a cycle that the change extends, whose lock starts at an entry
+       with a gate open to the nominal end (``+test=lock_edge_extension``, Verilator only)
+     - the lock cycle, cancels before it taken without a broken time left
    * - change time 1.6 ns from the sample instants on both sides, on a list of four entries and
        after two changes of the list of 1,024
      - the lock release cycle off the clock grid (the second case left out by ``+short``)

@@ -333,14 +333,15 @@ that found no fault is a review result and does not make the change verified.
        decoded from its registered access state, so the lock check and the cancel or replacement
        fall in one cycle for the registers as for the window. No APB input reaches the change
        flow. Not fixed: ``LIST_LOCKED`` still reads 1 from W - 2, so writes in W - 2 and W - 1
-       are refused where List change accepts them, and before a cycle that the change extends a
-       cancel in the last unlocked cycle still comes after the executor has counted on the
-       extension (README, known issues).
+       are refused where List change accepts them, and before a cycle that the change extends
+       with its lock at the start of the last entry, a cancel in the last unlocked cycle still
+       comes after the executor has counted on the extension (README, known issues).
      - ``make unit UNIT=gate_engine``: strobes from two cycles before to one cycle after the last
        unlocked cycle before a cycle that the change cuts, cancel and replacement taken in the
        last unlocked cycle and ignored once locked (passes).
-       ``unit:gate_engine/lock_edge_extension``: the same before an extended cycle (known
-       failing). ``gate_lock_edge_write`` (Verilator) was run on the fixed register file before
+       ``unit:gate_engine/lock_edge_extension``: the same before an extended cycle whose lock
+       starts at an earlier entry (passes). The lock at the start of the last entry is not
+       reached by a test. ``gate_lock_edge_write`` (Verilator) was run on the fixed register file before
        it was added here: every write up to W - 3 was accepted and cancelled the change, and
        every write from W - 2 on was refused with the list locked. With the previous register
        file the same run accepted the write in W - 3 and left the change pending.

@@ -1431,7 +1431,8 @@ module tb;
 
   // STROBES AROUND THE START OF THE SWAP
   // The list locks two cycles after the executor instant first reaches the lock point (16,800 ns
-  // before the change time, or the start of the last entry of a cycle the change extends). A
+  // before the change time), or three cycles after it reaches the first entry with a gate open to
+  // the end of a cycle that the change extends (entry 1 of the boundary list). A
   // register strobe in the last unlocked cycle W must cancel or replace the change, and one in W + 1
   // must leave it alone. The lock point is watched 8 cycles ahead, from inputs already driven.
   task automatic wait_lock_edge(input longint signed lock_point, output longint unsigned last_unlocked);
@@ -1448,7 +1449,7 @@ module tb;
     bit locked;
     boundary = boundary_after(30_000);
     target = boundary + (extension ? 18_000 : 17_008);
-    lock_point = extension ? boundary - 3000 : target - 16_800;
+    lock_point = extension ? boundary - 11_000 : target - 16_800;
     $display("  %s in cycle W %0d, change %0d ns after the boundary at %0d",
              request ? "CONFIG_CHANGE" : "admin write", offset, target - boundary, boundary);
     set_entry(0, 8'h55, 2'd0, 700);
@@ -1458,6 +1459,9 @@ module tb;
     request_change(1'b0);
     if (m_change != target) fail("change time not the base time");
     wait_lock_edge(lock_point, last_unlocked);
+
+    // An entry with a gate open to the nominal end is found by the first time-left stage
+    if (extension) last_unlocked++;
     strobe_cycle = longint'(last_unlocked) + longint'(offset);
 
     // A CONFIG_CHANGE that is taken replaces the change with one 8,000 ns later. The model keeps

@@ -226,16 +226,16 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   replaces the change, as the register strobes reach the change flow in the access cycle. This was
   seen in a Verilator run of the test before it was added here, and the test has not been run in
   this repository since.
-- `unit:gate_engine/lock_edge_extension` (Verilator only): in a cycle that the change extends,
-  the lock at the start of the last entry is set one cycle after the executor enters that entry.
-  An admin write strobe in the last cycle in which `LIST_LOCKED` reads 0 cancels the change after
-  the executor has computed the first instant of the last entry with the extension (class 2 open
-  for 21,699 ns), and the time left then drops to the nominal cycle end, which the assertion
-  `TimeLeftSteady` reports. A list window write whose first access cycle falls there reaches the
-  change flow by the same path (read from the RTL, not run). A cancel in the next cycle comes too
-  late as well. The lock that starts at an earlier entry with a gate open to the nominal end has no
-  such window, because that gate counts on the extension only from the third cycle after
-  `LIST_LOCKED` is set (read, not run).
+
+Found by reasoning, with no test yet:
+
+- In a cycle that the change extends, the lock at the start of the last entry is set one cycle
+  after the executor enters that entry, and a cancel whose strobe reaches the change flow in that
+  cycle is still taken. The time left of the first two samples of the entry already counts on the
+  extension, so a frame selected on them can run past the nominal end of the cycle into a gate
+  that the old list closes there. The lock that starts at an earlier entry with a gate open to the
+  nominal end has no such window, because that gate counts on the extension only from the third
+  cycle after `LIST_LOCKED` is set (`unit:gate_engine/lock_edge_extension` passes on that case).
 
 Targets and checks not met or not run:
 
