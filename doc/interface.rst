@@ -538,7 +538,10 @@ While a change is pending and its swap has not begun, every accepted write to 0x
 to the admin list window cancels the change (``CONFIG_PENDING`` clears), also when it writes the
 value the register already holds. A new ``CONFIG_CHANGE`` in that time replaces the pending change
 with the admin values then in force. A cancel restores the old list's own cycle boundaries at once.
-A write in the cycle the swap begins is refused.
+The lock is checked, and the cancel or replacement is taken, in the access phase of the write (for
+the admin list window, in its first access cycle). A write in the last cycle in which
+``LIST_LOCKED`` reads 0 therefore cancels or replaces the change, and a write in the first cycle in
+which it reads 1 is refused.
 
 The gate list engine is described with its own tests in the design notes, and the known-issues
 list in the README says which of its features are built.

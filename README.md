@@ -291,10 +291,12 @@ or one seed of it as `name@seed`):
   which lands before the swap would begin, was followed by no error.
 - `gate_lock_edge_write`: writes of 0x0044 to 0x005C, each with the value it holds, and of
   `CONFIG_CHANGE` are placed on every cycle from W - 8 to W + 4, W being the first cycle whose
-  sample instant lies 16,800 ns or less before the change time, in which the swap begins. A write
-  in W - 3 is accepted, yet the pending change is neither cancelled nor replaced, and the new list
-  takes over at its change time. Writes in W - 2 and W - 1 are refused, where the specification
-  accepts them and cancels or replaces the change. Icarus shows the same.
+  sample instant lies 16,800 ns or less before the change time, in which the swap begins. Writes in
+  W - 2 and W - 1 are refused, where the specification accepts them and cancels or replaces the
+  change, because `LIST_LOCKED` reads 1 from W - 2. A write in W - 3 is now accepted and cancels or
+  replaces the change, as the register strobes reach the change flow in the access cycle. This was
+  seen in a Verilator run of the test before it was added here, and the test has not been run in
+  this repository since.
 
 Found by reasoning, with no test yet:
 
@@ -316,6 +318,7 @@ model as it was before the fix named in the table.
 | 11, 12, 14, 25, 26, 35 | credit above hiCredit, as for seed 14 above (11 and 14 traced, both in the 1,024-entry list) |
 | 4 | a fragment in the extension of a cycle, judged before the change time was read back (a gate model fault, now fixed) |
 | 9, 11, 16, 17, 23, 27, 31, 32, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed |
+  cycle after `LIST_LOCKED` is set (`unit:gate_engine/lock_edge_extension` passes on that case).
 
 Targets and checks not met or not run:
 
