@@ -306,19 +306,19 @@ Found by reasoning, with no test yet:
   extension, so a frame selected on them can run past the nominal end of the cycle into a gate
   that the old list closes there. The lock that starts at an earlier entry with a gate open to the
   nominal end has no such window, because that gate counts on the extension only from the third
-  cycle after `LIST_LOCKED` is set.
+  cycle after `LIST_LOCKED` is set (`unit:gate_engine/lock_edge_extension` passes on that case).
+
 We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, with the gate
 model as it was before the fix named in the table.
 
 | seeds | outcome |
 | --- | --- |
 | 1 to 3, 5, 6, 8, 10, 13, 15, 18 to 22, 28 to 30, 33, 34, 36, 40 | pass |
-| 7, 11, 38 | port idle with an eligible head before the nominal end of a cycle that the change extends, the known time-left fault (11 and 38 traced, 7 as above) |
+| 7, 11, 38 | port idle with an eligible head before the nominal end of a cycle that the change extends, the time-left fault fixed since (11 and 38 traced, 7 was the listed case) |
 | 12, 16, 24, 32 | port idle with an eligible head, not traced |
 | 11, 12, 14, 25, 26, 35 | credit above hiCredit, as for seed 14 above (11 and 14 traced, both in the 1,024-entry list) |
 | 4 | a fragment in the extension of a cycle, judged before the change time was read back (a gate model fault, now fixed) |
 | 9, 11, 16, 17, 23, 27, 31, 32, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed |
-  cycle after `LIST_LOCKED` is set (`unit:gate_engine/lock_edge_extension` passes on that case).
 
 Targets and checks not met or not run:
 
