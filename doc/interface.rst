@@ -411,24 +411,56 @@ Time of day
 -----------
 
 ``ptp_sec_i``, ``ptp_nsec_i`` and ``ptp_frac_i`` carry the time of the port's time-sync unit. The
-block converts them to a 64-bit nanosecond count. The time advances every cycle by about 3.2 ns and
-may step. A change from one cycle to the next that is negative, or larger than 3.2 ns plus
-``StepThresholdNs`` = 8 ns, is a step. While the gate list is disabled a step has no effect on
-transmission.
+block converts them to a 64-bit nanosecond count. The time advances every cycle by about 3.2 ns.
+The change d from the inputs of one cycle to those of the next is counted in units of 2^-16 ns,
+where 3.2 ns is 209,715.2 units and a seconds field that advances by one adds 10^9 ns. Every change
+falls in one of three classes:
 
-While the list is enabled, a step makes the block find the entry in force at the new time (the
-cycle start follows from the base time by whole cycle times). Gated classes read closed from the
-first sample instant after the step until at most 1.5 us after it, and then follow the list from
-the new time. The hold state is taken from the entry found. A frame already on the wire finishes
-if it is express.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
 
-A step arrives in cycle s when cycle s is the first cycle in which the 1588 inputs carry the
-stepped time. Every planned start in cycles s + 1 to s + 26 is cancelled, whatever the class,
-because the selection sample of those frames used the time before the step. A planned start in
-cycle s itself is not cancelled, and that frame starts. The step is registered at the end of cycle
-s, while the first word of a start in cycle s is presented in that same cycle, so this one cycle
-cannot be closed. The frame started in cycle s and an express frame on the wire are the only cases
-in which a byte can leave while its gate is closed.
+   * - change d, in 2^-16 ns
+     - class
+     - rule
+   * - 209,460 to 209,971
+     - advance
+     - within ``AdjustToleranceFrac`` = 256 units (1/256 ns) of 3.2 ns
+   * - 0 to 209,459, or 209,972 to 734,003
+     - adjustment
+     - not an advance, and at most 3.2 ns plus ``StepThresholdNs`` = 8 ns
+   * - below 0, or above 734,003
+     - step
+     - negative, or larger than 3.2 ns plus 8 ns
+
+The gate state of the sample of cycle t is computed from the inputs of cycle t - 15 plus
+27 x 3.2 ns. While the time only advances, this is the time that the inputs will carry in cycle
+t + 12, the release instant of the sample, to within 27/256 ns (105 ps). A time-sync unit that
+corrects its rate by up to 1,200 ppm stays within the advance class, and a rate offset r leaves an
+error of 86.4 ns x r at the release instant (8.6 ps at 100 ppm). While the gate list is disabled,
+neither an adjustment nor a step has any effect on transmission.
+
+A change arrives in cycle s when cycle s is the first cycle in which the 1588 inputs carry it.
+While the list is enabled, an adjustment or a step that arrives in cycle s cancels every planned
+start in cycles s + 1 to s + 26, whatever the class, and makes a preemptable fragment on the wire
+yield (see Yield), because those frames were selected on the time before the change. A planned
+start in cycle s itself is not cancelled, and that frame starts. The change is registered at the
+end of cycle s, while the first word of a start in cycle s is presented in that same cycle, so this
+one cycle cannot be closed.
+
+An adjustment causes no resync. The gates keep following the list, and the samples of cycles s to
+s + 14 still show the state of the time before the adjustment, while those from cycle s + 15 on
+follow the adjusted time. The hold state follows in the same way.
+
+A step makes the block find the entry in force at the new time (the cycle start follows from the
+base time by whole cycle times). Gated classes read closed from the first sample instant after the
+step until at most 1.5 us after it, and then follow the list from the new time. The hold state is
+taken from the entry found.
+
+A frame already on the wire finishes if it is express. The frame started in cycle s and an express
+frame on the wire are the only cases in which a byte can leave while its gate is closed. After an
+adjustment such a byte leaves no more than |d - 3.2 ns| after the close or before the opening
+(at most 8 ns).
 
 Gate control list
 -----------------
@@ -569,7 +601,7 @@ holds while preemption is active:
 - an express frame was eligible in the selection sample of cycle c - 2,
 - a hold is in force at the transmit instant of cycle c (the hold input is seen 12 cycles ahead of
   its instant, like the gates),
-- a time step was seen in cycle c or earlier during the fragment.
+- a time step or adjustment was seen in cycle c or earlier during the fragment.
 
 The fragment then ends with the first word presented in cycle c + 2 or later at which a cut is
 legal, counted from the first cycle c in which the condition held. If there is no such word the
@@ -713,7 +745,7 @@ class in a CBS mode:
 - A fragment that is cut while it is sent keeps its pace and is charged for its length after the
   cut, overhead included, exactly as if it had started with that length.
 - While the gate is closed the credit does not rise. The charge of a fragment on the wire goes on,
-  which happens only after a time step.
+  which happens only after a time step or adjustment.
 - When the gate is open, the class has no head frame and it is not being charged, positive credit
   is set to 0. Negative credit keeps rising.
 - The credit saturates at -2^19 and 2^19 - 2^-20 bits and never wraps.
@@ -736,7 +768,7 @@ bytes each. Without preemption a frame is charged at most 8 x (D + 24) bits. The
 the lead: a frame can start with credit down to -13 x 32 x f when its gate closes inside the lead
 and reopens by the release instant. The IEEE 802.1Q value maxFrameSize x sendSlope /
 portTransmitRate would also count the credit earned while the frame is sent. We leave it out,
-because a frame that runs under a closed gate after a time step earns none.
+because a frame that runs under a closed gate after a time step or adjustment earns none.
 
 Credit rises above 0 only while the class has a head frame that waits with its gate open. The
 upper bound therefore depends on the interference that the class sees, which we assume to be:
@@ -1172,8 +1204,8 @@ Requests that meet
      - the express frame is reserved, then the remainder, then the new preemptable frame
    * - a hold and a remainder's sample in the same cycle
      - the remainder waits, the hold being in force at its instant
-   * - a time step and a planned start
-     - the start is cancelled when the step arrives 1 to 26 cycles before it (see Time of day)
+   * - a time step or adjustment and a planned start
+     - the start is cancelled when the change arrives 1 to 26 cycles before it (see Time of day)
    * - an admin entry write and the release of the list lock
      - the lock in the first access cycle decides (see Gate list windows)
    * - the data RAM, the list RAM and the link memories
