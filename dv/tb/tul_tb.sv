@@ -484,6 +484,14 @@ module tul_tb;
     u_ptp.step_at(at_cycle, delta_ns);
   endtask
 
+  task automatic ptp_change_at(input longint unsigned at_cycle, input longint frac);
+    u_ptp.change_at(at_cycle, frac);
+  endtask
+
+  task automatic ptp_set_rate(input int ppm);
+    u_ptp.set_rate(ppm);
+  endtask
+
   function automatic longint unsigned ptp_ns_now();
     return u_ptp.now_ns();
   endfunction

@@ -15,6 +15,10 @@ package tul_tb_gate_model_pkg;
   localparam int     DeferDepth      = 4096;
   localparam int     WalkLimit       = 8192;
   localparam longint StepCancelCycles = 26;  // planned starts cancelled after a step
+  localparam longint AdvanceLowFrac   = 209460;  // 1588 input changes, 2^-16 ns
+  localparam longint AdvanceHighFrac  = 209971;
+  localparam longint StepAboveFrac    = 734003;
+  localparam longint FracPerSec       = 64'd1000000000 * 65536;
 
   // Lists: the one before the last change, the operational one and the pending one
   localparam int SlotPrevious = 0;
@@ -61,7 +65,12 @@ package tul_tb_gate_model_pkg;
   int          segment_count;
   longint      step_cycle    [SegmentDepth];
   bit          step_listed   [SegmentDepth];  // the list was enabled at the step
+  longint      step_slack    [SegmentDepth];  // ps a byte may stray after an adjustment, -1 for a step
   int          step_count;
+  logic [47:0] input_sec;
+  logic [29:0] input_nsec;
+  logic [15:0] input_frac;
+  bit          input_seen;
 
   // DEFERRED CHECKS
   // Fragments whose instants may fall after a change time not yet read back
@@ -80,6 +89,7 @@ package tul_tb_gate_model_pkg;
   int unsigned changes_taken;
   int unsigned cancels_seen;
   int unsigned steps_seen;
+  int unsigned adjustments_seen;
   int unsigned step_exempt;      // fragments on the wire at a step or started right after one
   int unsigned entries_run;
   longint      entry_end_ps;     // end of the entry in force, 0 to look it up again
@@ -110,6 +120,8 @@ package tul_tb_gate_model_pkg;
     changes_taken     = 0;
     cancels_seen      = 0;
     steps_seen        = 0;
+    adjustments_seen  = 0;
+    input_seen        = 1'b0;
     step_exempt       = 0;
     entries_run       = 0;
     entry_end_ps      = 0;
@@ -150,7 +162,35 @@ package tul_tb_gate_model_pkg;
     return step_count > 0 ? step_cycle[step_count - 1] : -1000000;
   endfunction
 
-  // A step with the list enabled cancels every planned start from the next cycle to 26 cycles on
+  // Largest stray that the changes in (from_cycle, to_cycle] allow a byte on the wire, -1 after a step
+  function automatic longint change_slack(input longint from_cycle, input longint to_cycle);
+    longint slack = 0;
+    for (int s = step_count - 1; s >= 0; s--) begin
+      if (step_cycle[s] <= from_cycle) break;
+      if (step_cycle[s] <= to_cycle) begin
+        if (step_slack[s] < 0) return -1;
+        slack += step_slack[s];
+      end
+    end
+    return slack;
+  endfunction
+
+  // Change of the 1588 inputs since the last call, in 2^-16 ns
+  function automatic longint gm_input_change(input logic [47:0] sec, input logic [29:0] nsec,
+                                             input logic [15:0] frac);
+    longint change;
+    change = 209715;
+    if (input_seen)
+      change = (longint'(sec) - longint'(input_sec)) * FracPerSec +
+               (longint'(nsec) - longint'(input_nsec)) * 65536 + longint'(frac) - longint'(input_frac);
+    input_sec  = sec;
+    input_nsec = nsec;
+    input_frac = frac;
+    input_seen = 1'b1;
+    return change;
+  endfunction
+
+  // A step or an adjustment with the list enabled cancels every planned start from the next cycle to 26 cycles on
   function automatic bit gm_start_cancelled(input longint at_cycle);
     for (int s = step_count - 1; s >= 0; s--) begin
       if (step_cycle[s] < at_cycle - StepCancelCycles) return 1'b0;
@@ -548,10 +588,37 @@ package tul_tb_gate_model_pkg;
   endfunction
 
   // TIME TICK
-  // Called at every posedge with the time of day the port shows in that cycle.
-  function automatic void gm_tick(input longint now_cycle, input longint now_ps);
+  // Called at every posedge with the time of day the port shows in that cycle and its change from
+  // the cycle before, in 2^-16 ns.
+  function automatic void gm_tick(input longint now_cycle, input longint now_ps,
+                                  input longint change);
     longint expected;
-    longint delta;
+    bit     step;
+    bit     adjustment;
+
+    // change classes
+    step = change < 0 || change > StepAboveFrac;
+    adjustment = !step && (change < AdvanceLowFrac || change > AdvanceHighFrac);
+    if ((step || adjustment) && segment_count > 0) begin
+      if (step_count < SegmentDepth) begin
+        step_cycle[step_count]  = now_cycle;
+        step_listed[step_count] = gate_enabled;
+        step_slack[step_count]  = step ? -1 :
+            ((change > 209715 ? change - 209715 : 209715 - change) * 1000 + 65535) / 65536 + 1;
+        step_count++;
+      end
+      entry_end_ps = 0;
+      if (step) begin
+        steps_seen++;
+        tb_note($sformatf("gate model: step of %0d ps to %0d ns",
+                          now_ps - gm_time_at(now_cycle - 1) - ClockPs, now_ps / 1000));
+      end else begin
+        adjustments_seen++;
+        tb_note($sformatf("gate model: adjustment of %0d/65536 ns at cycle %0d", change - 209715,
+                          now_cycle));
+      end
+    end
+
     if (segment_count == 0) begin
       segment_cycle[0] = now_cycle;
       segment_ps[0]    = now_ps;
@@ -559,17 +626,6 @@ package tul_tb_gate_model_pkg;
     end else begin
       expected = gm_time_at(now_cycle);
       if (now_ps != expected) begin
-        delta = now_ps - gm_time_at(now_cycle - 1);
-        if (delta < 0 || delta > ClockPs + StepThresholdPs) begin
-          if (step_count < SegmentDepth) begin
-            step_cycle[step_count]  = now_cycle;
-            step_listed[step_count] = gate_enabled;
-            step_count++;
-          end
-          steps_seen++;
-          entry_end_ps = 0;
-          tb_note($sformatf("gate model: step of %0d ps to %0d ns", delta - ClockPs, now_ps / 1000));
-        end
         if (segment_count == SegmentDepth) begin
           for (int s = 1; s < SegmentDepth; s++) begin
             segment_cycle[s - 1] = segment_cycle[s];
@@ -598,12 +654,15 @@ package tul_tb_gate_model_pkg;
     longint wire_end;
     longint end_cycle;
     longint selected;
+    longint slack;
 
     // A start in the cycle a step arrives in cannot be cancelled, and a fragment on the wire at a
-    // step finishes, so neither is judged. A start that a step inside the lead should have
-    // cancelled is reported by gm_start_cancelled, and judged here at its port instant.
+    // step finishes, so neither is judged. After an adjustment the same bytes may stray by the
+    // excess over 3.2 ns. A start that a change inside the lead should have cancelled is reported
+    // by gm_start_cancelled, and judged here at its port instant.
     end_cycle = port_cycle + ((8 + bytes + 4) * byte_ps + ClockPs - 1) / ClockPs;
-    if (step_between(port_cycle - 1, port_cycle) || step_between(port_cycle, end_cycle)) begin
+    slack = change_slack(port_cycle - 1, end_cycle);
+    if (slack < 0) begin
       step_exempt++;
       return;
     end
@@ -611,8 +670,8 @@ package tul_tb_gate_model_pkg;
     if (step_between(port_cycle - TxLeadCycles, port_cycle - 1)) selected = port;
 
     fragments_checked++;
-    first_byte = port + 8 * byte_ps;
-    wire_end   = port + (8 + bytes + 4) * byte_ps;
+    first_byte = port + 8 * byte_ps + slack;
+    wire_end   = port + (8 + bytes + 4) * byte_ps - slack;
     close = gm_close_after(cls, first_byte);
     if (close < wire_end)
       tb_error($sformatf("gate: class %0d fragment at cycle %0d has bytes on the wire at %0d ns while its gate is closed (wire busy to %0d ns)",
@@ -665,9 +724,9 @@ package tul_tb_gate_model_pkg;
     if (defer_count > 0)
       tb_error($sformatf("gate model: %0d fragments never checked, CHANGE_TIME was not read back",
                          defer_count));
-    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d fragments not judged at a step, %0d entries run",
+    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d adjustments, %0d fragments not judged at a step, %0d entries run",
                       fragments_checked, fits_checked, changes_taken, cancels_seen, steps_seen,
-                      step_exempt, entries_run));
+                      adjustments_seen, step_exempt, entries_run));
   endfunction
 
 endpackage

@@ -988,7 +988,8 @@ module tul_tb_monitors (
   always @(posedge clk_i) begin
     cycle++;
     rate_history[history_index(cycle)] = mac_link_rate_i;
-    gm_tick(cycle, tul_tb_gate_model_pkg::ptp_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i));
+    gm_tick(cycle, tul_tb_gate_model_pkg::ptp_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i),
+            gm_input_change(ptp_sec_i, ptp_nsec_i, ptp_frac_i));
     rate_stable_cycles = (mac_link_rate_i == rate_history[history_index(cycle - 1)]) ? rate_stable_cycles + 1 : 0;
     verified_stable_cycles = (mac_verified_i == verified_previous) ? verified_stable_cycles + 1 : 0;
     verified_previous = mac_verified_i;

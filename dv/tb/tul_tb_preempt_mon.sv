@@ -47,6 +47,7 @@ module tul_tb_preempt_mon
   int unsigned boundaries;       // legal boundaries passed while preemption was active
   int unsigned express_cuts;     // cuts followed by their express frame
   int unsigned hold_cuts;
+  int unsigned change_cuts;
   int unsigned start_checks;     // preemptable starts judged for hold and express precedence
   int unsigned hold_blocked;     // preemptable starts whose hold state was known
 
@@ -98,6 +99,8 @@ module tul_tb_preempt_mon
   int          frame_offset;
   bit          cut_waiting;
   bit          cut_by_hold;
+  bit          cut_by_change;    // a time step or adjustment during the fragment
+  int unsigned changes_at_start;
   longint      cut_wire_free;
   longint      wire_free;
 
@@ -305,6 +308,7 @@ module tul_tb_preempt_mon
     fragment_express = tx_express_o;
     fragment_first   = tx_start_o;
     yield_reported   = 1'b0;
+    changes_at_start = tul_tb_gate_model_pkg::steps_seen + tul_tb_gate_model_pkg::adjustments_seen;
 
     // The fragment that follows a cut, unless a refused first word left the order free
     if (cut_waiting) begin
@@ -317,6 +321,8 @@ module tul_tb_preempt_mon
                              cycle, cut_wire_free));
         end else if (cut_by_hold) begin
           hold_cuts++;
+        end else if (cut_by_change) begin
+          change_cuts++;
         end else begin
           report($sformatf("fragment at %0d after a cut is not express and no hold was in force",
                            cycle));
@@ -368,6 +374,8 @@ module tul_tb_preempt_mon
         cut_waiting   = 1'b1;
         cut_wire_free = wire_free;
         cut_by_hold   = hold_ahead(cycle);
+        cut_by_change = tul_tb_gate_model_pkg::steps_seen + tul_tb_gate_model_pkg::adjustments_seen !=
+                        changes_at_start;
       end
     end
   endfunction
@@ -408,6 +416,7 @@ module tul_tb_preempt_mon
     boundaries   = 0;
     express_cuts = 0;
     hold_cuts    = 0;
+    change_cuts  = 0;
     start_checks = 0;
     hold_blocked = 0;
     cycle        = 0;
