@@ -521,6 +521,24 @@ set back to strict before the final drain.
      - The frame starts at its planned cycle for distances 0, 27 and 40. Otherwise it starts at
        the first retry, 16 cycles apart, that lies more than 26 cycles after the step.
      - Time of day, Transmit output
+   * - ``gate_time_adjust``
+     - Class 3 has a 64 ns and a 640 ns window in a 20 us cycle (256 ns and 2,560 ns at
+       2.5 Gb/s), and a 60-byte frame waits for one of them. The time changes by exactly d in one
+       cycle, 3 or 5 cycles before the first sample that sees the window open: 3.2 + 7 ns and 1 ns
+       before both windows, the four edges of the advance class (209,459 to 209,460 and 209,971 to
+       209,972 in 2^-16 ns), the largest adjustment (734,003) and no change. Then class 3 is
+       backlogged with 200-byte frames for six cycles at each rate offset of 0, +100 and
+       -100 ppm. A 1,500-byte frame of preemptable class 1 meets the largest adjustment 100 cycles
+       after its first word. The first two windows are repeated at 2.5 Gb/s. Icarus runs the
+       10 Gb/s window cases only (``+quick``).
+     - An adjustment cancels the planned start and no frame of any class starts 1 to 26 cycles
+       after it. The frame leaves at the first retry, 16 cycles apart, after that, or at the
+       opening of the long window when the short one can no longer hold it. An advance leaves the
+       planned start alone. Under a rate offset every window starts within the accuracy target and
+       its three frames leave back to back. The preemptable frame is cut with its last word three
+       cycles after the change, and its remainder leaves 13 cycles after its cancelled planned
+       start. The gate model checks every byte against the changed time.
+     - Time of day, Yield
    * - ``gate_base_past``
      - A base time 10 s in the past with a 12,345 ns cycle, then a list of 1,024 entries with base
        times 1 us outside and 6 us inside the compile bound plus the change margin, and 1 us
@@ -839,7 +857,8 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - Unaligned APB addresses are not checked.
 - An express frame is taken as certainly eligible in the sample of its ``tlast`` cycle plus
   ``StoreLatencyMax``, so the yield check allows the block the rest of that window.
-- A cut is made only for an express frame or a hold. After a refused first word the order of the
+- A cut is made only for an express frame, a hold, or a time step or adjustment seen during the
+  fragment. After a refused first word the order of the
   next fragments is free.
 - The idle-port check of the reference model is suspended while a remainder is pending. A preempted
   class is masked until the last word of its frame, so a waiting preemptable frame starts 13 cycles
@@ -861,6 +880,15 @@ Where the specification leaves a detail open, the monitors and tests take this r
   exactly 12 x 3.2 ns. Where a change time lies on the 3.2 ns grid of the time of day, the
   instant that reaches it in ps falls a few fs short of it, so S and the cycle in which the swap
   begins are one cycle later than a count in ps gives.
+- A change of the time of day that arrives in cycle s is seen for the yield in cycle s + 1, after
+  it is registered, so a preemptable fragment on the wire ends with the word presented in
+  s + 3 when a cut is legal there.
+- A change is classed by the difference of the 1588 inputs of two cycles in 2^-16 ns, with the
+  fraction as the ports carry it. The gate model lets a byte stray by the excess over 3.2 ns (plus
+  1 ps of rounding) for a fragment that starts in the cycle of an adjustment or is on the wire at
+  it, and judges no such fragment at a step.
+- The retry after a cancelled start counts 16 cycles from the planned start, also when the
+  cancel comes from an adjustment.
 - The response to an admin write from 16,800 ns before the change time until the copy-back ends
   is not predicted unless a test sets it. The gate model does not predict the earlier lock from
   the start of the last entry of a cycle that the change extends, so a test that writes in such a

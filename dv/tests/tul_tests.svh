@@ -149,6 +149,7 @@ endfunction
 `include "test_gate_random.svh"
 `include "test_gate_step_range.svh"
 `include "test_gate_lock_edge_write.svh"
+`include "test_gate_time_adjust.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -226,6 +227,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_random)
 `TUL_TEST_PROCESS(gate_step_range)
 `TUL_TEST_PROCESS(gate_lock_edge_write)
+`TUL_TEST_PROCESS(gate_time_adjust)
 
 task automatic run_test(input string name);
   -> test_start;
