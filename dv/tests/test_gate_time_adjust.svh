@@ -262,7 +262,7 @@ task automatic test_gate_time_adjust();
   adjust_window("largest adjustment", 1'b1, 60, 734003, 5, AdjustRetried);
   adjust_window("no change", 1'b1, 60, AdjustAdvance, 5, AdjustPlanned);
 
-  // Icarus stops here, because the rate offsets and the lower rate take it well over ten minutes
+  // Icarus stops here, so that its run stays near a minute
   if ($test$plusargs("quick")) begin
     $display("MEASURED gate_time_adjust: %0d window cases, rate offsets and 2.5 Gb/s not run", adjust_cases);
     gate_release_all();

@@ -235,6 +235,18 @@ Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
   in W - 3 is accepted, yet the pending change is neither cancelled nor replaced, and the new list
   takes over at its change time. Writes in W - 2 and W - 1 are refused, where the specification
   accepts them and cancels or replaces the change. Icarus shows the same.
+- `gate_time_adjust` (Verilator and Icarus, seed 103): changes of the time of day below the step
+  threshold are not yet taken as time adjustments. A change of 3.2 + 7 ns five cycles before the
+  first sample that sees class 3's 64 ns window open leaves the planned start in place, and the
+  60-byte frame runs 3 ns past the close. A change of 1 ns before the same window lets the frame
+  be selected for an instant before the opening. Every adjustment in the test starts a frame 15
+  to 18 cycles after it, where the specification cancels starts for 26 cycles, and the 1,500-byte
+  preemptable frame is not cut by the largest adjustment (734,003 in 2^-16 ns). With the gate
+  engine change for time adjustments all window and rate offset cases pass, and one case is left:
+  the preemptable frame is cut into 416 and 1,084 bytes, its last word three cycles after the
+  adjustment, and the remainder leaves 29 cycles after it. Under the reading in the test plan the
+  remainder waits from two cycles after that word, so its cancelled planned start falls 17 cycles
+  after the adjustment and it leaves 30 cycles after it.
 
 Targets and checks not met or not run:
 
