@@ -547,8 +547,10 @@ end of that cycle closes at or after c. Its time left counts on this from the th
 ``LIST_LOCKED`` is set, and before that it ends at the nominal end, because the change can still be
 cancelled.
 
-The swap begins, and ``LIST_LOCKED`` is set, at the first sample instant that lies 16,800 ns or
-less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus 256 ns). In a
+The swap begins, and ``LIST_LOCKED`` reads 1, two cycles before the first cycle whose sample instant
+lies 16,800 ns or less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus
+256 ns), because the executor decides it on its own instant, which runs two cycles ahead of the
+sample. In a
 cycle that the change extends it begins earlier, one cycle after the first sample instant in an
 entry with a gate that stays open to the nominal end of the cycle, and at the latest at the start of
 the last entry. From then on the change can no longer be cancelled, because a frame that was found to

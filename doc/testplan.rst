@@ -598,8 +598,9 @@ set back to strict before the final drain.
        of 0x0044 to 0x005C with the value they hold, and then CONFIG_CHANGE, with the access phase
        in W - 8 to W + 4 (W - 4 to W + 1 on Icarus), W being the first cycle whose sample instant
        lies 16,800 ns or less before the change time. A class 2 frame waits for the next opening.
-     - A write before W is accepted and cancels the change, or for CONFIG_CHANGE replaces it with
-       a change time whole cycles later. A write from W on is refused and the change goes ahead.
+     - A write before W - 2 is accepted and cancels the change, or for CONFIG_CHANGE replaces it
+       with a change time whole cycles later. A write from W - 2 on, where the swap begins, is
+       refused and the change goes ahead.
        STATUS, OPER_BASE_NSEC and the frame's opening show which list runs. Prints the first
        refused cycle of each kind.
      - List change

@@ -10,7 +10,7 @@ package tul_tb_gate_model_pkg;
   localparam longint StepThresholdPs = 8000;
   localparam longint LeadPs          = TxLeadCycles * ClockPs;
   localparam longint ChangeMarginNs  = 18592;  // 2,048 bytes at 1 Gb/s plus the list load
-  localparam longint SwapMarginPs    = 16800000 + LeadPs + ClockPs;  // swap lead, seen at the sample instant
+  localparam longint SwapMarginPs    = 16800000 + LeadPs + 3 * ClockPs;  // swap lead, 2 cycles ahead of the sample
   localparam int     SegmentDepth    = 4096;
   localparam int     DeferDepth      = 4096;
   localparam int     WalkLimit       = 8192;

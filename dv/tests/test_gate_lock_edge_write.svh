@@ -1,13 +1,15 @@
-// Admin register writes and CONFIG_CHANGE placed on each cycle around the start of the swap. A
-// write before the swap begins is accepted and cancels or replaces the pending change, and one from
-// the cycle the swap begins on is refused while the change goes ahead. Class 2 opens for 200 ns at
-// each cycle start of a 20 us list, and every change is to the same list with its base time
-// 17,008 ns into a running cycle, so a frame queued before the change time leaves at the change
-// time when the change goes ahead and 2,992 ns later when the old list keeps running.
+// Admin register writes and CONFIG_CHANGE placed on each cycle around the start of the swap, which
+// begins two cycles before W, the first cycle whose sample instant lies 16,800 ns or less before the
+// change time. A write before the swap begins is accepted and cancels or replaces the pending
+// change, and one from the cycle the swap begins on is refused while the change goes ahead. Class 2
+// opens for 200 ns at each cycle start of a 20 us list, and every change is to the same list with
+// its base time 17,008 ns into a running cycle, so a frame queued before the change time leaves at
+// the change time when the change goes ahead and 2,992 ns later when the old list keeps running.
 localparam longint LockEdgeCycleNs = 20000;
 localparam longint LockEdgeCutNs   = 17008;
 localparam longint LockEdgeLockNs  = 16800;  // swap lead before the change time
 localparam longint LockEdgeOpenNs  = 200;
+localparam int     LockEdgeAhead   = 2;  // swap begins this many cycles before W
 
 int lock_edge_first_refused [2];
 
@@ -86,9 +88,9 @@ task automatic lock_edge_attempt(input bit is_change, input int offset, inout lo
   if (!refused && is_change && status[1:0] !== 2'b01)
     tb_error($sformatf("%s: accepted, but no replacing change is pending and unlocked (STATUS[1:0] %b)",
                        what, status[1:0]));
-  if (refused != (offset >= 0))
-    tb_error($sformatf("%s: PSLVERR %0d, but writes are refused exactly from the cycle the swap begins",
-                       what, refused));
+  if (refused != (offset >= -LockEdgeAhead))
+    tb_error($sformatf("%s: PSLVERR %0d, but writes are refused exactly from the cycle the swap begins, W - %0d",
+                       what, refused, LockEdgeAhead));
   if (refused && lock_edge_first_refused[is_change] > offset) lock_edge_first_refused[is_change] = offset;
 
   // a class 2 frame for the first opening after the change time
@@ -123,7 +125,7 @@ task automatic lock_edge_attempt(input bit is_change, input int offset, inout lo
 
   // After a response or a list that the rule does not give, the gate model can hold another list
   // than the design, so one more change is left to run to bring both to the same list.
-  if (refused != (offset >= 0) || went_ahead != refused) begin
+  if (refused != (offset >= -LockEdgeAhead) || went_ahead != refused) begin
     base_ns = running_ns + ((gate_now_ns() + 90000 - running_ns) / LockEdgeCycleNs + 1) * LockEdgeCycleNs;
     apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
     apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));
