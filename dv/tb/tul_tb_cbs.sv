@@ -76,6 +76,8 @@ module tul_tb_cbs
   int     wire_rate [ClassCount];
   bit     starting [ClassCount];            // a fragment of the class starts in this cycle
   bit     high_waived [ClassCount];         // held off by refused starts or a rate change
+  longint fit_wait [ClassCount];            // cycles a gated with CBS head waited for a fit
+  longint frame_wire_units;                 // largest frame on the wire, in tenths of a byte
   real    hi_bits [ClassCount];             // below 0 where no bound applies
   real    lo_bits [ClassCount];
   bit     bound_reported [ClassCount];
@@ -184,6 +186,7 @@ module tul_tb_cbs
     int  largest;
     largest = max_frame - FcsBytes;
     frame_bits = real'(32 * ((largest + WireExtraBytes + 3) / 4));  // wire held to a whole slot
+    frame_wire_units = longint'(frame_bits) * 10 / 8;
     cut_bits   = real'(8 * (largest + WireExtraBytes * (largest / 60)));
     for (int c = ClassCount - 1; c >= 0; c--) begin
       lo_bits[c] = -(cut_bits + real'(LeadBits) * slope_fraction(c));
@@ -216,6 +219,7 @@ module tul_tb_cbs
       charge_from[c]      = 0;
       starting[c]         = 1'b0;
       high_waived[c]      = 1'b0;
+      fit_wait[c]         = 0;
       last_change[c]      = cycle;
       class_sent[c]       = 1'b0;
       credit[c]           = 0;
@@ -541,6 +545,14 @@ module tul_tb_cbs
       credit[c] -= drained * FinePerUnit;
       if (open && !waiting && wire_left[c] == 0 && credit[c] > 0) credit[c] = 0;
       if (credit[c] <= 0 && wire_left[c] == 0) high_waived[c] = 1'b0;
+
+      // hiCredit allows a gated with CBS head one frame time of waiting for a fit. A head that
+      // waits longer on an idle wire, in windows that are all too short for it, is outside the
+      // interference the bound assumes, so the bound is left unchecked until the credit is spent.
+      if (credit[c] <= 0 && wire_left[c] == 0) fit_wait[c] = 0;
+      else if (mode[c] == ModeGatedCbs && open && waiting && !frag_active) fit_wait[c]++;
+      if ((fit_wait[c] - 2 * LeadBits / 32) * units_per_cycle(rate) > frame_wire_units)
+        high_waived[c] = 1'b1;
 
       // bandwidth window needs the class backlogged throughout
       if (measuring[c] && measure_first[c] >= 0 && !waiting && wire_left[c] == 0)

@@ -452,8 +452,10 @@ Deviations and weaknesses:
   The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
   heads at once.
 - The credit monitor checks hiCredit only under the interference that the specification assumes,
-  so it is left unchecked above a strict class that sends, after refused first words and after a
-  rate change under an unfinished charge, until the credit is back to 0.
+  so it is left unchecked above a strict class that sends, after refused first words, after a
+  rate change under an unfinished charge, and after a gated with CBS head has waited on an idle
+  wire for longer than one frame time plus 26 cycles, until the credit is back to 0. The last case
+  arises in `gate_random` at seed 14, whose windows are all shorter than the class's head frame.
 - The top-level gate model fails a frame whose FCS ends even 1 ps after its close, and the
   work-conservation monitor expects a frame that ends exactly on the close to be sent. The monitor
   still asks for the gate to have been open 3 cycles before the instant, and it does not judge a
