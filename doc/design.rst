@@ -368,6 +368,11 @@ executor, with a two-stage time-left calculation and an output stage behind it.
    * - ``tul_gate_timeleft``, ``tul_gate_output``
      - time left with the change applied, class modes, registered outputs
 
+The time base adds the lead of 27 cycles as 86 ns and 26,214 units of 2^-16 ns, so the instant
+it hands over lies 0.4 unit before the exact one. The engine adds that remainder, as 4 tenths of a
+unit, to the rounding constant of the fraction. The rounded fraction is then that of the exact
+instant for every value of ``ptp_frac_i``, at no cost in logic.
+
 The compiler makes three passes over the admin bank. The forward pass writes each entry's start and
 end offset and its effective hold. The backward passes walk the list from its last entry and derive,
 per class, the close time of each entry (counted from the entry's end, saturated at 65,535 ns) from
@@ -403,7 +408,16 @@ previous cycle's inputs in registers (the nanoseconds and fraction plus the limi
 value less one second, with its limit, for a seconds field that advances by one), so the input path
 is one compare of about 48 bits against a register, behind the 30% input delay. In ``make synth``
 this path from ``ptp_frac_i`` to the step register is the worst one of the gate engine, with
-+974 ps of setup slack at the slow corner (synthesized netlist, no wires).
++974 ps of setup slack at the slow corner (synthesized netlist, no wires). That figure was
+measured before the adjustment bounds below were added, and ``make synth`` has not been run since.
+
+The early detector also finds adjustments, changes that are not steps but lie outside the advance
+window around 3.2 ns. Four more bounds are registered beside the step bounds (the previous input
+plus the low and high ends of the window, and both less one second), so its input path is still
+one compare against a register. The adjustment is ORed with the early step into ``step_o`` and the
+hold of the output stage, and it cancels the same planned starts. It does not reach the executor,
+which keeps moving its times by the per-cycle delta, and the samples from 15 cycles after the
+adjustment use the adjusted time.
 
 The early step goes straight to ``step_o`` in the next cycle, and ``tul_gate_output`` holds
 ``step_o`` for 15 more cycles. The gate state of a sample was computed from 1588 inputs 15 cycles
@@ -464,6 +478,13 @@ cancels around a short entry 0, because it simulates about 1,500 cycles a second
      - saturation of close times, resync
    * - list of 1,024 entries (Verilator only)
      - compile and copy-back time, writes and ``CONFIG_CHANGE`` during the copy-back
+   * - time adjustments, with no list and while a list runs
+     - changes of 209,460 and 209,971 units (advances) and 209,459, 209,972, 0 and 734,003 units
+       (adjustments), within a second and across a second boundary, ``step_o`` every cycle, gates
+       followed without a resync
+   * - fraction of the instant for every ``ptp_frac_i``
+     - all 65,536 values under a running list, the rounded fraction against the exact instant
+       (``+short`` drives only 6,554, 19,661, 39,322 and 52,429)
 
 The mutant rows of the engine run in ``make mutants``. m027, m028 and m029 are killed by the unit
 testbench. m025, m026 and m030 are proved equivalent by the scripts in ``mutants/equiv``. m025 and

@@ -370,16 +370,15 @@ that found no fault is a review result and does not make the change verified.
        with L = 84 ns a 93-byte frame ((93 + 12) x 8 = 840) is selected, and its FCS ends
        6.1 fs after the close. At 1 Gb/s the same case takes the ``>=`` compare instead of ``>``.
      - low
-     - Fix: none yet. Adding the lead's remainder below one unit, in tenths of a unit (4 for 27
-       cycles), to the rounding constant of ``frac_tenths_q`` makes it ceil((10 x u + 4) / 65,536),
-       which is exact for all 65,536 inputs at no extra logic. The gate engine unit testbench
-       rounds its lead down in the same way, so its expected fraction must change with it.
-     - Derived from the RTL and checked over all inputs by the script of C5. A scratch testbench of
-       the gate engine alone (Verilator, not in the repository), with the time advancing 3 ns a
-       cycle at a fixed ``ptp_frac_i``, read ``frac_tenths`` of 5, 7, 0 and 2 for the four values in
-       the order above, where the specification gives 6, 8, 1 and 3, and 10 and 4 for 39,321 and 0.
-       No test drives the four values, because the top-level time model and the gate engine unit
-       testbench both start from a fraction of 0, which then moves by 0.2 ns a cycle.
+     - Fixed. The engine adds the lead's remainder below one unit, in tenths of a unit (4 for 27
+       cycles, derived from the lead), to the rounding constant of ``frac_tenths_q``, which makes
+       it ceil((10 x u + 4) / 65,536). The gate engine unit testbench now keeps its lead exact in
+       thousandths of a unit and rounds the exact instant.
+     - ``make unit UNIT=gate_engine SIM=verilator`` passes with the case "fraction of the instant
+       for every ptp_frac_i", which drives all 65,536 values of ``ptp_frac_i`` under a running
+       list and checks ``frac_tenths`` of every open gated class. With the old rounding constant
+       on a scratch copy it failed at exactly the four values (0, 2, 5 and 7 tenths against 1, 3, 6
+       and 8). Icarus with ``+short`` drives only the four values.
    * - C7
      - A change of the time of day below the step threshold reaches the gates 15 cycles late.
        The state of sample t is computed from the 1588 inputs of cycle t - 15 plus 27 x 3.2 ns,
@@ -395,11 +394,12 @@ that found no fault is a review result and does not make the change verified.
        A time-sync unit that corrects its phase by a few ns at once does both, and one whose rate is
        off by r moves the instant by 48 ns x r (4.8 ps at 100 ppm).
      - high
-     - Fix: none yet. The engine can correct the time left and the opening by the excess of the
-       changes since cycle t - 15 over 3.2 ns, which the early step detector can measure on the
-       ports, or a change that differs from 3.2 ns by more than a small tolerance can count as a
-       step, which cancels the planned starts and closes the gates for the resync. Either way the
-       specification must state which instant the gates follow and the error that is left.
+     - Fixed. A change that differs from 3.2 ns by more than 1/256 ns but is not a step is a time
+       adjustment. The early step detector finds it on the ports with four more registered bounds,
+       and it raises ``step_o`` exactly as a step does, so the planned starts in s + 1 to s + 26
+       are cancelled and a preemptable fragment on the wire yields. It causes no resync. The
+       specification (Time of day) gives the classes of a change, the cancel window and the error
+       left by changes within the tolerance and by a rate offset.
      - Probes on a scratch copy of the top-level testbench, not in the repository, run with
        ``make test TEST=name SIM=verilator``. ``probe_jump_7`` failed with the two gate model errors
        above and ``probe_slow_6`` with the selection of a closed gate. The same window without a
@@ -407,4 +407,9 @@ that found no fault is a review result and does not make the change verified.
        because that selection instant lay 3.2 ns after the opening. No top-level test changes the
        time by other than 3.2 ns except in steps. The gate engine unit testbench makes changes of
        11.2 and 2.2 ns, but it takes the instant from the inputs 15 cycles earlier, as the design
-       does. A top-level test must be added.
+       does. The gate engine unit testbench now has cases for changes of 209,460 and 209,971
+       units (advances) and 209,459, 209,972, 0 and 734,003 units (adjustments), with no list
+       and under a running list, within a second and across a second boundary, and checks
+       ``step_o`` every cycle against its own classification of each change. It passes on
+       Verilator, and on a scratch copy without the adjustment it failed on ``step_o``. The probes
+       above were not run again. A top-level test must be added.

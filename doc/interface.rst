@@ -458,9 +458,9 @@ step until at most 1.5 us after it, and then follow the list from the new time. 
 taken from the entry found.
 
 A frame already on the wire finishes if it is express. The frame started in cycle s and an express
-frame on the wire are the only cases in which a byte can leave while its gate is closed. After an
-adjustment such a byte leaves no more than |d - 3.2 ns| after the close or before the opening
-(at most 8 ns).
+frame on the wire are the only cases in which a byte can leave while its gate is closed. Each
+adjustment that arrives from cycle s to the end of such a frame can move its bytes by up to
+|d - 3.2 ns| past the close or ahead of the opening, which is at most 8 ns.
 
 Gate control list
 -----------------

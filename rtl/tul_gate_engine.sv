@@ -50,6 +50,8 @@ module tul_gate_engine
   logic     [IntervalWidth-1:0] time_delta;
   logic                         time_step;
   logic                         time_step_early;
+  logic                         time_adjust;
+  logic                         time_change;
 
   tul_gate_timebase #(
       .LeadCycles(TxLeadCycles + EngineLatency)
@@ -64,8 +66,13 @@ module tul_gate_engine
       .frac_o      (time_frac),
       .delta_o     (time_delta),
       .step_o      (time_step),
-      .step_early_o(time_step_early)
+      .step_early_o(time_step_early),
+      .adjust_o    (time_adjust)
   );
+
+  // An adjustment cancels the planned starts like a step, because those frames were selected on
+  // the old time, but the executor keeps following the list without a resync.
+  assign time_change = time_step_early || time_adjust;
 
   // LIST RAM PORT
   logic        oper_bank;
@@ -235,7 +242,12 @@ module tul_gate_engine
 
   // FRACTION OF THE INSTANT
   // Tenths of the time base's fraction, rounded up, delayed to meet the executor output in the
-  // same cycle as the time left of that instant.
+  // same cycle as the time left of that instant. The time base drops the lead below one 2^-16 ns
+  // unit (0.4 unit for 27 cycles), so that remainder is added back in tenths of a unit before the
+  // rounding, or a fraction just above a tenth would round one tenth low.
+  localparam int unsigned LeadCycles = TxLeadCycles + EngineLatency;
+  localparam longint unsigned LeadMilliFrac = longint'(LeadCycles) * ClockPeriodPs * FracUnitsPerNs;
+  localparam int unsigned LeadRemainderTenths = int'(((LeadMilliFrac % 1000) * 10 + 999) / 1000);
   localparam int unsigned ScaledWidth = PtpFracWidth + 4;
   localparam int unsigned FracStages = 2;
   localparam int unsigned FracDelay = ExecLatency - FracStages;
@@ -253,8 +265,9 @@ module tul_gate_engine
       end
     end else begin
       frac_scaled_q <= (ScaledWidth'(time_frac) << 3) + (ScaledWidth'(time_frac) << 1);
-      frac_tenths_q <= frac_tenths_t'((frac_scaled_q + ScaledWidth'(FracUnitsPerNs - 1)) >>
-                                      PtpFracWidth);
+      frac_tenths_q <= frac_tenths_t'((frac_scaled_q
+                                       + ScaledWidth'(FracUnitsPerNs - 1 + LeadRemainderTenths))
+                                      >> PtpFracWidth);
       frac_delay_q[0] <= frac_tenths_q;
       for (int i = 1; i < FracDelay; i++) begin
         frac_delay_q[i] <= frac_delay_q[i-1];
@@ -278,14 +291,14 @@ module tul_gate_engine
       .longest_i     (exec_longest),
       .frac_tenths_i (frac_delay_q[FracDelay-1]),
       .hold_i        (exec_hold),
-      .step_i        (time_step_early),
+      .step_i        (time_change),
       .gate_info_o   (gate_info_o),
       .gate_now_o    (gate_now_o),
       .hold_o        (hold_o),
       .step_o        (step_held)
   );
 
-  assign step_o = (time_step_early && gate_cfg_i.gate_enabled) || step_held;
+  assign step_o = (time_change && gate_cfg_i.gate_enabled) || step_held;
 
   // STATUS
   always_comb begin

@@ -12,12 +12,13 @@ module tul_gate_timebase
     input logic [PtpNsecWidth-1:0] ptp_nsec_i,
     input logic [PtpFracWidth-1:0] ptp_frac_i,
 
-    output logic                         valid_o,      // pipeline filled since reset
-    output time_ns_t                     time_o,       // whole ns of sample + lead
-    output logic     [ PtpFracWidth-1:0] frac_o,       // fraction of the instant in time_o
-    output logic     [IntervalWidth-1:0] delta_o,      // whole-ns advance since the previous sample
+    output logic                         valid_o,       // pipeline filled since reset
+    output time_ns_t                     time_o,        // whole ns of sample + lead
+    output logic     [ PtpFracWidth-1:0] frac_o,        // fraction of the instant in time_o
+    output logic     [IntervalWidth-1:0] delta_o,       // whole-ns advance since the last sample
     output logic                         step_o,
-    output logic                         step_early_o  // step seen 1 cycle after the inputs
+    output logic                         step_early_o,  // step seen 1 cycle after the inputs
+    output logic                         adjust_o       // adjustment, timed as step_early_o
 );
 
   `include "tul_assert.svh"
@@ -172,15 +173,22 @@ module tul_gate_timebase
     end
   end
 
-  // EARLY STEP DETECTION
+  // EARLY STEP AND ADJUSTMENT DETECTION
   // The same rule is checked on the 1588 ports against bounds taken from the previous cycle's
   // inputs, so the step is registered at the end of the cycle it arrives in. A change of second
   // passes when the nanoseconds wrap by exactly one second. Each bound is a compare of the port
-  // value with a register, to keep the input path to one carry chain.
+  // value with a register, to keep the input path to one carry chain. A change that is not a
+  // step but lies outside the advance window around one clock period is an adjustment.
   localparam int unsigned RawWidth = PtpNsecWidth + PtpFracWidth + 2;
   localparam longint unsigned RawSecondFrac = 64'd1000000000 * FracUnitsPerNs;
+  localparam longint unsigned PeriodMilliFrac = longint'(ClockPeriodPs) * FracUnitsPerNs;
+  localparam longint unsigned ToleranceMilliFrac = longint'(AdjustToleranceFrac) * 1000;
+  localparam longint unsigned AdvanceLowFrac = (PeriodMilliFrac - ToleranceMilliFrac + 999) / 1000;
+  localparam longint unsigned AdvanceHighFrac = (PeriodMilliFrac + ToleranceMilliFrac) / 1000;
   localparam logic signed [RawWidth-1:0] RawLimit = RawWidth'(StepLimitFrac);
   localparam logic signed [RawWidth-1:0] RawSecond = RawWidth'(RawSecondFrac);
+  localparam logic signed [RawWidth-1:0] RawAdvanceLow = RawWidth'(AdvanceLowFrac);
+  localparam logic signed [RawWidth-1:0] RawAdvanceHigh = RawWidth'(AdvanceHighFrac);
 
   logic signed [   RawWidth-1:0] raw_in;
   logic signed [   RawWidth-1:0] raw_last;
@@ -193,6 +201,15 @@ module tul_gate_timebase
   logic                          in_range;
   logic                          in_wrap;
   logic                          step_early_q;
+  logic signed [   RawWidth-1:0] advance_low_q;  // previous input plus the advance window
+  logic signed [   RawWidth-1:0] advance_high_q;
+  logic signed [   RawWidth-1:0] wrap_advance_low_q;  // the same less one second
+  logic signed [   RawWidth-1:0] wrap_advance_high_q;
+  logic                          in_advance;
+  logic                          in_wrap_advance;
+  logic                          step_early;
+  logic                          adjust;
+  logic                          adjust_q;
 
   assign raw_in = RawWidth'({ptp_nsec_i, ptp_frac_i});
   assign raw_last = RawWidth'({nsec_q, frac_q});
@@ -200,20 +217,35 @@ module tul_gate_timebase
   assign next_second = ptp_sec_i == sec_next_q;
   assign in_range = raw_in >= raw_last && raw_in <= raw_high_q;
   assign in_wrap = raw_in >= wrap_low_q && raw_in <= wrap_high_q;
+  assign in_advance = raw_in >= advance_low_q && raw_in <= advance_high_q;
+  assign in_wrap_advance = raw_in >= wrap_advance_low_q && raw_in <= wrap_advance_high_q;
+  assign step_early = !(same_second && in_range) && !(next_second && in_wrap);
+  assign adjust = !step_early && !(same_second && in_advance) && !(next_second && in_wrap_advance);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      raw_high_q   <= '0;
-      wrap_low_q   <= '0;
-      wrap_high_q  <= '0;
-      sec_next_q   <= '0;
-      step_early_q <= 1'b0;
+      raw_high_q          <= '0;
+      wrap_low_q          <= '0;
+      wrap_high_q         <= '0;
+      sec_next_q          <= '0;
+      step_early_q        <= 1'b0;
+      advance_low_q       <= '0;
+      advance_high_q      <= '0;
+      wrap_advance_low_q  <= '0;
+      wrap_advance_high_q <= '0;
+      adjust_q            <= 1'b0;
     end else begin
-      raw_high_q   <= raw_in + RawLimit;
-      wrap_low_q   <= raw_in - RawSecond;
-      wrap_high_q  <= raw_in - (RawSecond - RawLimit);
-      sec_next_q   <= ptp_sec_i + 1'b1;
-      step_early_q <= valid_q[0] && !(same_second && in_range) && !(next_second && in_wrap);
+      raw_high_q          <= raw_in + RawLimit;
+      wrap_low_q          <= raw_in - RawSecond;
+      wrap_high_q         <= raw_in - (RawSecond - RawLimit);
+      sec_next_q          <= ptp_sec_i + 1'b1;
+      step_early_q        <= valid_q[0] && step_early;
+
+      advance_low_q       <= raw_in + RawAdvanceLow;
+      advance_high_q      <= raw_in + RawAdvanceHigh;
+      wrap_advance_low_q  <= raw_in - (RawSecond - RawAdvanceLow);
+      wrap_advance_high_q <= raw_in - (RawSecond - RawAdvanceHigh);
+      adjust_q            <= valid_q[0] && adjust;
     end
   end
 
@@ -246,8 +278,10 @@ module tul_gate_timebase
   assign delta_o = delta_out_q;
   assign step_o = step_q;
   assign step_early_o = step_early_q;
+  assign adjust_o = adjust_q;
 
   // ASSERTIONS
   `TUL_ASSERT(step_needs_valid, step_q |-> valid_q[Stages-1], clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(step_and_adjust, step_early_q && adjust_q, clk_i, rst_ni)
 
 endmodule

@@ -101,6 +101,7 @@ package tul_pkg;
   localparam int unsigned TimeWidth = 64;  // nanoseconds since the epoch
   localparam int unsigned TimeLeftWidth = 18;
   localparam int unsigned StepThresholdNs = 8;
+  localparam int unsigned AdjustToleranceFrac = 256;  // 2^-16 ns around 3.2 ns per cycle
   typedef logic [TimeWidth-1:0] time_ns_t;
   typedef logic [TimeLeftWidth-1:0] time_left_t;
   localparam time_left_t TimeLeftMax = '1;

@@ -10,9 +10,10 @@ module tb;
   localparam int unsigned TimeLatency = 11;  // 1588 input to the internal instant
   localparam int unsigned History = 64;
   localparam longint unsigned FracPerNs = 65536;
-  localparam longint unsigned LeadUnits =
-      longint'(TxLeadCycles + GateLatency) * 3200 * 65536 / 1000;
+  localparam longint unsigned LeadMilliUnits = longint'(TxLeadCycles + GateLatency) * 3200 * 65536;
   localparam longint unsigned StepUnits = longint'(3200 + 8000) * 65536 / 1000;
+  localparam longint unsigned PeriodMilliUnits = 3200 * 65536;
+  localparam longint unsigned ToleranceMilliUnits = 256 * 1000;
   localparam longint unsigned Watchdog = 4_000_000;
   localparam int unsigned ReleaseSlack = 64;  // lock release after the first new-list cycle
 
@@ -79,9 +80,20 @@ module tb;
   logic            hist_en                                [History];
   longint unsigned since_reset = 0;
 
-  function automatic void advance(longint signed extra_ns);
+  // A fixed change in 2^-16 ns replaces the regular pattern when it is given, and the sweep
+  // adds 13,107 units every cycle, which is odd, so the fraction visits all 65,536 values.
+  bit sweep = 1'b0;
+
+  function automatic void advance(longint signed extra_ns, longint signed change_units);
     int unsigned add;
-    add = (phase == 4) ? 13108 : 13107;
+    longint unsigned total;
+    if (change_units >= 0) begin
+      total = longint'(now_frac) + longint'(change_units);
+      now_ns = now_ns + total / FracPerNs;
+      now_frac = int'(total % FracPerNs);
+      return;
+    end
+    add = sweep ? 13107 : (phase == 4) ? 13108 : 13107;
     phase = (phase + 1) % 5;
     now_frac = now_frac + add;
     now_ns = now_ns + 3 + extra_ns + (now_frac >> 16);
@@ -94,13 +106,14 @@ module tb;
     ptp_frac = PtpFracWidth'(now_frac);
   endfunction
 
-  // Instant seen by the outputs of cycle c: the time of cycle c - GateLatency plus the full lead
+  // Instant seen by the outputs of cycle c: the time of cycle c - GateLatency plus the full lead,
+  // kept exact in thousandths of a 2^-16 ns unit
   function automatic longint unsigned instant_of(longint unsigned c, int unsigned latency);
     longint unsigned idx;
     longint unsigned total;
     idx   = (c - latency) % History;
-    total = longint'(hist_frac[idx]) + LeadUnits;
-    return hist_ns[idx] + total / FracPerNs;
+    total = longint'(hist_frac[idx]) * 1000 + LeadMilliUnits;
+    return hist_ns[idx] + total / (FracPerNs * 1000);
   endfunction
 
   // Tenths of a ns past the whole ns of that instant, rounded up
@@ -108,8 +121,8 @@ module tb;
     longint unsigned idx;
     longint unsigned fraction;
     idx = (c - latency) % History;
-    fraction = (longint'(hist_frac[idx]) + LeadUnits) % FracPerNs;
-    return int'((fraction * 10 + FracPerNs - 1) / FracPerNs);
+    fraction = (longint'(hist_frac[idx]) * 1000 + LeadMilliUnits) % (FracPerNs * 1000);
+    return int'((fraction * 10 + FracPerNs * 1000 - 1) / (FracPerNs * 1000));
   endfunction
 
   function automatic bit is_step(longint unsigned c);
@@ -130,12 +143,27 @@ module tb;
     return (a_units - b_units) > StepUnits;
   endfunction
 
+  // A change that is not a step and lies more than 1/256 ns from 3.2 ns
+  function automatic bit is_adjust(longint unsigned c);
+    longint unsigned a;
+    longint unsigned b;
+    longint signed   offset;
+    if (is_step(c)) return 1'b0;
+    a = c % History;
+    b = (c - 1) % History;
+    offset = longint'(((hist_ns[a] - hist_ns[b]) * FracPerNs + hist_frac[a] - hist_frac[b]) * 1000)
+        - longint'(PeriodMilliUnits);
+    return offset > longint'(ToleranceMilliUnits) || -offset > longint'(ToleranceMilliUnits);
+  endfunction
+
   // Inputs for cycle c are driven at its falling edge.
   longint signed pending_jump = 0;
+  longint signed pending_change = -1;
 
   always @(negedge clk) begin
-    advance(pending_jump);
+    advance(pending_jump, pending_change);
     pending_jump = 0;
+    pending_change = -1;
     drive_time();
     hist_ns[cycle%History]   = now_ns;
     hist_frac[cycle%History] = now_frac;
@@ -354,6 +382,7 @@ module tb;
   longint unsigned time_checks = 0;
   longint unsigned gate_checks = 0;
   longint unsigned steps_seen = 0;
+  longint unsigned adjusts_seen = 0;
   longint signed loose_until = 0;  // instants before this accept closed gates (resync)
   logic [7:0] expected_open_hist[History];
   bit open_known_hist[History];
@@ -385,7 +414,7 @@ module tb;
   // Sampled just before the rising edge that ends cycle c, with cycle still equal to c.
   always @(posedge clk) begin
     if (!rst_n || !hist_en[(cycle-1)%History]) step_model = 0;
-    else if (is_step(cycle - 2)) step_model = 15;
+    else if (is_step(cycle - 2) || is_adjust(cycle - 2)) step_model = 15;
     else if (step_model != 0) step_model--;
     hist_en[cycle%History] = gate_cfg.gate_enabled;
     if (gate_cfg.gate_enabled != enabled_seen) settle = 0;
@@ -400,11 +429,13 @@ module tb;
         fail($sformatf("instant %0d, expected %0d", u_dut.time_ns, expected));
       end
       time_checks++;
-      expected_step = step_model != 0 || (is_step(cycle - 1) && gate_cfg.gate_enabled);
+      expected_step = step_model != 0
+          || ((is_step(cycle - 1) || is_adjust(cycle - 1)) && gate_cfg.gate_enabled);
       if (step !== expected_step) begin
         fail($sformatf("step_o %0b, expected %0b", step, expected_step));
       end
       if (step) steps_seen++;
+      if (is_adjust(cycle - 1) && gate_cfg.gate_enabled) adjusts_seen++;
     end
     if (rst_n && since_reset > 40 && check_gates && settle > 20) begin
       longint signed t;
@@ -950,6 +981,85 @@ module tb;
     loose_until = 0;
   endtask
 
+  // TIME ADJUSTMENTS
+  // Changes of 209,460 and 209,971 units are advances, one unit further out they are adjustments,
+  // within a second and across a second boundary. With no list installed the gates stay static,
+  // so only step_o is judged.
+  localparam int AdjustCases = 8;
+
+  function automatic longint signed adjust_change(int i);
+    case (i)
+      0: return 209_971;
+      1: return 209_972;
+      2: return 209_460;
+      3: return 209_459;
+      4: return 0;
+      5: return 734_003;
+      6: return 209_716;
+      default: return 209_715;
+    endcase
+  endfunction
+
+  task automatic test_adjustments();
+    longint unsigned boundary;
+    $display("test: time adjustments below the step threshold");
+    gate_cfg.admin_gate_states = 8'h3C;
+    @(negedge clk);
+    gate_cfg.gate_enabled = 1'b1;
+    repeat (40) @(negedge clk);
+    for (int i = 0; i < AdjustCases; i++) begin
+      pending_change = adjust_change(i);
+      repeat (30) @(negedge clk);
+    end
+
+    // SECOND BOUNDARY
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      now_ns = next_second(now_ns) - 40;
+      boundary = next_second(now_ns);
+      while (now_ns < boundary - 3) @(posedge clk);
+      pending_change = adjust_change(i);
+      repeat (30) @(negedge clk);
+      if (now_ns < boundary) fail("adjustment case did not cross the second boundary");
+    end
+
+    gate_cfg.gate_enabled = 1'b0;
+    repeat (40) @(negedge clk);
+  endtask
+
+  // The gates follow an adjustment without a resync, so no sample is loose here.
+  task automatic test_adjustments_running();
+    longint unsigned adjusts_before;
+    $display("test: time adjustments while a list runs");
+    for (int i = 0; i < AdjustCases; i++) begin
+      adjusts_before = adjusts_seen;
+      pending_change = adjust_change(i);
+      run_ns(1_000);
+      if ((adjusts_seen != adjusts_before) != (i == 1 || i == 3 || i == 4 || i == 5)) begin
+        fail($sformatf("change of %0d units classed wrongly", adjust_change(i)));
+      end
+    end
+  endtask
+
+  // All 65,536 values of ptp_frac_i, each judged on the fraction of its gated open classes
+  task automatic test_fraction_sweep();
+    int unsigned values[4] = '{6554, 19661, 39322, 52429};
+    $display("test: fraction of the instant for every ptp_frac_i");
+    if (short_run) begin
+      foreach (values[i]) begin
+        @(posedge clk);
+        now_frac = (values[i] + 65_536 - 13_107) % 65_536;
+        sweep = 1'b1;
+        repeat (40) @(negedge clk);
+        sweep = 1'b0;
+      end
+      return;
+    end
+    sweep = 1'b1;
+    repeat (65_536 + 40) @(negedge clk);
+    sweep = 1'b0;
+  endtask
+
   task automatic test_cut_entry(input longint signed cut_ns);
     $display("test: last entry cut to %0d ns", cut_ns);
     for (int i = 0; i < 4; i++) begin
@@ -1415,12 +1525,15 @@ module tb;
     test_steps();
     test_list_window();
     test_modes();
+    test_adjustments();
     test_single_entry();
     test_multi_entry();
     test_base_in_past();
     test_change_in_extension();
     if (!short_run) test_compile_boundary();
     test_steps_running();
+    test_adjustments_running();
+    test_fraction_sweep();
     for (int cut = 4; cut <= 10; cut += 3) begin
       if (!short_run || cut == 4) test_cut_entry(cut);
     end
@@ -1440,6 +1553,7 @@ module tb;
 
     if (time_checks < 400) fail("time base checked too few times");
     if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
+    if (adjusts_seen < 11) fail($sformatf("only %0d adjustments seen", adjusts_seen));
     if (gate_checks < (short_run ? 200_000 : 500_000)) begin
       fail($sformatf("only %0d gate checks", gate_checks));
     end
