@@ -280,7 +280,14 @@ Deviations and weaknesses:
   changes `GATE_ENABLED` or the class mode, because its gate model holds only the new setting.
 - A time step that arrives in the cycle of a planned start is not seen for that frame, which can
   then leave into a gate that is closed at the stepped time. A step 1 to 26 cycles before the
-  planned start cancels it (`make test TEST=gate_step_lead`, `TEST=gate_step_range`).
+  planned start cancels it (`make test TEST=gate_step_lead`, `TEST=gate_step_range`). The same
+  holds for a time adjustment, which can move that frame by up to 8 ns against its gate.
+- The gates follow a change of the time of day 15 cycles late. A change within 1/256 ns of 3.2 ns
+  is not corrected, so the gate instant can be off by up to 27/256 ns. Every larger change that is
+  not a step cancels the planned starts of the next 26 cycles, so a time-sync unit that corrects
+  its phase in many small jumps rather than by its rate will delay transmission at each jump. The
+  adjustment cases run only in the gate engine unit testbench (`make unit UNIT=gate_engine`), and
+  no top-level test of them exists yet.
 - The gate engine takes a `CLASS_MODE` change at once, while the shaper waits for the class's
   frame boundary. A change into a gated mode can therefore close the gate under a frame of that
   class that is reserved or on the wire. The specification tells software to make that change
