@@ -353,7 +353,7 @@ executor, with a two-stage time-left calculation and an output stage behind it.
      - job
    * - ``tul_gate_timebase``
      - 1588 time to a 64-bit ns count plus the lead, per-cycle delta, step detection (full and
-       early)
+       early), adjustment detection
    * - ``tul_gate_ram_arb``
      - list windows and the one port of the list RAM (executor, then window, then compiler, except
        that the copy-back goes ahead of the window while the list is locked)
