@@ -69,7 +69,7 @@ make model     # Murphi models of the fragment stream and the controller pipelin
 make formal    # SymbiYosys proofs in parallel, with a time limit each
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
 make pnr       # OpenROAD flow layout unit by unit, UNIT= for one (outside CI, hours)
-make gatesim   # the synthesized netlist from X in Icarus under one top-level test (outside CI)
+make gatesim   # the synthesized netlist from X in Icarus, reset run and one top-level test (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
@@ -109,18 +109,29 @@ run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocki
 
 `make formal` runs every task of `formal/*/*.sby` at 4 classes and 16 list entries, in parallel,
 with a limit of 900 s each. Each property is also a concurrent assertion in the Verilator builds.
-The times below are wall-clock times of one run with 4 jobs on a shared machine.
+The times below are wall-clock times of one run with 4 jobs on a shared machine, and those of the
+gate exclusion tasks of runs with 1 or 2 jobs on the same machine under a load of 15 to 25.
 
 | proof | property | method | result | time |
 | --- | --- | --- | --- | ---: |
-| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 67 s |
-| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 107 s |
+| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 52 s |
+| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 105 s |
+| `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | not decided (known) | 900 s |
 | `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 190 s |
 | `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 339 s |
 | `preempt_fragment_size` | fragment minimums, short frames never cut | BMC, depth 50 | pass | 65 s |
 | `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound | BMC, depth 50 | pass | 91 s |
 | `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame | BMC, depths 38 and 40 | pass | 64 s, 96 s |
-| `credit_bounds_prove` | credit stays within loCredit and hiCredit | k-induction, depth 1 | not decided (known) | 900 s |
+| `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 53 s to 322 s a task, 2,022 s in all |
+| `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 49 s |
+| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | pass | 60 s |
+
+The credit-bounds times are those of tasks run two at a time (`make formal
+PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20. The
+hiCredit harness models selection as one frame chosen at a time, released no earlier than 12
+cycles after its sample and once the wire is free, with the class under test winning every
+sample in which it is eligible with a head frame. Its cover task (`credit_bounds_upper_cover`,
+18 s) reaches a credit exactly at hiCredit in step 37 with D + 24 a multiple of 4.
 
 The cover tasks of the buffer, credit and gate exclusion proofs also pass, which shows that the
 events their harnesses name are reached within the depth (`formal/gate_exclusion/README.md`). The
@@ -133,33 +144,36 @@ reaches.
 copy under `build/syn`. Yosys with the slang frontend maps the full-size design onto ASAP7 RVT
 cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clock, setup at the
 slow corner (WC) and hold at the fast corner (BC). The seven units keep their own hierarchy so
-that cells can be counted per unit. The run takes about 9 minutes and fails on negative slack or on
-a report that is missing or cannot be parsed.
+that cells can be counted per unit. The run takes about 9 minutes on an idle machine and took 28
+with a load of about 20 on the 8 cores. It fails on negative slack or on a report that is missing
+or cannot be parsed. The figures below, and the netlist that `make gatesim` runs, are from the
+design before the latest changes to `tul_gate_executor`, `tul_gate_timeleft` and
+`tul_shaper_credit`, which have not been synthesized yet.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 7,686 | |
-| buffer manager | 29,399 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 62,398 | 8 `fakeram7_256x256` |
+| enqueue | 7,836 | |
+| buffer manager | 29,255 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 62,524 | 8 `fakeram7_256x256` |
 | shaper | 25,786 | |
 | selection | 5,186 | |
 | preemption controller | 5,500 | |
 | register file | 19,072 | |
 | top level | 5 | |
-| total | 155,032 | 20 |
+| total | 155,164 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +400 ps | 0 of 24,736 |
-| hold | BC | +14 ps | 0 of 24,736 |
+| setup | WC | +400 ps | 0 of 24,734 |
+| hold | BC | +14 ps | 0 of 24,734 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 31 endpoints in the two read channels (FIFO count and pointers, frame records
-  and word index), worst +546 ps on a path from `tx_ready_i`, which the constraints let arrive at
+- Buffer manager, 32 endpoints in the two read channels (FIFO count and pointers, frame records
+  and word index), worst +520 ps on a path from `tx_ready_i`, which the constraints let arrive at
   half the period.
 - Register file, 54 endpoints, worst +784 ps from `paddr_i`.
 - Preemption controller, 16 endpoints, worst +819 ps from `tx_ready_i`.
@@ -169,7 +183,7 @@ slack, which hold more than about two adder delays of logic:
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
 with +75 ps. The enqueue now registers the request and the abort, and no enqueue endpoint has
-less than 1 ns of slack (worst +1,434 ps, from the held-cell counts into the enqueue's row state).
+less than 1 ns of slack (worst +1,382 ps, from the held-cell counts into the enqueue's row state).
 
 
 ### Layout
@@ -182,9 +196,10 @@ time-left blocks (about 33,000 cells), the compiler, the change logic, the list 
 its eight macros, the time base and the output stage. The registers of `tul_gate_engine` itself and
 the reset synchronizer of the top level are in no layout.
 
-Every run goes through floorplan, placement, clock tree, global and detailed routing on three
-threads. `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
-recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints one line per unit.
+Every run goes through floorplan, placement, clock tree, global and detailed routing on
+`PNR_CORES` threads (3 unless given). `syn/pnr_report.tcl` then extracts the routed wires with
+OpenRCX and times setup and recovery at WC and hold and removal at BC, and `scripts/pnr_report.py`
+prints one line per unit with the run time summed from the step logs (`--steps` lists every step).
 A unit passes with every net routed, no router DRC violation and no negative slack, and the
 script fails on anything else, including a report that is missing or cannot be parsed.
 
@@ -199,31 +214,89 @@ The SDC applies to a unit as follows:
 - A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
   controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
 
-| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | make target |
-| --- | ---: | ---: | --- | ---: | ---: | ---: | --- |
-| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | `make pnr UNIT=preempt_ctrl` |
-| selection | | | not run | | | | `make pnr UNIT=tx_select` |
-| enqueue | | | not run | | | | `make pnr UNIT=enqueue` |
-| register file | | | not run | | | | `make pnr UNIT=regfile` |
-| shaper | | | not run | | | | `make pnr UNIT=shaper_bank` |
-| gate output stage | | | not run | | | | `make pnr UNIT=gate_output` |
-| gate time base | | | not run | | | | `make pnr UNIT=gate_timebase` |
-| gate change logic | | | not run | | | | `make pnr UNIT=gate_change` |
-| gate compiler | | | not run | | | | `make pnr UNIT=gate_compiler` |
-| gate list RAM arbiter | | | not run | | | | `make pnr UNIT=gate_ram_arb` |
-| buffer manager | | | not run | | | | `make pnr UNIT=buffer_mgr` |
-| gate executor | | | not run | | | | `make pnr UNIT=gate_executor` |
+| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | run time | make target |
+| --- | ---: | ---: | --- | ---: | ---: | ---: | ---: | --- |
+| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | 85 min | `make pnr UNIT=preempt_ctrl` |
+| selection | 5,745 | 629 | yes | 0 | +1,089 ps | +19 ps | 52 min | `make pnr UNIT=tx_select` |
+| enqueue | | | not run | | | | | `make pnr UNIT=enqueue` |
+| register file | | | not run | | | | | `make pnr UNIT=regfile` |
+| shaper | | | not run | | | | | `make pnr UNIT=shaper_bank` |
+| gate output stage | | | not run | | | | | `make pnr UNIT=gate_output` |
+| gate time base | 7,761 | 1,245 | yes | 0 | +1,272 ps | +23 ps | 48 min | `make pnr UNIT=gate_timebase` |
+| gate change logic | | | not run | | | | | `make pnr UNIT=gate_change` |
+| gate compiler | | | not run | | | | | `make pnr UNIT=gate_compiler` |
+| gate list RAM arbiter | | | not run | | | | | `make pnr UNIT=gate_ram_arb` |
+| buffer manager | | | not run | | | | | `make pnr UNIT=buffer_mgr` |
+| gate executor | | | not run | | | | | `make pnr UNIT=gate_executor` |
+
+The run times are wall-clock times on a shared machine, the selection and the gate time base on
+two threads at a load of about 20 on the 8 cores. The detailed router takes most of a run, 42 of
+52 minutes in the selection and 37 of 48 in the gate time base. Its first three iterations take
+most of that, because the first pass leaves 1,865 and 1,605 violations, most of them on M2 at cell
+pins (end-of-line keep-outs, spacing and shorts). Global routing took 4 and 6 minutes and placement
+about 3. The router got less than one core on average (29 minutes of CPU time in 39, and 25 in 31),
+so the load of the machine counts for more than any flow setting. A lower `PLACE_DENSITY` for the units
+placed below 40% should leave more room at the pins and fewer violations to repair, but that has
+not been measured.
+
+### Gate-level simulation
+
+`make gatesim` compiles the netlist of `make synth` with the ASAP7 RVT cell models and the fakeram7
+models under the top-level testbench in Icarus, which starts every net at X. With `TUL_GATE_LEVEL`
+the testbench also checks at every clock edge that no control output is unknown (`s_axis_tready_o`,
+`pready_o`, `pslverr_o`, the `tx_` controls and counts, and `irq_o`). Two runs are made:
+
+- the reset and the first 100 cycles after its release (`GATESIM_CYCLES`), with the smoke traffic
+  starting in them,
+- the smoke test of the testbench, one frame of every class with the scoreboard and counter
+  checks (`TEST=` picks another top-level test).
+
+| run | cycles | result | run time | make target |
+| --- | ---: | --- | ---: | --- |
+| reset and 100 cycles | 103 | pass, every control output known from cycle 1 on | 43 s | `make gatesim` |
+| `smoke` | 746 | pass, 8 frames checked | 190 s | `make gatesim` |
+
+The compile takes about 2 minutes and loading the netlist about 15 s. After that the netlist runs
+at 4 to 9 cycles a second in Icarus on the loaded machine, against about 700 for the RTL
+(`make test TEST=smoke_all_classes SIM=icarus`), so `smoke_all_classes` (18,459 cycles) would take
+one to two hours and was not run on the netlist. A profile of the smoke run (perf) puts the time in
+event propagation through the cell models, with 37% in net fan-out, 15% in the flop primitives and
+13% in the event queue. The behavioural code, which holds the fakeram7 models and the testbench,
+takes less than 1%. The flop models also contain gates that only feed their `specify` conditions.
+A copy of the models without them ran the smoke test in 86 s against 148 s for the shipped models
+(both under perf at the time), but `make gatesim` uses the models as shipped.
 
 ## Known issues
 
-Failing tests, each listed in `dv/tests/known_failing.list` with its reason:
+Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
+or one seed of it as `name@seed`):
 
+- `gate_random` (Verilator, seed 14): the credit monitor reports class 7, in gated with CBS mode
+  at 10 Gb/s, at 6,178.8 bits against hiCredit 5,773.8 at cycle 540209. Its 1,082-byte head waits
+  about 1,700 cycles under the 1,024-entry list, whose windows of 32 to 100 ns are all shorter than
+  the frame. The credit rises in every one of them, as the credit rules say, but the specification
+  derives hiCredit for this mode with only one frame of the class's own waiting for a fit. The
+  bound or the rule has to change, and the design is not at fault as the specification stands.
+- `gate_random_steps` (Verilator, seed 11): in phase 2 a forward step of 16,544 ns is taken
+  12,735 ns before the change time, after the swap has begun, and lands 3,815 ns past the change
+  time. The assertion TimeLeftSteady on the gate executor's outputs fails 113 cycles later, so a
+  time left already reported is broken. The same happens at other seeds for every step we saw
+  land less than 16,800 ns before the change time of a pending change: forward or backward after
+  the swap has begun (+5,915 ns and -5,625 ns, both taken 7,073 ns before the change time), and
+  forward from before the swap (12,271 ns, landing 8,386 ns before the change time). A step from
+  before the swap to past the change time (62,135 ns) leaves `CONFIG_PENDING` set in four STATUS
+  reads and then stops on the executor's own `change_missed` assertion. The change should take
+  effect at the first sample instant at or after its change time whatever the steps (test plan,
+  Readings of the specification). A backward step of 10,092 ns taken after the swap had begun,
+  which lands before the swap would begin, was followed by no error.
 - `gate_lock_edge_write`: writes of 0x0044 to 0x005C, each with the value it holds, and of
   `CONFIG_CHANGE` are placed on every cycle from W - 8 to W + 4, W being the first cycle whose
-  sample instant lies 16,800 ns or less before the change time, in which the swap begins. A write
-  in W - 3 is accepted, yet the pending change is neither cancelled nor replaced, and the new list
-  takes over at its change time. Writes in W - 2 and W - 1 are refused, where the specification
-  accepts them and cancels or replaces the change. Icarus shows the same.
+  sample instant lies 16,800 ns or less before the change time, in which the swap begins. Writes in
+  W - 2 and W - 1 are refused, where the specification accepts them and cancels or replaces the
+  change, because `LIST_LOCKED` reads 1 from W - 2. A write in W - 3 is now accepted and cancels or
+  replaces the change, as the register strobes reach the change flow in the access cycle. This was
+  seen in a Verilator run of the test before it was added here, and the test has not been run in
+  this repository since.
 
 Found by reasoning, with no test yet:
 
@@ -233,24 +306,50 @@ Found by reasoning, with no test yet:
   extension, so a frame selected on them can run past the nominal end of the cycle into a gate
   that the old list closes there. The lock that starts at an earlier entry with a gate open to the
   nominal end has no such window, because that gate counts on the extension only from the third
-  cycle after `LIST_LOCKED` is set.
+  cycle after `LIST_LOCKED` is set (`unit:gate_engine/lock_edge_extension` passes on that case).
+
+We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, with the gate
+model as it was before the fix named in the table.
+
+| seeds | outcome |
+| --- | --- |
+| 1 to 3, 5, 6, 8, 10, 13, 15, 18 to 22, 28 to 30, 33, 34, 36, 40 | pass |
+| 7, 11, 38 | port idle with an eligible head before the nominal end of a cycle that the change extends, the time-left fault fixed since (11 and 38 traced, 7 was the listed case) |
+| 12, 16, 24, 32 | port idle with an eligible head, not traced |
+| 11, 12, 14, 25, 26, 35 | credit above hiCredit, as for seed 14 above (11 and 14 traced, both in the 1,024-entry list) |
+| 4 | a fragment in the extension of a cycle, judged before the change time was read back (a gate model fault, now fixed) |
+| 9, 11, 16, 17, 23, 27, 31, 32, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed |
 
 Targets and checks not met or not run:
 
-- The credit-bounds proof is not decided. Its base case passes, but the induction step on the
-  40-bit credit arithmetic does not finish within the 900 s limit, so `make formal` reports it as
-  known undecided (`formal/known_undecided.list`). The lower and upper credit bounds are checked
-  in simulation only, by the shaper's assertions and its unit testbench (`make unit UNIT=shaper`).
+- The upper credit bound (hiCredit) is not proved by induction. It is checked by BMC to depth 45
+  only, for the highest CBS class at 10 Gb/s with f = 1/4, no preemption and the selection model
+  given under Proofs. That depth reaches frames of up to about 90 bytes. Other rates, slopes,
+  lower CBS classes and gated with CBS mode are checked in simulation only, by the shaper unit
+  testbench (`make unit UNIT=shaper`) and the top-level credit monitor. The proof of loCredit
+  assumes the selection contract of the specification and takes a cut fragment as one started
+  with its cut length, which the shaper unit testbench checks.
 - Every other proof is bounded, none is k-induction, and each states its depth in the table
-  under Proofs. The gate exclusion proof checks class 0 only, by symmetry, and its task from a
-  running list stops at depth 12, before the swap that cuts a running cycle (step 14) and before
-  any entry of the list after it. The preemption proofs run at 10 Gb/s only, with a stand-in for
-  selection, and do not reach the final fragment of a cut frame.
-- `make pnr` has been run to the end for the preemption controller only, which passes. One
-  layout took 85 minutes on a shared machine, so the other eleven units and gate engine parts
-  have not been laid out, nor the macro placement of the buffer manager and the gate list RAM.
-- `make gatesim` was stopped after 79 minutes without a result, so the synthesized netlist has not
-  yet been shown to leave reset with known outputs or to pass a top-level test.
+  under Proofs. The gate exclusion proof checks class 0 only, by symmetry, and caps every time
+  left it checks at 16 ns, its scaled frame time. Its swap task starts from an armed change at
+  most 24 ns ahead, in the cycle that the change ends, and assumes the planner's state there
+  without a proof, because a run that asserts it did not finish the step where that state is
+  first reached within 10 minutes. The task reaches the wrap of the new list at step 18 but
+  checks the time left only up to its second entry boundary, because the step that would check
+  the wrap does not finish within the limit. It allows any time left up to the true close in a
+  cycle that the change extends, so it does not check that the time left there is not short.
+  With the time left in an extended cycle that reaches the change time, the swap task no longer
+  finishes within the limit and is listed in `formal/known_undecided.list`. It passed in 430 s on
+  the executor before that change, and on the present one it reached step 10 of 21 in 15
+  minutes. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do not
+  reach the final fragment of a cut frame.
+- `make pnr` has been run to the end for the preemption controller, selection and gate time base,
+  which pass. One layout takes 50 to 90 minutes on a shared machine, so the other nine units and
+  gate engine parts have not been laid out, nor the macro placement of the buffer manager and the gate list
+  RAM.
+- `make gatesim` runs the netlist through reset and 100 cycles and through the short smoke test.
+  `smoke_all_classes` and every longer test have not been run on the netlist, because the netlist
+  runs about a hundred times slower than the RTL in Icarus.
 - The design has about 155,000 cells against 20,000 to 45,000 in the plan, most of them in the
   gate engine (62,000), buffer manager (29,000), shaper (26,000) and register file (19,000).
 - `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
@@ -262,11 +361,49 @@ Targets and checks not met or not run:
 - `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
   that mode when the base time lies in the past, because the credit monitor does not model the
   closure of up to 1.5 us after a step and sees a new list only from the change time read back.
-  Steps with preemption active, steps while a change is pending and backward steps to before the
-  change time of the running list are not generated either.
+  `gate_random_steps` steps in every phase and therefore has no class in that mode. It keeps
+  preemptable classes out of CBS mode, because the credit monitor counts the interference behind
+  hiCredit by class number, while an express class of any number goes ahead of a preemptable one.
+- `gate_random_steps` at seed 4 with an earlier `+no_crossing`, which only left out forward steps
+  across the swap start or the change time, found a hang. In phase 7 (1 Gb/s, a list of
+  23 entries with a 50,085 ns cycle, class 5 gated and the only preemptable class, preemption
+  active) a backward step of 26,717 ns lands 5,360 ns before the change time of the running list.
+  Class 5 is open and released for 5,820 ns in every cycle (entries 10 to 12), but its 319-byte
+  and 141-byte frames never leave, and the drain stops after 400,000 cycles. This holds under any
+  reading of the list in force, since the time reaches the change time again 5,360 ns later.
+- With `+no_crossing` while it still allowed backward steps into the swap, the drain also timed
+  out at seeds 3 and 11, with frames of class 2 and class 5 left for 400,000 cycles while
+  preemption was active. At seed 11 the 1,437-byte class 5 frame, preemptable and gated, left as
+  soon as preemption was switched off. We have not checked whether its list had a released window
+  long enough for it. A preemptable frame that only fits windows under a hold is never sent while
+  preemption is active, and no drop rule of the specification covers it, so the generator can
+  make such a case, and these two runs are not classified.
+- At seed 1 with that option the preemption monitor reports twice at
+  2.5 Gb/s that an express frame after the cut of a resumed fragment starts one cycle after the
+  wire is free (cycles 172914 and 179607). No step lies near either. We have not found whether the
+  block or the monitor's wire time is off by the cycle.
+- With `+no_crossing` as it now stands, seeds 1, 2, 4 and 11 of `gate_random_steps` ran to the end
+  on Verilator (50 to 102 s each). They made 17 backward steps to before the change time of the
+  running list, 40 steps while a change was pending and 64 steps with preemption active, and the
+  gate checks found nothing in 2,042 fragments, so the block keeps the running list after such a
+  backward step as we read the specification. Every seed still fails: the drain times out one to
+  three times per run with preemption active, and the frames left (of class 0, 3 or 5) leave once
+  preemption is switched off. The preemption monitor reports a preemptable start under a hold at
+  seeds 4 and 11 and the late express start above at seed 1. None of these is classified. The
+  yield reports two cycles after a step in these runs came from the monitor, which now takes a
+  step as seen one cycle after it arrives.
+- `gate_random_steps` stops at its first pending step that lands in the swap or past it, the
+  fault above, so at its regression seed it does not reach the backward steps to before the
+  change time of the running list or the steps with preemption active. With `+no_crossing` every
+  step while a change is pending lands before its swap begins, to probe beyond the fault. It is
+  not in the regression.
 
 Deviations and weaknesses:
 
+- The gate exclusion proof does not find a fault that ends entry 0 of a new list one time step
+  early. The time left after the swap follows the shortened entry, and no promise made before the
+  swap reaches its end, because the proof caps promises at 16 ns and every entry but the last lasts
+  at least 32 ns. The gate engine unit testbench stops on `TimeLeftSteady` with that fault.
 - The work-conservation monitor asks for the gate to have been open 3 cycles before the sample
   instant, and it does not judge a class in the samples taken up to the cycle of a write that
   changes `GATE_ENABLED` or the class mode, because its gate model holds only the new setting.
@@ -330,8 +467,9 @@ Deviations and weaknesses:
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
   `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the admin
-  entry writes around the release cycle, without the register writes), `gate_random` (two phases
-  with cycles of at most 20 us and no 1,024-entry list, against twelve) and the gate engine unit
+  entry writes around the release cycle, without the register writes), `gate_random` and
+  `gate_random_steps` (two phases with cycles of at most 20 us and no 1,024-entry list, against
+  twelve) and the gate engine unit
   testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only,
   because the 1,024-entry changes before them take over 20 minutes on Icarus, and
   `gate_copyback_short_alone` runs the four-entry changes on both. `gate_lock_edge_write` places
