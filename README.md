@@ -271,12 +271,6 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `gate_random` (Verilator, seed 14): the credit monitor reports class 7, in gated with CBS mode
-  at 10 Gb/s, at 6,178.8 bits against hiCredit 5,773.8 at cycle 540209. Its 1,082-byte head waits
-  about 1,700 cycles under the 1,024-entry list, whose windows of 32 to 100 ns are all shorter than
-  the frame. The credit rises in every one of them, as the credit rules say, but the specification
-  derives hiCredit for this mode with only one frame of the class's own waiting for a fit. The
-  bound or the rule has to change, and the design is not at fault as the specification stands.
 - `gate_random_steps` (Verilator, seed 11): in phase 2 a forward step of 16,544 ns is taken
   12,735 ns before the change time, after the swap has begun, and lands 3,815 ns past the change
   time. The assertion TimeLeftSteady on the gate executor's outputs fails 113 cycles later, so a
@@ -289,27 +283,13 @@ or one seed of it as `name@seed`):
   effect at the first sample instant at or after its change time whatever the steps (test plan,
   Readings of the specification). A backward step of 10,092 ns taken after the swap had begun,
   which lands before the swap would begin, was followed by no error.
-- `gate_lock_edge_write`: writes of 0x0044 to 0x005C, each with the value it holds, and of
-  `CONFIG_CHANGE` are placed on every cycle from W - 8 to W + 4, W being the first cycle whose
-  sample instant lies 16,800 ns or less before the change time, in which the swap begins. Writes in
-  W - 2 and W - 1 are refused, where the specification accepts them and cancels or replaces the
-  change, because `LIST_LOCKED` reads 1 from W - 2. A write in W - 3 is now accepted and cancels or
-  replaces the change, as the register strobes reach the change flow in the access cycle. This was
-  seen in a Verilator run of the test before it was added here, and the test has not been run in
-  this repository since.
-
-- `gate_time_adjust` (Verilator and Icarus, seed 103): changes of the time of day below the step
-  threshold are not yet taken as time adjustments. A change of 3.2 + 7 ns five cycles before the
-  first sample that sees class 3's 64 ns window open leaves the planned start in place, and the
-  60-byte frame runs 3 ns past the close. A change of 1 ns before the same window lets the frame
-  be selected for an instant before the opening. Every adjustment in the test starts a frame 15
-  to 18 cycles after it, where the specification cancels starts for 26 cycles, and the 1,500-byte
-  preemptable frame is not cut by the largest adjustment (734,003 in 2^-16 ns). With the gate
-  engine change for time adjustments all window and rate offset cases pass, and one case is left:
-  the preemptable frame is cut into 416 and 1,084 bytes, its last word three cycles after the
-  adjustment, and the remainder leaves 29 cycles after it. Under the reading in the test plan the
-  remainder waits from two cycles after that word, so its cancelled planned start falls 17 cycles
-  after the adjustment and it leaves 30 cycles after it.
+- `gate_time_adjust` (Verilator, seed 103): the largest adjustment (734,003 in 2^-16 ns) arrives
+  100 cycles into a 1,500-byte preemptable frame. The frame is cut into 416 and 1,084 bytes, with
+  its last word 3 cycles after the adjustment, and the remainder starts 29 cycles after the
+  adjustment. Under the test plan's reading the remainder waits from two cycles after that word,
+  its planned start 17 cycles after the adjustment is cancelled, and it leaves 30 cycles after the
+  adjustment. Which of the two is right is not settled. Every window and rate offset case of the
+  test passes on Verilator, and the Icarus run (`+quick`, the 10 Gb/s window cases) passes.
 
 Found by reasoning, with no test yet:
 
