@@ -423,6 +423,14 @@ it, still counted on the old time. The preemption controller cancels a planned s
 cycles after the step is cancelled. A start in the cycle the step arrives in cannot be cancelled,
 because its first word is already at the port in that cycle.
 
+A step drops the arming of a pending change, and the arming starts again only once the resync has
+placed the list. With a change pending, the executor keeps every gate closed after the resync until
+the change is armed again and the cycle has been planned with it, which takes about 15 cycles, so
+that no open gate reports a time left without the change. A change more than 2^34 ns away is armed
+only later, and the gates open as soon as the arming finds it that far. The hold ends before the instant
+1,024 ns after the step for which the resync placed the list (assertion ``rearm_before_target``),
+so the closure after a step keeps the 1.5 us bound.
+
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
 three port cycles per entry, and the executor reads at most once per entry of at least 10 cycles,
@@ -468,6 +476,9 @@ cancels around a short entry 0, because it simulates about 1,500 cycles a second
      - time left of gates that close before, exactly at and after the nominal end of the extended
        cycle, a cancel in entry 0 (taken), a change that lands, a cancel in entry 1 that only
        the gate open to the nominal end locks (refused), and a 2 us step forward in entry 1
+   * - steps of 2 us forward and 3 us back, landing 4 us before a change that cuts a 20 us cycle
+       15 us in
+     - gates closed until the change is armed again, time left of an open gate past the change
    * - cancels from 8 cycles before to 24 cycles after the start of a cycle that the change cuts
        inside entry 1, after an entry 0 of 62 ns
      - the prefetch of entry 1 and the end of entry 0 while the cancel is replanned, the cut

@@ -419,7 +419,8 @@ transmission.
 While the list is enabled, a step makes the block find the entry in force at the new time (the
 cycle start follows from the base time by whole cycle times). Gated classes read closed from the
 first sample instant after the step until at most 1.5 us after it, and then follow the list from
-the new time. The hold state is taken from the entry found. A frame already on the wire finishes
+the new time. The time left of every sample in which they are open again counts on a pending change.
+The hold state is taken from the entry found. A frame already on the wire finishes
 if it is express.
 
 A step arrives in cycle s when cycle s is the first cycle in which the 1588 inputs carry the

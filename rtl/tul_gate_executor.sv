@@ -722,6 +722,26 @@ module tul_gate_executor
     end
   end
 
+  // REARM AFTER A RESYNC
+  // A resync drops the arming, so with a change pending the gates stay closed until the change is
+  // armed again and the cycle has been planned with it. Opening earlier would report a close past
+  // the change time, or miss the extension, for the 15 or so cycles this takes.
+  logic rearm_q;
+  logic rearm_done;
+
+  assign rearm_done = !pend_valid_i || do_swap || (armed_q && (plan_current_q || endless_q))
+                   || (arm_state_q == ArCheck && track && !distance_near && !distance_past);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rearm_q <= 1'b0;
+    end else if (resync_start) begin
+      rearm_q <= 1'b1;
+    end else if (rearm_done) begin
+      rearm_q <= 1'b0;
+    end
+  end
+
   // The change becomes final before any time left that counts on it can be outrun by a cancel:
   // once a frame reported to fit could still be on the wire at the change, and in a cycle that the
   // change extends once an open gate counts on the extension or the last entry is running.
@@ -740,7 +760,7 @@ module tul_gate_executor
       .gates_i      (cur_gates_q),
       .close_i      (cur_close_q),
       .hold_i       (cur_hold_q && mode_q == ExRun),
-      .closed_i     (mode_q == ExResync || lead_in_q),
+      .closed_i     (mode_q == ExResync || lead_in_q || rearm_q),
       .keep_hold_i  (mode_q == ExResync),
       .rem_end_i    (rem_end_q),
       .endless_i    (endless_q),
@@ -791,6 +811,8 @@ module tul_gate_executor
                     track && armed_q && !swap_ok_i && rem_change_q <= delta && mode_q == ExRun,
                     clk_i, rst_ni)
   `TUL_ASSERT(resync_before_target, resync_done && mode_q == ExResync |-> rem_target_q > delta,
+              clk_i, rst_ni)
+  `TUL_ASSERT(rearm_before_target, rearm_q && mode_q == ExRun && track |-> rem_target_q > delta,
               clk_i, rst_ni)
 
 endmodule

@@ -291,8 +291,7 @@ module tb;
   bit change_final;
 
   // Expected state of every class at instant t. left_loose is the value before the change time
-  // is known to the executor, which is also accepted while the model is in state 1 and, because
-  // the executor arms the change again after a resync, in the loose window after a step.
+  // is known to the executor, which is accepted only while the model is in state 1 or 3.
   longint signed left[Classes];
   longint signed left_loose[Classes];
 
@@ -374,7 +373,7 @@ module tb;
   longint unsigned time_checks = 0;
   longint unsigned gate_checks = 0;
   longint unsigned steps_seen = 0;
-  longint signed loose_until = 0;  // earlier instants accept closed gates and no change (resync)
+  longint signed loose_until = 0;  // earlier instants accept closed gates (resync)
   logic [7:0] expected_open_hist[History];
   bit open_known_hist[History];
 
@@ -472,7 +471,7 @@ module tb;
             fail($sformatf(
                  "class %0d at instant %0d: open %0b, expected %0b", c, t, info.open, exp_open));
           end else if (longint'(info.time_left) != exp_left
-                       && !((m_pend == 1 || m_pend == 3 || loose) && class_gated(
+                       && !((m_pend == 1 || m_pend == 3) && class_gated(
                   c
               ) && open[c] && longint'(info.time_left) == left_loose[c])) begin
             fail($sformatf(
@@ -1339,6 +1338,51 @@ module tb;
     extended_close_change(0, 2_000);
   endtask
 
+  // STEP WHILE A CUT IS NEAR
+  // The running list has a 20 us cycle (F0 then 0F, 10 us each) and the change cuts it 15 us in.
+  // Gated classes 2 and 3 are open in entry 1 past the change, and class 2 stays open for the
+  // 700 ns of the new entry 0, so a time left that ignores the change is 4,300 ns too long for
+  // class 2 and 5,000 ns for class 3. Both steps land in entry 1, 4 us before the change, after the
+  // lock has set.
+  task automatic install_cut_list();
+    set_entry(0, 8'hF0, 2'd0, 10_000);
+    set_entry(1, 8'h0F, 2'd0, 10_000);
+    write_list(2);
+    set_admin(2, 20_000, 0, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(6_000);
+  endtask
+
+  task automatic step_near_cut(input longint signed from_ns, input longint signed step_ns);
+    longint signed boundary;
+    longint signed target;
+    boundary = boundary_after(30_000);
+    target = boundary + 15_000;
+    $display("  change %0d ns into the cycle at %0d, step of %0d ns %0d ns before it",
+             target - boundary, boundary, step_ns, from_ns);
+    set_entry(0, 8'h05, 2'd0, 700);
+    set_entry(1, 8'hFA, 2'd0, 900);
+    write_list(2);
+    set_admin(2, 1600, 0, target);
+    request_change(1'b0);
+    if (m_change != target) fail("change time not the base time");
+    while (now_instant() + from_ns < target) @(negedge clk);
+    if (!gate_status.list_locked) fail("change not locked before the step");
+    jump(step_ns);
+    wait_change_done(2);
+    run_ns(target - now_instant() + 4_000);
+    loose_until = 0;
+  endtask
+
+  task automatic test_step_near_cut();
+    $display("test: time steps while a change that cuts the cycle is near");
+    install_cut_list();
+    step_near_cut(6_000, 2_000);
+    install_cut_list();
+    step_near_cut(1_000, -3_000);
+  endtask
+
   // CANCEL AROUND A SHORT FIRST ENTRY
   // The running list opens with a 62 ns entry, so the next entry is fetched within a few cycles of
   // the boundary and entry 0 ends about 19 cycles after it. The pending list would cut the cycle
@@ -1516,6 +1560,7 @@ module tb;
     test_release_cycle();
     test_boundary_changes();
     test_extended_close();
+    test_step_near_cut();
     test_cancel_short_entry();
     test_change_after_long_frame();
     test_hold_across_change_and_step();

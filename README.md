@@ -283,15 +283,6 @@ Deviations and weaknesses:
   the nominal end of the cycle, because that gate then counts on the extension. The change-time
   margin for a frame on the wire uses the largest allowed frame (2,048 bytes at 1 Gb/s) rather than
   `MAX_FRAME`, which is stronger than required.
-- After a time step, the executor arms a pending change again only once the resync has placed
-  the list, and the gates can open a few cycles before that (9 samples in the unit testbench, where
-  the change extends the cycle). In those samples the time left ignores the change. Where the change
-  extends the cycle, it is then shorter than the specification's. Where the change cuts the cycle,
-  a close after the change time is reported instead of the change time plus the time open in entry
-  0 of the new list, which can be longer, so a frame selected then could run past the change time
-  into a gate that the new list closes. The unit testbench accepts the value without the change in
-  the window after a step, and its only step while a change is near falls in a cycle that the
-  change extends.
 - A frame offered by one selector while its class's express or preemptable status is still
   changing is refused until the class is idle, and that selector offers no other class meanwhile,
   for at most one frame time of the class. An express candidate whose class has a preemptable
