@@ -723,10 +723,9 @@ module tul_gate_executor
   end
 
   // REARM AFTER A RESYNC
-  // A resync drops the arming, so with a change pending the gates stay closed until the change is
-  // armed again and the cycle has been planned with it. Opening earlier would report a close past
-  // the change time, or miss the extension, for the 15 or so cycles this takes.
-  logic rearm_q;
+  // A step drops the arming of a pending change. The gates are held closed after the resync until
+  // the change is armed and planned again, because a time left taken earlier would ignore it.
+  logic rearm_q;  // gates held closed
   logic rearm_done;
 
   assign rearm_done = !pend_valid_i || do_swap || (armed_q && (plan_current_q || endless_q))
