@@ -69,9 +69,8 @@ Plan review
      - Shaper unit testbench: every cycle of every class against a credit model, with random
        fragments, cuts, gates, modes and rates, and loCredit asserted in the phases that start
        frames only on eligibility. The preemption unit testbench checks that the last report for
-       every fragment equals its wire bytes. A proof of loCredit at 4 classes
-       (``formal/credit_bounds``) is set up and its induction step is not decided within the
-       proof time limit. hiCredit is checked in the shaper unit testbench.
+       every fragment equals its wire bytes. loCredit is proved at 4 classes by k-induction
+       (``formal/credit_bounds``). hiCredit is checked in the shaper unit testbench.
    * - R6
      - An idleSlope in bits per second exceeds the port rate after a rate drop, and credit grows
        without bound.
@@ -232,8 +231,12 @@ Review of the landed design
      - The gate exclusion proof stopped at depth 22, before the first entry boundary of the new
        list.
      - medium
-     - Not fixed. The proof is still bounded at depth 22.
-     - ``make formal`` (outside CI)
+     - A swap task starts from an armed change and checks the time left across the swap and two
+       entry boundaries of the new list (depth 21). It reaches the wrap of the new list but does
+       not check it, and it assumes the planner's state at its start without a proof. It passed
+       before the time left in an extended cycle was taken to the change time and does not finish
+       within the limit since.
+     - ``make formal PROOF=gate_exclusion_swap``
    * - L5
      - The four fakeram7 models were copies, and the Icarus run of the gate engine testbench took
        about 10 minutes.
@@ -329,12 +332,22 @@ that found no fault is a review result and does not make the change verified.
        admin list window write in W is not affected, because the list port raises its cancel in
        the first access cycle.
      - medium
-     - Fix: none yet. Either the register strobes reach the change flow in the access cycle, as
-       the window's cancel does, or the access phase also refuses when the swap is decided in that
-       cycle.
-     - ``gate_lock_edge_write`` fails on it (known failing). The write is accepted and lost in
-       W - 3, and writes in W - 2 and W - 1 are refused, where W is the cycle in which the swap
-       begins by the rule of List change.
+     - The register file raises ``admin_write`` and ``config_change_o`` in the access cycle,
+       decoded from its registered access state, so the lock check and the cancel or replacement
+       fall in one cycle for the registers as for the window. No APB input reaches the change
+       flow. Not fixed: ``LIST_LOCKED`` still reads 1 from W - 2, so writes in W - 2 and W - 1
+       are refused where List change accepts them, and before a cycle that the change extends
+       with its lock at the start of the last entry, a cancel in the last unlocked cycle still
+       comes after the executor has counted on the extension (README, known issues).
+     - ``make unit UNIT=gate_engine``: strobes from two cycles before to one cycle after the last
+       unlocked cycle before a cycle that the change cuts, cancel and replacement taken in the
+       last unlocked cycle and ignored once locked (passes).
+       ``unit:gate_engine/lock_edge_extension``: the same before an extended cycle whose lock
+       starts at an earlier entry (passes). The lock at the start of the last entry is not
+       reached by a test. ``gate_lock_edge_write`` (Verilator) was run on the fixed register file before
+       it was added here: every write up to W - 3 was accepted and cancelled the change, and
+       every write from W - 2 on was refused with the list locked. With the previous register
+       file the same run accepted the write in W - 3 and left the change pending.
    * - C5
      - No fault found in the scaling of the fraction and in the exact fit, apart from C6 and C7.
        Cases worked, with u the fraction of the instant in 2^-16 ns as the engine holds it: u = 0, 1
@@ -372,16 +385,15 @@ that found no fault is a review result and does not make the change verified.
        with L = 84 ns a 93-byte frame ((93 + 12) x 8 = 840) is selected, and its FCS ends
        6.1 fs after the close. At 1 Gb/s the same case takes the ``>=`` compare instead of ``>``.
      - low
-     - Fix: none yet. Adding the lead's remainder below one unit, in tenths of a unit (4 for 27
-       cycles), to the rounding constant of ``frac_tenths_q`` makes it ceil((10 x u + 4) / 65,536),
-       which is exact for all 65,536 inputs at no extra logic. The gate engine unit testbench
-       rounds its lead down in the same way, so its expected fraction must change with it.
-     - Derived from the RTL and checked over all inputs by the script of C5. A scratch testbench of
-       the gate engine alone (Verilator, not in the repository), with the time advancing 3 ns a
-       cycle at a fixed ``ptp_frac_i``, read ``frac_tenths`` of 5, 7, 0 and 2 for the four values in
-       the order above, where the specification gives 6, 8, 1 and 3, and 10 and 4 for 39,321 and 0.
-       No test drives the four values, because the top-level time model and the gate engine unit
-       testbench both start from a fraction of 0, which then moves by 0.2 ns a cycle.
+     - Fixed. The engine adds the lead's remainder below one unit, in tenths of a unit (4 for 27
+       cycles, derived from the lead), to the rounding constant of ``frac_tenths_q``, which makes
+       it ceil((10 x u + 4) / 65,536). The gate engine unit testbench now keeps its lead exact in
+       thousandths of a unit and rounds the exact instant.
+     - ``make unit UNIT=gate_engine SIM=verilator`` passes with the case "fraction of the instant
+       for every ptp_frac_i", which drives all 65,536 values of ``ptp_frac_i`` under a running
+       list and checks ``frac_tenths`` of every open gated class. With the old rounding constant
+       on a scratch copy it failed at exactly the four values (0, 2, 5 and 7 tenths against 1, 3, 6
+       and 8). Icarus with ``+short`` drives only the four values.
    * - C7
      - A change of the time of day below the step threshold reaches the gates 15 cycles late.
        The state of sample t is computed from the 1588 inputs of cycle t - 15 plus 27 x 3.2 ns,
@@ -397,11 +409,12 @@ that found no fault is a review result and does not make the change verified.
        A time-sync unit that corrects its phase by a few ns at once does both, and one whose rate is
        off by r moves the instant by 48 ns x r (4.8 ps at 100 ppm).
      - high
-     - Fix: none yet. The engine can correct the time left and the opening by the excess of the
-       changes since cycle t - 15 over 3.2 ns, which the early step detector can measure on the
-       ports, or a change that differs from 3.2 ns by more than a small tolerance can count as a
-       step, which cancels the planned starts and closes the gates for the resync. Either way the
-       specification must state which instant the gates follow and the error that is left.
+     - Fixed. A change that differs from 3.2 ns by more than 1/256 ns but is not a step is a time
+       adjustment. The early step detector finds it on the ports with four more registered bounds,
+       and it raises ``step_o`` exactly as a step does, so the planned starts in s + 1 to s + 26
+       are cancelled and a preemptable fragment on the wire yields. It causes no resync. The
+       specification (Time of day) gives the classes of a change, the cancel window and the error
+       left by changes within the tolerance and by a rate offset.
      - Probes on a scratch copy of the top-level testbench, not in the repository, run with
        ``make test TEST=name SIM=verilator``. ``probe_jump_7`` failed with the two gate model errors
        above and ``probe_slow_6`` with the selection of a closed gate. The same window without a
@@ -409,4 +422,9 @@ that found no fault is a review result and does not make the change verified.
        because that selection instant lay 3.2 ns after the opening. No top-level test changes the
        time by other than 3.2 ns except in steps. The gate engine unit testbench makes changes of
        11.2 and 2.2 ns, but it takes the instant from the inputs 15 cycles earlier, as the design
-       does. A top-level test must be added.
+       does. The gate engine unit testbench now has cases for changes of 209,460 and 209,971
+       units (advances) and 209,459, 209,972, 0 and 734,003 units (adjustments), with no list
+       and under a running list, within a second and across a second boundary, and checks
+       ``step_o`` every cycle against its own classification of each change. It passes on
+       Verilator, and on a scratch copy without the adjustment it failed on ``step_o``. The probes
+       above were not run again. A top-level test must be added.

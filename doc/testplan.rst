@@ -166,11 +166,14 @@ state of the gate list. Both run in every test and only see traffic once preempt
      - Preemption
    * - first legal boundary
      - A preemptable fragment does not pass a legal boundary while an express frame is waiting or a
-       hold is in force (see the readings below for the instants).
-     - Preemption
+       hold is in force, or two cycles after a time step seen during the fragment (see the
+       readings below for the instants). No hold is judged in the extension of a cycle that a
+       change stretches, because the monitor does not follow its last entry there.
+     - Preemption, Yield
    * - reason for a cut
      - After a cut the next fragment is the express frame, starting exactly when the wire is free
-       unless its first word is refused, or else a hold is in force.
+       unless its first word is refused, or else a hold is in force or a step was seen during the
+       cut fragment.
      - Preemption
    * - hold and precedence
      - No preemptable fragment starts while a hold is in force at its selection instant, or while
@@ -521,6 +524,24 @@ set back to strict before the final drain.
      - The frame starts at its planned cycle for distances 0, 27 and 40. Otherwise it starts at
        the first retry, 16 cycles apart, that lies more than 26 cycles after the step.
      - Time of day, Transmit output
+   * - ``gate_time_adjust``
+     - Class 3 has a 64 ns and a 640 ns window in a 20 us cycle (256 ns and 2,560 ns at
+       2.5 Gb/s), and a 60-byte frame waits for one of them. The time changes by exactly d in one
+       cycle, 3 or 5 cycles before the first sample that sees the window open: 3.2 + 7 ns and 1 ns
+       before both windows, the four edges of the advance class (209,459 to 209,460 and 209,971 to
+       209,972 in 2^-16 ns), the largest adjustment (734,003) and no change. Then class 3 is
+       backlogged with 200-byte frames for six cycles at each rate offset of 0, +100 and
+       -100 ppm. A 1,500-byte frame of preemptable class 1 meets the largest adjustment 100 cycles
+       after its first word. The first two windows are repeated at 2.5 Gb/s. Icarus runs the
+       10 Gb/s window cases only (``+quick``).
+     - An adjustment cancels the planned start and no frame of any class starts 1 to 26 cycles
+       after it. The frame leaves at the first retry, 16 cycles apart, after that, or at the
+       opening of the long window when the short one can no longer hold it. An advance leaves the
+       planned start alone. Under a rate offset every window starts within the accuracy target and
+       its three frames leave back to back. The preemptable frame is cut with its last word three
+       cycles after the change, and its remainder leaves 13 cycles after its cancelled planned
+       start. The gate model checks every byte against the changed time.
+     - Time of day, Yield
    * - ``gate_base_past``
      - A base time 10 s in the past with a 12,345 ns cycle, then a list of 1,024 entries with base
        times 1 us outside and 6 us inside the compile bound plus the change margin, and 1 us
@@ -577,8 +598,9 @@ set back to strict before the final drain.
        of 0x0044 to 0x005C with the value they hold, and then CONFIG_CHANGE, with the access phase
        in W - 8 to W + 4 (W - 4 to W + 1 on Icarus), W being the first cycle whose sample instant
        lies 16,800 ns or less before the change time. A class 2 frame waits for the next opening.
-     - A write before W is accepted and cancels the change, or for CONFIG_CHANGE replaces it with
-       a change time whole cycles later. A write from W on is refused and the change goes ahead.
+     - A write before W - 2 is accepted and cancels the change, or for CONFIG_CHANGE replaces it
+       with a change time whole cycles later. A write from W - 2 on, where the swap begins, is
+       refused and the change goes ahead.
        STATUS, OPER_BASE_NSEC and the frame's opening show which list runs. Prints the first
        refused cycle of each kind.
      - List change
@@ -610,6 +632,18 @@ set back to strict before the final drain.
        STATUS after a cancel, CHANGE_ERRORS, DROP_NOWINDOW 0, and the monitors on every frame.
        Prints ``MEASURED gate_random`` with the entries run, changes, cancels, steps and frames.
      - Gate control list, List change, Time of day
+   * - ``gate_random_steps``
+     - The phases of ``gate_random`` with steps in every phase. Once CHANGE_TIME is read back, one
+       step while the change is pending, before or after its swap begins, forward to before or
+       past the change time or backward by up to 30 us. Some backward steps of the steady run land
+       up to two cycles (40 us at most) before the change time of the running list. Half the
+       phases run with preemption active, random preemptable classes and a random
+       ``ADD_FRAG_SIZE``, and no preemptable class is in CBS mode. No class is in gated with CBS
+       mode. With ``+no_crossing`` every step while a change is pending lands before its swap
+       begins.
+     - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
+       ``MEASURED gate_random_steps`` with the count of each kind of step.
+     - Time of day, List change, Yield
    * - ``gate_pending_replace``
      - A change one second ahead, then the time set back a day. A new CONFIG_CHANGE, then two
        pending changes cancelled by an admin write of a new value and of the same value.
@@ -839,7 +873,8 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - Unaligned APB addresses are not checked.
 - An express frame is taken as certainly eligible in the sample of its ``tlast`` cycle plus
   ``StoreLatencyMax``, so the yield check allows the block the rest of that window.
-- A cut is made only for an express frame or a hold. After a refused first word the order of the
+- A cut is made only for an express frame, a hold, or a time step or adjustment seen during the
+  fragment. After a refused first word the order of the
   next fragments is free.
 - The idle-port check of the reference model is suspended while a remainder is pending. A preempted
   class is masked until the last word of its frame, so a waiting preemptable frame starts 13 cycles
@@ -861,6 +896,15 @@ Where the specification leaves a detail open, the monitors and tests take this r
   exactly 12 x 3.2 ns. Where a change time lies on the 3.2 ns grid of the time of day, the
   instant that reaches it in ps falls a few fs short of it, so S and the cycle in which the swap
   begins are one cycle later than a count in ps gives.
+- A change of the time of day that arrives in cycle s is seen for the yield in cycle s + 1, after
+  it is registered, so a preemptable fragment on the wire ends with the word presented in
+  s + 3 when a cut is legal there.
+- A change is classed by the difference of the 1588 inputs of two cycles in 2^-16 ns, with the
+  fraction as the ports carry it. The gate model lets a byte stray by the excess over 3.2 ns (plus
+  1 ps of rounding) for a fragment that starts in the cycle of an adjustment or is on the wire at
+  it, and judges no such fragment at a step.
+- The retry after a cancelled start counts 16 cycles from the planned start, also when the
+  cancel comes from an adjustment.
 - The response to an admin write from 16,800 ns before the change time until the copy-back ends
   is not predicted unless a test sets it. The gate model does not predict the earlier lock from
   the start of the last entry of a cycle that the change extends, so a test that writes in such a
@@ -872,12 +916,28 @@ Where the specification leaves a detail open, the monitors and tests take this r
   exact cycle of the drop is not compared, only the fate, the counter and the cells after a quiet
   time.
 - The old list is cut or stretched by the change time alone, whichever cycle the CONFIG_CHANGE fell
-  in. The tests write the change well before the cycle that ends at the change time.
+  in. The directed tests write the change well before the cycle that ends at the change time.
+- The specification does not say what happens when the change time is only computed after the
+  nominal end of the cycle that it would extend. This happens with a base time in the past, whose
+  change time lies about 18.6 us after CONFIG_CHANGE, when ``OPER_CYCLE_EXT`` is longer than that.
+  When that nominal end lies before CONFIG_CHANGE plus the 66 us compile bound, the gate model
+  accepts a fragment that keeps its gate under either reading: the cycle extended to the change
+  time, or the cycle ending at its nominal end and the next one cut at the change time. Fragments
+  from ``OPER_CYCLE_EXT`` before the earliest change time on wait for CHANGE_TIME to be read back.
+- A step that arrives in cycle s is seen for the yield in cycle s + 1, when it has been
+  registered, so a preemptable fragment on the wire must end at the first legal word presented in
+  cycle s + 3 or later.
 - A fragment that starts in the cycle a step arrives in, or which is on the wire at a step, is not
   judged by the gate checks, because the specification lets such a frame start or finish under a
   closed gate.
 - The specification does not say which list is in force when a backward step lands before the
-  change time of the operational list. The tests keep every backward step after that change time.
+  change time of the operational list. We take it that the operational list stays in force, with
+  its cycles counted from its base time by whole cycle times in both directions, because the list
+  before it is gone from the block. Only ``gate_random_steps`` makes such steps.
+- A step while a change is pending keeps the change time. The old list runs up to it with its last
+  cycle cut or extended by the change time as usual. A forward step past the change time puts the
+  new list in force at the stepped time, whether or not the swap had begun, and a backward step
+  after the swap has begun does not undo it, so the new list takes over at the change time.
 - The credit monitor sees a new list from the change time read back, and it does not model the
   closure of gated classes for up to 1.5 us after a step, whose length the specification leaves
   open. ``gate_random`` therefore puts no class in gated with CBS mode in a phase with a base time

@@ -10,11 +10,15 @@ package tul_tb_gate_model_pkg;
   localparam longint StepThresholdPs = 8000;
   localparam longint LeadPs          = TxLeadCycles * ClockPs;
   localparam longint ChangeMarginNs  = 18592;  // 2,048 bytes at 1 Gb/s plus the list load
-  localparam longint SwapMarginPs    = 16800000 + LeadPs + ClockPs;  // swap lead, seen at the sample instant
+  localparam longint SwapMarginPs    = 16800000 + LeadPs + 3 * ClockPs;  // swap lead, 2 cycles ahead of the sample
   localparam int     SegmentDepth    = 4096;
   localparam int     DeferDepth      = 4096;
   localparam int     WalkLimit       = 8192;
   localparam longint StepCancelCycles = 26;  // planned starts cancelled after a step
+  localparam longint AdvanceLowFrac   = 209460;  // 1588 input changes, 2^-16 ns
+  localparam longint AdvanceHighFrac  = 209971;
+  localparam longint StepAboveFrac    = 734003;
+  localparam longint FracPerSec       = 64'd1000000000 * 65536;
 
   // Lists: the one before the last change, the operational one and the pending one
   localparam int SlotPrevious = 0;
@@ -61,7 +65,12 @@ package tul_tb_gate_model_pkg;
   int          segment_count;
   longint      step_cycle    [SegmentDepth];
   bit          step_listed   [SegmentDepth];  // the list was enabled at the step
+  longint      step_slack    [SegmentDepth];  // ps a byte may stray after an adjustment, -1 for a step
   int          step_count;
+  logic [47:0] input_sec;
+  logic [29:0] input_nsec;
+  logic [15:0] input_frac;
+  bit          input_seen;
 
   // DEFERRED CHECKS
   // Fragments whose instants may fall after a change time not yet read back
@@ -80,8 +89,11 @@ package tul_tb_gate_model_pkg;
   int unsigned changes_taken;
   int unsigned cancels_seen;
   int unsigned steps_seen;
+  int unsigned adjustments_seen;
   int unsigned step_exempt;      // fragments on the wire at a step or started right after one
   int unsigned entries_run;
+  int unsigned either_reading;   // fragments kept only by the cut reading of a late extension
+  bit          cut_reading;  // the cycle that contains the change time is cut, none is extended
   longint      entry_end_ps;     // end of the entry in force, 0 to look it up again
 
   // RESET
@@ -110,8 +122,12 @@ package tul_tb_gate_model_pkg;
     changes_taken     = 0;
     cancels_seen      = 0;
     steps_seen        = 0;
+    adjustments_seen  = 0;
+    input_seen        = 1'b0;
     step_exempt       = 0;
     entries_run       = 0;
+    either_reading    = 0;
+    cut_reading       = 1'b0;
     entry_end_ps      = 0;
     gm_reset();
   endfunction
@@ -150,7 +166,35 @@ package tul_tb_gate_model_pkg;
     return step_count > 0 ? step_cycle[step_count - 1] : -1000000;
   endfunction
 
-  // A step with the list enabled cancels every planned start from the next cycle to 26 cycles on
+  // Largest stray that the changes in (from_cycle, to_cycle] allow a byte on the wire, -1 after a step
+  function automatic longint change_slack(input longint from_cycle, input longint to_cycle);
+    longint slack = 0;
+    for (int s = step_count - 1; s >= 0; s--) begin
+      if (step_cycle[s] <= from_cycle) break;
+      if (step_cycle[s] <= to_cycle) begin
+        if (step_slack[s] < 0) return -1;
+        slack += step_slack[s];
+      end
+    end
+    return slack;
+  endfunction
+
+  // Change of the 1588 inputs since the last call, in 2^-16 ns
+  function automatic longint gm_input_change(input logic [47:0] sec, input logic [29:0] nsec,
+                                             input logic [15:0] frac);
+    longint change;
+    change = 209715;
+    if (input_seen)
+      change = (longint'(sec) - longint'(input_sec)) * FracPerSec +
+               (longint'(nsec) - longint'(input_nsec)) * 65536 + longint'(frac) - longint'(input_frac);
+    input_sec  = sec;
+    input_nsec = nsec;
+    input_frac = frac;
+    input_seen = 1'b1;
+    return change;
+  endfunction
+
+  // A step or an adjustment with the list enabled cancels every planned start from the next cycle to 26 cycles on
   function automatic bit gm_start_cancelled(input longint at_cycle);
     for (int s = step_count - 1; s >= 0; s--) begin
       if (step_cycle[s] < at_cycle - StepCancelCycles) return 1'b0;
@@ -208,7 +252,8 @@ package tul_tb_gate_model_pkg;
     found_start  = start;
     found_length = length;
     if (finish == NeverPs) return;
-    stretched = base + (floor_div(finish - period - list_ext[slot] - base + period - 1, period)) * period;
+    if (cut_reading) stretched = base + floor_div(finish - 1 - base, period) * period;
+    else stretched = base + (floor_div(finish - period - list_ext[slot] - base + period - 1, period)) * period;
     if (stretched < list_start[slot]) stretched = list_start[slot];
     if (t >= stretched) begin
       found_start  = stretched;
@@ -548,10 +593,46 @@ package tul_tb_gate_model_pkg;
   endfunction
 
   // TIME TICK
-  // Called at every posedge with the time of day the port shows in that cycle.
-  function automatic void gm_tick(input longint now_cycle, input longint now_ps);
+  // Called at every posedge with the time of day the port shows in that cycle and its change from
+  // the cycle before, in 2^-16 ns.
+  function automatic void gm_tick(input longint now_cycle, input longint now_ps,
+                                  input longint change);
     longint expected;
-    longint delta;
+    bit     step;
+    bit     adjustment;
+
+    // change classes
+    step = change < 0 || change > StepAboveFrac;
+    adjustment = !step && (change < AdvanceLowFrac || change > AdvanceHighFrac);
+    if ((step || adjustment) && segment_count > 0) begin
+      if (step_count < SegmentDepth) begin
+        step_cycle[step_count]  = now_cycle;
+        step_listed[step_count] = gate_enabled;
+        step_slack[step_count]  = step ? -1 :
+            ((change > 209715 ? change - 209715 : 209715 - change) * 1000 + 65535) / 65536 + 1;
+        step_count++;
+      end
+      entry_end_ps = 0;
+      if (step) begin
+        steps_seen++;
+
+        // The list before the operational one is gone from the block, so a backward step to
+        // before the change time keeps the operational list, its cycles counted from its base.
+        if (list_valid[SlotOper] && now_ps < list_start[SlotOper] &&
+            gm_time_at(now_cycle - 1) >= list_start[SlotOper]) begin
+          list_valid[SlotPrevious] = 1'b0;
+          list_start[SlotOper] = -NeverPs;
+          tb_note("gate model: step to before the change time, the operational list stays");
+        end
+        tb_note($sformatf("gate model: step of %0d ps to %0d ns",
+                          now_ps - gm_time_at(now_cycle - 1) - ClockPs, now_ps / 1000));
+      end else begin
+        adjustments_seen++;
+        tb_note($sformatf("gate model: adjustment of %0d/65536 ns at cycle %0d", change - 209715,
+                          now_cycle));
+      end
+    end
+
     if (segment_count == 0) begin
       segment_cycle[0] = now_cycle;
       segment_ps[0]    = now_ps;
@@ -559,17 +640,6 @@ package tul_tb_gate_model_pkg;
     end else begin
       expected = gm_time_at(now_cycle);
       if (now_ps != expected) begin
-        delta = now_ps - gm_time_at(now_cycle - 1);
-        if (delta < 0 || delta > ClockPs + StepThresholdPs) begin
-          if (step_count < SegmentDepth) begin
-            step_cycle[step_count]  = now_cycle;
-            step_listed[step_count] = gate_enabled;
-            step_count++;
-          end
-          steps_seen++;
-          entry_end_ps = 0;
-          tb_note($sformatf("gate model: step of %0d ps to %0d ns", delta - ClockPs, now_ps / 1000));
-        end
         if (segment_count == SegmentDepth) begin
           for (int s = 1; s < SegmentDepth; s++) begin
             segment_cycle[s - 1] = segment_cycle[s];
@@ -586,6 +656,67 @@ package tul_tb_gate_model_pkg;
     count_entries(now_ps);
   endfunction
 
+  // LATE EXTENSION
+  // Nominal end of the cycle that the change extends, when that end may come before the block has
+  // computed the change time, or NeverPs. The change is then only known after the cycle it would
+  // extend has ended, and a cut of the next cycle at the change time is accepted as well.
+  function automatic longint late_extension_end(input int slot);
+    longint finish;
+    longint stretched;
+    longint period;
+    if (slot < 0 || !list_valid[slot]) return NeverPs;
+    finish = list_end(slot);
+    if (finish == NeverPs || list_ext[slot] == 0) return NeverPs;
+    period = list_cycle[slot];
+    stretched = list_base[slot] +
+                floor_div(finish - period - list_ext[slot] - list_base[slot] + period - 1, period) * period;
+    if (stretched + period >= finish) return NeverPs;
+    if (stretched + period >= pending_write_ps + CompileBoundNs * 1000 + LeadPs) return NeverPs;
+    return stretched + period;
+  endfunction
+
+  string judge_first;
+  string judge_second;
+
+  // Errors of a fragment against the list, the first two kept in judge_first and judge_second
+  function automatic int judge(input int cls, input longint selected, input longint port,
+                               input longint bytes, input longint byte_ps, input bit fit,
+                               input longint port_cycle, input longint slack);
+    longint close;
+    longint first_byte;
+    longint wire_end;
+    int     errors;
+    errors = 0;
+    judge_first = "";
+    judge_second = "";
+    first_byte = port + 8 * byte_ps + slack;
+    wire_end   = port + (8 + bytes + 4) * byte_ps - slack;
+    close = gm_close_after(cls, first_byte);
+    if (close < wire_end) begin
+      judge_first = $sformatf("gate: class %0d fragment at cycle %0d has bytes on the wire at %0d ns while its gate is closed (wire busy to %0d ns)",
+                              cls, port_cycle, close / 1000, wire_end / 1000);
+      errors++;
+    end
+    if (!fit) return errors;
+    if (!gm_open(cls, selected)) begin
+      if (errors == 0) judge_first = $sformatf("gate: class %0d frame at cycle %0d selected for %0d ps while its gate is closed",
+                                               cls, port_cycle, selected);
+      else judge_second = $sformatf("gate: class %0d frame at cycle %0d selected for %0d ps while its gate is closed",
+                                    cls, port_cycle, selected);
+      errors++;
+    end else begin
+      close = gm_close_after(cls, selected);
+      if (close != NeverPs && close - selected < (8 + bytes + 4) * byte_ps) begin
+        if (errors == 0) judge_first = $sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
+                                                 cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - selected);
+        else judge_second = $sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
+                                      cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - selected);
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
   // FRAGMENT CHECKS
   // A fragment of `bytes` data bytes whose port instant is `port` and whose selection used the
   // instant `instant`. Every byte, its FCS included, must be on the wire while the gate is open,
@@ -593,17 +724,21 @@ package tul_tb_gate_model_pkg;
   function automatic void check_now(input int cls, input longint instant, input longint port,
                                     input longint bytes, input longint byte_ps, input bit fit,
                                     input longint port_cycle);
-    longint close;
-    longint first_byte;
-    longint wire_end;
     longint end_cycle;
     longint selected;
+    longint late_end;
+    int     errors;
+    string  first;
+    string  second;
+    longint slack;
 
     // A start in the cycle a step arrives in cannot be cancelled, and a fragment on the wire at a
-    // step finishes, so neither is judged. A start that a step inside the lead should have
-    // cancelled is reported by gm_start_cancelled, and judged here at its port instant.
+    // step finishes, so neither is judged. After an adjustment the same bytes may stray by the
+    // excess over 3.2 ns. A start that a change inside the lead should have cancelled is reported
+    // by gm_start_cancelled, and judged here at its port instant.
     end_cycle = port_cycle + ((8 + bytes + 4) * byte_ps + ClockPs - 1) / ClockPs;
-    if (step_between(port_cycle - 1, port_cycle) || step_between(port_cycle, end_cycle)) begin
+    slack = change_slack(port_cycle - 1, end_cycle);
+    if (slack < 0) begin
       step_exempt++;
       return;
     end
@@ -611,23 +746,28 @@ package tul_tb_gate_model_pkg;
     if (step_between(port_cycle - TxLeadCycles, port_cycle - 1)) selected = port;
 
     fragments_checked++;
-    first_byte = port + 8 * byte_ps;
-    wire_end   = port + (8 + bytes + 4) * byte_ps;
-    close = gm_close_after(cls, first_byte);
-    if (close < wire_end)
-      tb_error($sformatf("gate: class %0d fragment at cycle %0d has bytes on the wire at %0d ns while its gate is closed (wire busy to %0d ns)",
-                         cls, port_cycle, close / 1000, wire_end / 1000));
-    if (!fit) return;
-    fits_checked++;
-    if (!gm_open(cls, selected))
-      tb_error($sformatf("gate: class %0d frame at cycle %0d selected for %0d ps while its gate is closed",
-                         cls, port_cycle, selected));
-    else begin
-      close = gm_close_after(cls, selected);
-      if (close != NeverPs && close - selected < (8 + bytes + 4) * byte_ps)
-        tb_error($sformatf("gate: class %0d frame of %0d bytes at cycle %0d needs %0d ps, its gate closes %0d ps after the instant",
-                           cls, bytes, port_cycle, (8 + bytes + 4) * byte_ps, close - selected));
+    if (fit) fits_checked++;
+    errors = judge(cls, selected, port, bytes, byte_ps, fit, port_cycle, slack);
+    if (errors == 0) return;
+    first = judge_first;
+    second = judge_second;
+
+    // late extension
+    late_end = late_extension_end(slot_at(selected));
+    if (late_end == NeverPs) late_end = late_extension_end(slot_at(port));
+    if (late_end != NeverPs && port + (12 + bytes) * byte_ps > late_end) begin
+      cut_reading = 1'b1;
+      errors = judge(cls, selected, port, bytes, byte_ps, fit, port_cycle, slack);
+      cut_reading = 1'b0;
+      if (errors == 0) begin
+        either_reading++;
+        tb_note($sformatf("gate model: class %0d fragment at cycle %0d kept by the cut reading of a late extension",
+                          cls, port_cycle));
+        return;
+      end
     end
+    tb_error(first);
+    if (second != "") tb_error(second);
   endfunction
 
   function automatic void gm_check_fragment(input int cls, input longint instant,
@@ -635,7 +775,8 @@ package tul_tb_gate_model_pkg;
                                             input longint byte_ps, input bit fit,
                                             input longint port_cycle);
     if (!follows_list(cls)) return;
-    if (list_valid[SlotPending] && !pending_known && port + (12 + bytes) * byte_ps >= earliest_change()) begin
+    if (list_valid[SlotPending] && !pending_known &&
+        port + (12 + bytes) * byte_ps >= earliest_change() - list_ext[SlotOper]) begin
       if (defer_count == DeferDepth) begin
         tb_error("gate model: too many fragments wait for a change time");
         return;
@@ -665,9 +806,9 @@ package tul_tb_gate_model_pkg;
     if (defer_count > 0)
       tb_error($sformatf("gate model: %0d fragments never checked, CHANGE_TIME was not read back",
                          defer_count));
-    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d fragments not judged at a step, %0d entries run",
+    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d adjustments, %0d fragments not judged at a step, %0d entries run, %0d fragments kept by the cut reading of a late extension",
                       fragments_checked, fits_checked, changes_taken, cancels_seen, steps_seen,
-                      step_exempt, entries_run));
+                      adjustments_seen, step_exempt, entries_run, either_reading));
   endfunction
 
 endpackage

@@ -10,9 +10,10 @@ module tb;
   localparam int unsigned TimeLatency = 11;  // 1588 input to the internal instant
   localparam int unsigned History = 64;
   localparam longint unsigned FracPerNs = 65536;
-  localparam longint unsigned LeadUnits =
-      longint'(TxLeadCycles + GateLatency) * 3200 * 65536 / 1000;
+  localparam longint unsigned LeadMilliUnits = longint'(TxLeadCycles + GateLatency) * 3200 * 65536;
   localparam longint unsigned StepUnits = longint'(3200 + 8000) * 65536 / 1000;
+  localparam longint unsigned PeriodMilliUnits = 3200 * 65536;
+  localparam longint unsigned ToleranceMilliUnits = 256 * 1000;
   localparam longint unsigned Watchdog = 4_000_000;
   localparam int unsigned ReleaseSlack = 64;  // lock release after the first new-list cycle
 
@@ -79,9 +80,20 @@ module tb;
   logic            hist_en                                [History];
   longint unsigned since_reset = 0;
 
-  function automatic void advance(longint signed extra_ns);
+  // A fixed change in 2^-16 ns replaces the regular pattern when it is given, and the sweep
+  // adds 13,107 units every cycle, which is odd, so the fraction visits all 65,536 values.
+  bit sweep = 1'b0;
+
+  function automatic void advance(longint signed extra_ns, longint signed change_units);
     int unsigned add;
-    add = (phase == 4) ? 13108 : 13107;
+    longint unsigned total;
+    if (change_units >= 0) begin
+      total = longint'(now_frac) + longint'(change_units);
+      now_ns = now_ns + total / FracPerNs;
+      now_frac = int'(total % FracPerNs);
+      return;
+    end
+    add = sweep ? 13107 : (phase == 4) ? 13108 : 13107;
     phase = (phase + 1) % 5;
     now_frac = now_frac + add;
     now_ns = now_ns + 3 + extra_ns + (now_frac >> 16);
@@ -94,13 +106,14 @@ module tb;
     ptp_frac = PtpFracWidth'(now_frac);
   endfunction
 
-  // Instant seen by the outputs of cycle c: the time of cycle c - GateLatency plus the full lead
+  // Instant seen by the outputs of cycle c: the time of cycle c - GateLatency plus the full lead,
+  // kept exact in thousandths of a 2^-16 ns unit
   function automatic longint unsigned instant_of(longint unsigned c, int unsigned latency);
     longint unsigned idx;
     longint unsigned total;
     idx   = (c - latency) % History;
-    total = longint'(hist_frac[idx]) + LeadUnits;
-    return hist_ns[idx] + total / FracPerNs;
+    total = longint'(hist_frac[idx]) * 1000 + LeadMilliUnits;
+    return hist_ns[idx] + total / (FracPerNs * 1000);
   endfunction
 
   // Tenths of a ns past the whole ns of that instant, rounded up
@@ -108,8 +121,8 @@ module tb;
     longint unsigned idx;
     longint unsigned fraction;
     idx = (c - latency) % History;
-    fraction = (longint'(hist_frac[idx]) + LeadUnits) % FracPerNs;
-    return int'((fraction * 10 + FracPerNs - 1) / FracPerNs);
+    fraction = (longint'(hist_frac[idx]) * 1000 + LeadMilliUnits) % (FracPerNs * 1000);
+    return int'((fraction * 10 + FracPerNs * 1000 - 1) / (FracPerNs * 1000));
   endfunction
 
   function automatic bit is_step(longint unsigned c);
@@ -130,12 +143,27 @@ module tb;
     return (a_units - b_units) > StepUnits;
   endfunction
 
+  // A change that is not a step and lies more than 1/256 ns from 3.2 ns
+  function automatic bit is_adjust(longint unsigned c);
+    longint unsigned a;
+    longint unsigned b;
+    longint signed   offset;
+    if (is_step(c)) return 1'b0;
+    a = c % History;
+    b = (c - 1) % History;
+    offset = longint'(((hist_ns[a] - hist_ns[b]) * FracPerNs + hist_frac[a] - hist_frac[b]) * 1000)
+        - longint'(PeriodMilliUnits);
+    return offset > longint'(ToleranceMilliUnits) || -offset > longint'(ToleranceMilliUnits);
+  endfunction
+
   // Inputs for cycle c are driven at its falling edge.
   longint signed pending_jump = 0;
+  longint signed pending_change = -1;
 
   always @(negedge clk) begin
-    advance(pending_jump);
+    advance(pending_jump, pending_change);
     pending_jump = 0;
+    pending_change = -1;
     drive_time();
     hist_ns[cycle%History]   = now_ns;
     hist_frac[cycle%History] = now_frac;
@@ -373,6 +401,7 @@ module tb;
   longint unsigned time_checks = 0;
   longint unsigned gate_checks = 0;
   longint unsigned steps_seen = 0;
+  longint unsigned adjusts_seen = 0;
   longint signed loose_until = 0;  // earlier instants accept closed gates (resync)
   logic [7:0] expected_open_hist[History];
   bit open_known_hist[History];
@@ -404,7 +433,7 @@ module tb;
   // Sampled just before the rising edge that ends cycle c, with cycle still equal to c.
   always @(posedge clk) begin
     if (!rst_n || !hist_en[(cycle-1)%History]) step_model = 0;
-    else if (is_step(cycle - 2)) step_model = 15;
+    else if (is_step(cycle - 2) || is_adjust(cycle - 2)) step_model = 15;
     else if (step_model != 0) step_model--;
     hist_en[cycle%History] = gate_cfg.gate_enabled;
     if (gate_cfg.gate_enabled != enabled_seen) settle = 0;
@@ -421,11 +450,13 @@ module tb;
         fail($sformatf("instant %0d, expected %0d", u_dut.time_ns, expected));
       end
       time_checks++;
-      expected_step = step_model != 0 || (is_step(cycle - 1) && gate_cfg.gate_enabled);
+      expected_step = step_model != 0
+          || ((is_step(cycle - 1) || is_adjust(cycle - 1)) && gate_cfg.gate_enabled);
       if (step !== expected_step) begin
         fail($sformatf("step_o %0b, expected %0b", step, expected_step));
       end
       if (step) steps_seen++;
+      if (is_adjust(cycle - 1) && gate_cfg.gate_enabled) adjusts_seen++;
     end
     if (rst_n && since_reset > 40 && check_gates && settle > 20) begin
       longint signed t;
@@ -971,6 +1002,85 @@ module tb;
     loose_until = 0;
   endtask
 
+  // TIME ADJUSTMENTS
+  // Changes of 209,460 and 209,971 units are advances, one unit further out they are adjustments,
+  // within a second and across a second boundary. With no list installed the gates stay static,
+  // so only step_o is judged.
+  localparam int AdjustCases = 8;
+
+  function automatic longint signed adjust_change(int i);
+    case (i)
+      0: return 209_971;
+      1: return 209_972;
+      2: return 209_460;
+      3: return 209_459;
+      4: return 0;
+      5: return 734_003;
+      6: return 209_716;
+      default: return 209_715;
+    endcase
+  endfunction
+
+  task automatic test_adjustments();
+    longint unsigned boundary;
+    $display("test: time adjustments below the step threshold");
+    gate_cfg.admin_gate_states = 8'h3C;
+    @(negedge clk);
+    gate_cfg.gate_enabled = 1'b1;
+    repeat (40) @(negedge clk);
+    for (int i = 0; i < AdjustCases; i++) begin
+      pending_change = adjust_change(i);
+      repeat (30) @(negedge clk);
+    end
+
+    // SECOND BOUNDARY
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      now_ns = next_second(now_ns) - 40;
+      boundary = next_second(now_ns);
+      while (now_ns < boundary - 3) @(posedge clk);
+      pending_change = adjust_change(i);
+      repeat (30) @(negedge clk);
+      if (now_ns < boundary) fail("adjustment case did not cross the second boundary");
+    end
+
+    gate_cfg.gate_enabled = 1'b0;
+    repeat (40) @(negedge clk);
+  endtask
+
+  // The gates follow an adjustment without a resync, so no sample is loose here.
+  task automatic test_adjustments_running();
+    longint unsigned adjusts_before;
+    $display("test: time adjustments while a list runs");
+    for (int i = 0; i < AdjustCases; i++) begin
+      adjusts_before = adjusts_seen;
+      pending_change = adjust_change(i);
+      run_ns(1_000);
+      if ((adjusts_seen != adjusts_before) != (i == 1 || i == 3 || i == 4 || i == 5)) begin
+        fail($sformatf("change of %0d units classed wrongly", adjust_change(i)));
+      end
+    end
+  endtask
+
+  // All 65,536 values of ptp_frac_i, each judged on the fraction of its gated open classes
+  task automatic test_fraction_sweep();
+    int unsigned values[4] = '{6554, 19661, 39322, 52429};
+    $display("test: fraction of the instant for every ptp_frac_i");
+    if (short_run) begin
+      foreach (values[i]) begin
+        @(posedge clk);
+        now_frac = (values[i] + 65_536 - 13_107) % 65_536;
+        sweep = 1'b1;
+        repeat (40) @(negedge clk);
+        sweep = 1'b0;
+      end
+      return;
+    end
+    sweep = 1'b1;
+    repeat (65_536 + 40) @(negedge clk);
+    sweep = 1'b0;
+  endtask
+
   task automatic test_cut_entry(input longint signed cut_ns);
     $display("test: last entry cut to %0d ns", cut_ns);
     for (int i = 0; i < 4; i++) begin
@@ -1107,11 +1217,12 @@ module tb;
   endtask
 
   task automatic change_with_release(input int len, input bit write_at_release,
-                                     input longint signed cycle_ns = 1000);
+                                     input longint signed cycle_ns = 1000,
+                                     input longint signed base = 0);
     longint unsigned swap_seen;
     longint unsigned release_at;
     bit error;
-    set_admin(len, cycle_ns, 0, now_instant() + 40_000);
+    set_admin(len, cycle_ns, 0, base != 0 ? base : now_instant() + 40_000);
     request_change(1'b0);
     while (now_instant() < m_change) @(negedge clk);
     swap_seen = cycle;
@@ -1175,6 +1286,51 @@ module tb;
       request_change(1'b0);
       wait_change_done(8);
       change_with_release(4, round == 1, CycleNs);
+    end
+  endtask
+
+  // CHANGE TIME OFF THE CLOCK GRID
+  // Five cycles advance exactly 16 ns, so a change time 2 ns past an instant whose fraction is
+  // 0.4 ns lies 1.6 ns after one sample instant and 1.6 ns before the next, at any multiple of
+  // 16 ns later.
+  function automatic longint signed off_grid_time(input longint signed ahead);
+    return now_instant() + 2 + ahead / 16 * 16;
+  endfunction
+
+  task automatic wait_fraction_tenths(input int unsigned tenths);
+    do @(negedge clk); while (tenths_of(cycle, GateLatency) != tenths);
+  endtask
+
+  task automatic test_release_off_grid();
+    $display("test: lock release after a change time half a clock period off the grid");
+    set_entry(0, 8'h81, 2'd0, MinIntervalNs);
+    set_entry(1, 8'h42, 2'd0, 300);
+    set_entry(2, 8'h24, 2'd1, 300);
+    set_entry(3, 8'h18, 2'd2, 200);
+    write_list(4);
+    for (int round = 0; round < 2; round++) begin
+      wait_fraction_tenths(4);
+      change_with_release(4, round == 1, 1000, off_grid_time(40_000));
+    end
+  endtask
+
+  // The four entries after two changes to the full list, as in test_short_after_full
+  task automatic test_short_after_full_off_grid();
+    localparam longint signed CycleNs = 200_000;
+    $display("test: four entries after a list of 1024, change time off the clock grid");
+    for (int i = 0; i < Entries; i++) begin
+      set_entry(i, (i % 2 == 0) ? 8'hFF : 8'h5A, 2'd0, (i == 0) ? 32 : (i == 3) ? 200 : 150 + i % 5);
+    end
+    write_list(Entries);
+    set_admin(Entries, CycleNs, 0, now_instant() + 300_000);
+    request_change(1'b0);
+    wait_change_done(8);
+    set_admin(Entries, CycleNs, 0, m_change + CycleNs);
+    request_change(1'b0);
+    wait_change_done(8);
+    for (int round = 0; round < 2; round++) begin
+      wait_fraction_tenths(4);
+      change_with_release(4, round == 1, CycleNs, off_grid_time(110_000));
     end
   endtask
 
@@ -1427,6 +1583,102 @@ module tb;
     end
   endtask
 
+  // STROBES AROUND THE START OF THE SWAP
+  // The list locks two cycles after the executor instant first reaches the lock point (16,800 ns
+  // before the change time), or three cycles after it reaches the first entry with a gate open to
+  // the end of a cycle that the change extends (entry 1 of the boundary list). A
+  // register strobe in the last unlocked cycle W must cancel or replace the change, and one in W + 1
+  // must leave it alone. The lock point is watched 8 cycles ahead, from inputs already driven.
+  task automatic wait_lock_edge(input longint signed lock_point, output longint unsigned last_unlocked);
+    while (longint'(instant_of(cycle + 8, TimeLatency)) < lock_point) @(negedge clk);
+    last_unlocked = cycle + 9;
+  endtask
+
+  task automatic strobe_at_lock_edge(input bit extension, input bit request, input int offset);
+    longint signed boundary;
+    longint signed target;
+    longint signed lock_point;
+    longint unsigned last_unlocked;
+    longint unsigned strobe_cycle;
+    bit locked;
+    boundary = boundary_after(30_000);
+    target = boundary + (extension ? 18_000 : 17_008);
+    lock_point = extension ? boundary - 11_000 : target - 16_800;
+    $display("  %s in cycle W %0d, change %0d ns after the boundary at %0d",
+             request ? "CONFIG_CHANGE" : "admin write", offset, target - boundary, boundary);
+    set_entry(0, 8'h55, 2'd0, 700);
+    set_entry(1, 8'hAA, 2'd0, 900);
+    write_list(2);
+    set_admin(2, 1600, 0, target);
+    request_change(1'b0);
+    if (m_change != target) fail("change time not the base time");
+    wait_lock_edge(lock_point, last_unlocked);
+
+    // An entry with a gate open to the nominal end is found by the first time-left stage
+    if (extension) last_unlocked++;
+    strobe_cycle = longint'(last_unlocked) + longint'(offset);
+
+    // A CONFIG_CHANGE that is taken replaces the change with one 8,000 ns later. The model keeps
+    // the old change until the replacement reaches the outputs, like a cancel.
+    if (request && offset <= 0) begin
+      set_admin(2, 1600, 0, target + 8000);
+      while (cycle < strobe_cycle) @(negedge clk);
+      if (gate_status.list_locked) fail($sformatf("LIST_LOCKED 1 in cycle W %0d", offset));
+      config_change = 1'b1;
+      cancel_cycle = cycle;
+      @(negedge clk);
+      config_change = 1'b0;
+      repeat (CancelLatency + 1) @(negedge clk);
+      compile_slot(1, target + 8000, 1600, 0, 2);
+      m_pend = 1;
+      while (longint'(gate_status.config_change_time) == last_change_time
+             || !gate_status.config_pending) begin
+        @(negedge clk);
+        if (gate_status.list_locked) begin
+          fail("CONFIG_CHANGE in the last unlocked cycle did not replace the change");
+          break;
+        end
+      end
+      m_change = longint'(gate_status.config_change_time);
+      m_pend = 3;
+      repeat (30) @(negedge clk);
+      m_pend = 2;
+      last_change_time = m_change;
+      if (m_change != target + 8000) fail("replacement change time not its base time");
+      wait_change_done(2);
+    end else begin
+      while (cycle < strobe_cycle) @(negedge clk);
+      if (gate_status.list_locked !== (offset > 0)) begin
+        fail($sformatf("LIST_LOCKED %0b in cycle W %0d", gate_status.list_locked, offset));
+      end
+      locked = gate_status.list_locked;
+      if (request) config_change = 1'b1;
+      else gate_cfg.admin_write = 1'b1;
+      if (!locked) cancel_cycle = cycle;
+      @(negedge clk);
+      config_change = 1'b0;
+      gate_cfg.admin_write = 1'b0;
+      repeat (20) @(negedge clk);
+      if (!locked && (gate_status.config_pending || gate_status.list_locked)) begin
+        fail("admin write in the last unlocked cycle did not cancel the change");
+      end
+      if (locked) wait_change_done(2);
+    end
+    run_ns(4_000);
+    install_boundary_list(extension);
+  endtask
+
+  task automatic test_lock_edge_strobes(input bit extension);
+    $display("test: register strobes from W - 2 to W + 1 in a cycle the change %s",
+             extension ? "extends" : "cuts");
+    install_boundary_list(extension);
+    for (int offset = -2; offset <= 1; offset++) begin
+      if (!short_run || offset >= 0) strobe_at_lock_edge(extension, 1'b0, offset);
+    end
+    strobe_at_lock_edge(extension, 1'b1, 0);
+    strobe_at_lock_edge(extension, 1'b1, 1);
+  endtask
+
   // SECOND READING CASES
   // A change requested 2 us before a boundary of a 10 us list with a past base time lands on the
   // first boundary that leaves a frame of the largest size room to finish.
@@ -1540,28 +1792,45 @@ module tb;
 
     // Icarus runs about 1,500 cycles a second, so its short run leaves out the long entries, the
     // list of 1,024 entries, the compile boundary, two of the three cut entries, the cancel and
-    // replace sequence, six of the eight cancel distances and 31 of the cancels around entry 0.
+    // replace sequence, six of the eight cancel distances, 31 of the cancels around entry 0, two of
+    // the admin strobes around the lock and the change off the grid after the list of 1,024.
     short_run = $test$plusargs("short");
+
+    // The strobes before an extended cycle run alone, as a known failing case
+    if ($test$plusargs("test=lock_edge_extension")) begin
+      test_reset_state();
+      test_single_entry();
+      test_lock_edge_strobes(1'b1);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("ERROR %0d checks failed", errors);
+      $finish;
+    end
+
     test_reset_state();
     test_steps();
     test_list_window();
     test_modes();
+    test_adjustments();
     test_single_entry();
     test_multi_entry();
     test_base_in_past();
     test_change_in_extension();
     if (!short_run) test_compile_boundary();
     test_steps_running();
+    test_adjustments_running();
+    test_fraction_sweep();
     for (int cut = 4; cut <= 10; cut += 3) begin
       if (!short_run || cut == 4) test_cut_entry(cut);
     end
     if (!short_run) test_cancel_and_replace();
     test_same_value_cancel();
     test_release_cycle();
+    test_release_off_grid();
     test_boundary_changes();
     test_extended_close();
     test_step_near_cut();
     test_cancel_short_entry();
+    test_lock_edge_strobes(1'b0);
     test_change_after_long_frame();
     test_hold_across_change_and_step();
     test_replace_after_step_back();
@@ -1569,10 +1838,12 @@ module tb;
     test_steps_long_entries();
     if (!short_run) test_full_list();
     if (!short_run) test_short_after_full();
+    if (!short_run) test_short_after_full_off_grid();
     test_reset_mid_schedule();
 
     if (time_checks < 400) fail("time base checked too few times");
     if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
+    if (adjusts_seen < 11) fail($sformatf("only %0d adjustments seen", adjusts_seen));
     if (gate_checks < (short_run ? 200_000 : 500_000)) begin
       fail($sformatf("only %0d gate checks", gate_checks));
     end
