@@ -454,8 +454,9 @@ follow the adjusted time. The hold state follows in the same way.
 
 A step makes the block find the entry in force at the new time (the cycle start follows from the
 base time by whole cycle times). Gated classes read closed from the first sample instant after the
-step until at most 1.5 us after it, and then follow the list from the new time. The hold state is
-taken from the entry found.
+step until at most 1.5 us after it, and then follow the list from the new time. The time left of
+every sample in which they are open again counts on a pending change. The hold state is taken from
+the entry found.
 
 A frame already on the wire finishes if it is express. The frame started in cycle s and an express
 frame on the wire are the only cases in which a byte can leave while its gate is closed. Each
