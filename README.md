@@ -116,7 +116,7 @@ gate exclusion tasks of runs with 1 or 2 jobs on the same machine under a load o
 | --- | --- | --- | --- | ---: |
 | `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 52 s |
 | `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 105 s |
-| `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | not decided (known) | 900 s |
+| `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | pass | 347 s |
 | `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 190 s |
 | `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 339 s |
 | `preempt_fragment_size` | fragment minimums, short frames never cut | BMC, depth 50 | pass | 65 s |
@@ -331,10 +331,9 @@ Targets and checks not met or not run:
   checks the time left only up to its second entry boundary, because the step that would check
   the wrap does not finish within the limit. It allows any time left up to the true close in a
   cycle that the change extends, so it does not check that the time left there is not short.
-  With the time left in an extended cycle that reaches the change time, the swap task no longer
-  finishes within the limit and is listed in `formal/known_undecided.list`. It passed in 430 s on
-  the executor before that change, and on the present one it reached step 10 of 21 in 15
-  minutes. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do not
+  The swap task passed in 347 s on the present executor, run alone (`make formal
+  PROOF=gate_exclusion_swap`). On the executor before the gates were held closed after a resync
+  until the change is armed again, it reached only step 10 of 21 in 15 minutes. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do not
   reach the final fragment of a cut frame.
 - `make pnr` has been run to the end for the preemption controller, selection and gate time base,
   which pass. One layout takes 50 to 90 minutes on a shared machine, so the other nine units and

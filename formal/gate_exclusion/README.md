@@ -131,10 +131,11 @@ the whole task, model build included.
 | `swap_cover` | 21 | pass | 7 min 33 s |
 
 These runs used the executor and time-left stages before the time left in a cycle that the change
-extends was taken to the change time. On the present RTL the `install` task passes in 52 s and the
-`running` task in 1 min 45 s. Run with sby alone, `swap_cover` passes in 5 min 37 s with the
-steps below, and the `swap` task reached step 10 of 21 in 15 minutes, so it is listed in
-`formal/known_undecided.list` and `make formal` reports it as known undecided.
+extends was taken to the change time. After that change the `install` task passed in 52 s and the
+`running` task in 1 min 45 s, `swap_cover` passed in 5 min 37 s with the steps below, and the
+`swap` task reached only step 10 of 21 in 15 minutes. Once the gates were also held closed after
+a resync until a pending change is armed again, the `swap` task passed in 5 min 47 s
+(`make formal PROOF=gate_exclusion_swap`, run alone).
 
 The covers show where each event first occurs:
 
