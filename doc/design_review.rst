@@ -262,8 +262,8 @@ Review of the landed design
        end state has a successor, and the hand-written guard and the hold exception are gone.
      - ``make model`` (a probe that blocks resume is reported as a deadlock)
 
-Review of this session's changes
---------------------------------
+Review of later interface changes
+---------------------------------
 
 We worked concrete cases by hand through four changes: the registered cell request and abort of
 the enqueue, the early step detection on the 1588 ports, the list lock check of admin list window

@@ -271,18 +271,19 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `gate_random_steps` (Verilator, seed 11): in phase 2 a forward step of 16,544 ns is taken
-  12,735 ns before the change time, after the swap has begun, and lands 3,815 ns past the change
-  time. The assertion TimeLeftSteady on the gate executor's outputs fails 113 cycles later, so a
-  time left already reported is broken. The same happens at other seeds for every step we saw
-  land less than 16,800 ns before the change time of a pending change: forward or backward after
-  the swap has begun (+5,915 ns and -5,625 ns, both taken 7,073 ns before the change time), and
-  forward from before the swap (12,271 ns, landing 8,386 ns before the change time). A step from
-  before the swap to past the change time (62,135 ns) leaves `CONFIG_PENDING` set in four STATUS
-  reads and then stops on the executor's own `change_missed` assertion. The change should take
-  effect at the first sample instant at or after its change time whatever the steps (test plan,
-  Readings of the specification). A backward step of 10,092 ns taken after the swap had begun,
-  which lands before the swap would begin, was followed by no error.
+- `gate_random_steps` (Verilator, seed 11): in phase 1 (10 Gb/s, 19 entries, a 60,896 ns cycle
+  with an extension of 4,732 ns, a change pending) the GateExclusion assertion on the gate executor
+  stops the run at 809,041,600 ps, so a gate closed before a time left it reported had run out.
+  The phase makes random steps while the change is pending. This is not diagnosed. Before the
+  gates were held closed after a resync until the pending change is armed again, the same seed
+  ran into phase 2 and stopped on TimeLeftSteady, 113 cycles after a forward step of 16,544 ns
+  taken 12,735 ns before the change time, after the swap had begun, which landed 3,815 ns past
+  it. At other seeds the same held for every step we saw land less than 16,800 ns before the
+  change time of a pending change, and a step from before the swap to past the change time
+  (62,135 ns) left `CONFIG_PENDING` set and stopped on the executor's own `change_missed`
+  assertion. The change should take effect at the first sample instant at or after its change
+  time whatever the steps (test plan, Readings of the specification). Those seeds have not been
+  run again on the present design.
 - `gate_time_adjust` (Verilator, seed 103): the largest adjustment (734,003 in 2^-16 ns) arrives
   100 cycles into a 1,500-byte preemptable frame. The frame is cut into 416 and 1,084 bytes, with
   its last word 3 cycles after the adjustment, and the remainder starts 29 cycles after the
@@ -301,17 +302,19 @@ Found by reasoning, with no test yet:
   nominal end has no such window, because that gate counts on the extension only from the third
   cycle after `LIST_LOCKED` is set (`unit:gate_engine/lock_edge_extension` passes on that case).
 
-We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, with the gate
-model as it was before the fix named in the table.
+We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, on the present
+design and testbench (`make test TEST=gate_random SEED=n SIM=verilator` runs one).
 
 | seeds | outcome |
 | --- | --- |
-| 1 to 3, 5, 6, 8, 10, 13, 15, 18 to 22, 28 to 30, 33, 34, 36, 40 | pass |
-| 7, 11, 38 | port idle with an eligible head before the nominal end of a cycle that the change extends, the time-left fault fixed since (11 and 38 traced, 7 was the listed case) |
-| 12, 16, 24, 32 | port idle with an eligible head, not traced |
-| 11, 12, 14, 25, 26, 35 | credit above hiCredit, as for seed 14 above (11 and 14 traced, both in the 1,024-entry list) |
-| 4 | a fragment in the extension of a cycle, judged before the change time was read back (a gate model fault, now fixed) |
-| 9, 11, 16, 17, 23, 27, 31, 32, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed |
+| 1 to 8, 10 to 15, 18 to 22, 24 to 26, 28 to 30, 32 to 34, 36, 38, 40 | pass |
+| 9, 16, 17, 23, 27, 31, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed, and no other error |
+| 35 | the credit monitor reports class 7, in gated with CBS mode under the 1,024-entry list, at 7,741 bits against hiCredit 7,295 (not traced) |
+
+Before the time left in a cycle that a change extends reached the change time, and before the
+credit monitor took the wait for a fit into account, the same sweep also gave port idle reports
+with an eligible head (seeds 7, 11, 12, 16, 24, 32, 38) and hiCredit reports at seeds 11, 12, 14,
+25 and 26, which no longer appear.
 
 Targets and checks not met or not run:
 
