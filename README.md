@@ -395,6 +395,11 @@ Targets and checks not met or not run:
 
 Deviations and weaknesses:
 
+- Four later changes to the gate engine's interface rules have no review row in
+  `doc/design_review.rst`: the earlier lock in a cycle that a change extends, time adjustments
+  below the step threshold, the gates held closed after a resync until a pending change is armed
+  again, and `LIST_LOCKED` rising two cycles before the sample instant reaches the lock margin.
+
 - The gate exclusion proof does not find a fault that ends entry 0 of a new list one time step
   early. The time left after the swap follows the shortened entry, and no promise made before the
   swap reaches its end, because the proof caps promises at 16 ns and every entry but the last lasts
