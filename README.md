@@ -74,8 +74,8 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
 `make mutants` and `make formal`. The design builds and tests from this repository alone. On a clean
-clone with an empty HOME, on this 8-core machine, `.ci/run` took 36 minutes, of which `make test`
-took 18 and `make formal` 15.
+clone with an empty HOME, on this 8-core machine, `.ci/run` took 38 minutes, of which `make formal`
+took about 9.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
@@ -97,7 +97,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, and for the admin entry writes in R - 1 and R of four-entry changes on and off the time grid | `make unit UNIT=gate_engine`, `make test TEST=gate_copyback_short_alone` |
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
-| line and branch coverage of rtl/ | 90% each | 96.6% of lines and 94.9% of branches over the Verilator regression (macro models excluded) | `make coverage` |
+| line and branch coverage of rtl/ | 90% each | 96.6% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +400 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 
