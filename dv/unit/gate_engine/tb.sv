@@ -1379,6 +1379,17 @@ module tb;
     return m_base[0] + (floor_div(now_instant() + lead - m_base[0], m_cycle[0]) + 1) * m_cycle[0];
   endfunction
 
+  // Change to a list of two entries of 700 and 900 ns, with its base time at target
+  task automatic change_to_short_list(input logic [7:0] first_gates, input logic [7:0] second_gates,
+                                      input longint signed target);
+    set_entry(0, first_gates, 2'd0, 700);
+    set_entry(1, second_gates, 2'd0, 900);
+    write_list(2);
+    set_admin(2, 1600, 0, target);
+    request_change(1'b0);
+    if (m_change != target) fail("change time not the base time");
+  endtask
+
   // A cancel_ns of 0 lets the change land. The cancel is written when the executor's instant is
   // cancel_ns before the boundary.
   task automatic change_near_boundary(input bit extension, input longint signed offset,
@@ -1391,12 +1402,7 @@ module tb;
     refused = extension && cancel_ns != 0 && cancel_ns < 11_000;
     $display("  change %0d ns after the boundary at %0d, cancel %0d ns before", offset, boundary,
              cancel_ns);
-    set_entry(0, 8'h55, 2'd0, 700);
-    set_entry(1, 8'hAA, 2'd0, 900);
-    write_list(2);
-    set_admin(2, 1600, 0, target);
-    request_change(1'b0);
-    if (m_change != target) fail("change time not the base time");
+    change_to_short_list(8'h55, 8'hAA, target);
     if (cancel_ns != 0) begin
       // The executor sees the cancel five cycles after the instant of the outputs.
       while (now_instant() + 16 + cancel_ns < boundary) @(negedge clk);
@@ -1461,12 +1467,7 @@ module tb;
     refused = cancel_ns != 0 && cancel_ns < 30_000;
     $display("  change %0d ns after the cycle end at %0d, cancel %0d ns before", target - boundary,
              boundary, cancel_ns);
-    set_entry(0, 8'h55, 2'd0, 700);
-    set_entry(1, 8'hAA, 2'd0, 900);
-    write_list(2);
-    set_admin(2, 1600, 0, target);
-    request_change(1'b0);
-    if (m_change != target) fail("change time not the base time");
+    change_to_short_list(8'h55, 8'hAA, target);
     if (cancel_ns != 0) begin
       while (now_instant() + 16 + cancel_ns < boundary) @(negedge clk);
       admin_strobe(!refused);
@@ -1517,12 +1518,7 @@ module tb;
     target = boundary + 15_000;
     $display("  change %0d ns into the cycle at %0d, step of %0d ns %0d ns before it",
              target - boundary, boundary, step_ns, from_ns);
-    set_entry(0, 8'h05, 2'd0, 700);
-    set_entry(1, 8'hFA, 2'd0, 900);
-    write_list(2);
-    set_admin(2, 1600, 0, target);
-    request_change(1'b0);
-    if (m_change != target) fail("change time not the base time");
+    change_to_short_list(8'h05, 8'hFA, target);
     while (now_instant() + from_ns < target) @(negedge clk);
     if (!gate_status.list_locked) fail("change not locked before the step");
     jump(step_ns);
@@ -1606,12 +1602,7 @@ module tb;
     lock_point = extension ? boundary - 11_000 : target - 16_800;
     $display("  %s in cycle W %0d, change %0d ns after the boundary at %0d",
              request ? "CONFIG_CHANGE" : "admin write", offset, target - boundary, boundary);
-    set_entry(0, 8'h55, 2'd0, 700);
-    set_entry(1, 8'hAA, 2'd0, 900);
-    write_list(2);
-    set_admin(2, 1600, 0, target);
-    request_change(1'b0);
-    if (m_change != target) fail("change time not the base time");
+    change_to_short_list(8'h55, 8'hAA, target);
     wait_lock_edge(lock_point, last_unlocked);
 
     // An entry with a gate open to the nominal end is found by the first time-left stage
