@@ -236,7 +236,8 @@ The reservation is cancelled, and the frame stays at its head, if ``tx_ready_i``
 planned start, the link rate changes inside the lead, or a time step is seen inside the lead.
 
 Stage 1 also makes the head drop decision, with a second fit compare against the longest window of
-the class. A frame that may still become a reservation is left alone: a class eligible in the
+the class, or against its released window for a preemptable class while preemption is active. The
+window is chosen by a mux in front of the compare, so the stage keeps its two adders. A frame that may still become a reservation is left alone: a class eligible in the
 previous sample, or picked from the sample before that, is not dropped. A dropped class is masked
 for one sample, because ``head_o`` still shows the frame until the buffer manager has registered
 the drop. One drop is issued per cycle, the highest class first.
@@ -381,6 +382,14 @@ window that is open across the end of the cycle is joined. Next to the close tim
 run saturated only at ``TimeLeftMax``, and the longest window of a class is the largest entry
 duration plus open run over the entries where the class is open. It is held with the pending change
 and switches with the gates at the change time.
+
+The released window is the same maximum taken only over entries with no hold, because a preemptable
+frame can start only there while its close may lie in a held entry. The compiler keeps one value per
+list bank, written when a compile ends, and selects it with the operational bank. The bank flips at
+the install in the same edge as the executor takes the pending longest window, and the output stage
+delays the released window by the executor's two stages, so both switch with the gates. Neither
+the change logic nor the executor carries it. The remainder discard uses the same window as the
+head drop.
 
 The executor keeps every time relative to the current instant and moves it by the delta each cycle,
 so a boundary is crossed when a remaining time drops to the delta or below. A planner computes the

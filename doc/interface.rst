@@ -356,7 +356,8 @@ dropped when all of these hold:
 
 - (8 + D + 4) byte times at the link rate of cycle t are longer than the longest open window of
   class c in the operational list, as the gate engine reports it for that sample (in ns, saturated
-  at 2^18 - 1),
+  at 2^18 - 1). For a preemptable class while preemption is active the released window is used
+  instead, because such a frame can only start where no hold is in force,
 - the frame is not eligible at t, was not eligible at the sample of cycle t - 1, and was not the
   candidate chosen from the sample of cycle t - 2,
 - its class has no reserved frame and had no start or cancelled start in the three cycles before t.
@@ -511,10 +512,17 @@ longest window:
        ``TimeLeftMax`` for a class that is never closed, for a class that is not gated, while the
        list is disabled and before the first list is installed. It changes with the list at the
        change time.
+   * - released window
+     - the longest time from the start of an entry in which the class is open and no hold is in
+       force to the next close of its gate, joined across the end of the cycle like the longest
+       window. The close may fall in a held entry. It is 0 when the class is open only in held
+       entries, ``TimeLeftMax`` for a class that is never closed and open in some entry without
+       a hold, and otherwise saturated and switched like the longest window.
 
-The fit rule of selection and the cut before a close use the exact time left. A head frame that cannot fit the longest window of
-its class at the current link rate is dropped from the head of its queue and counted, so that one
-frame never blocks its class.
+The fit rule of selection and the cut before a close use the exact time left. A head frame that
+cannot fit the longest or the released window of its class at the current link rate, as given
+under Eligibility, is dropped from the head of its queue and counted, so that one frame never
+blocks its class.
 
 The hold state is a property of each entry, carried cyclically from the last hold or release entry
 of the list (released if the list has neither). It is loaded at every entry start, at a list change
@@ -670,9 +678,9 @@ later sample, and after a cut only once the remainder has ended.
 Discard of a remainder
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A waiting remainder is discarded when, in a sample t, the longest open window of its class in the
-operational list (as the gate engine reports it, 0 when the gate never opens) cannot hold the
-shortest legal next fragment at the link rate of that sample. The shortest fragment is
+A waiting remainder is discarded when, in a sample t, the window that the head drop uses for its
+class (see Eligibility, 0 when the gate never opens) cannot hold the shortest legal next fragment
+at the link rate of that sample. The shortest fragment is
 60 + 64 x ``ADD_FRAG_SIZE`` bytes when preemption is active and R >= 120 + 64 x ``ADD_FRAG_SIZE``,
 and R bytes otherwise. It fits when 8 + bytes + 4 byte times are no longer than the window.
 

@@ -14,6 +14,7 @@ module tul_gate_compiler
     output logic done_o,
     output logic [ListLenWidth-1:0] effective_o,  // entries that start inside the cycle
     output time_left_t longest_o[NumClasses],
+    output time_left_t released_o[NumClasses],  // of the list in bank oper_bank_i
 
     input  logic                    copy_start_i,  // in the install cycle, before the bank swap
     input  logic [ListLenWidth-1:0] copy_len_i,
@@ -75,7 +76,13 @@ module tul_gate_compiler
   interval_t win_dur_q;
   time_left_t win_run_q[NumClasses];
   logic [NumClasses-1:0] win_gates_q;
+  logic win_held_q;
   time_left_t longest_q[NumClasses];
+  time_left_t released_q[NumClasses];
+
+  // Released windows per bank, kept until that bank is compiled again
+  time_left_t released_bank_q[2][NumClasses];
+  logic [1:0] bank_valid_q;
 
   // FORWARD PASS
   logic [IntervalWidth:0] fwd_sum;
@@ -158,10 +165,12 @@ module tul_gate_compiler
       succ_close_q <= '0;
       win_dur_q    <= '0;
       win_gates_q  <= '0;
+      win_held_q   <= 1'b0;
       for (int c = 0; c < NumClasses; c++) begin
         succ_run_q[c] <= '0;
         win_run_q[c]  <= '0;
         longest_q[c]  <= '0;
+        released_q[c] <= '0;
       end
       done_q      <= 1'b0;
       copy_done_q <= 1'b0;
@@ -185,7 +194,8 @@ module tul_gate_compiler
         hold_seen_q <= 1'b0;
         hold_run_q  <= 1'b0;
         for (int c = 0; c < NumClasses; c++) begin
-          longest_q[c] <= '0;
+          longest_q[c]  <= '0;
+          released_q[c] <= '0;
         end
       end else if (abort_i && state_q != CpCopyRead && state_q != CpCopyData
                    && state_q != CpCopyWrite) begin
@@ -267,6 +277,7 @@ module tul_gate_compiler
             succ_close_q <= back_close;
             win_gates_q  <= entry_q.gates;
             win_dur_q    <= back_dur;
+            win_held_q   <= entry_q.hold_known ? entry_q.hold : wrap_hold_q;
             for (int c = 0; c < NumClasses; c++) begin
               succ_run_q[c] <= back_run[c];
               win_run_q[c]  <= back_run[c];
@@ -279,6 +290,9 @@ module tul_gate_compiler
               for (int c = 0; c < NumClasses; c++) begin
                 if (window[c] > longest_q[c]) begin
                   longest_q[c] <= window[c];
+                end
+                if (!win_held_q && window[c] > released_q[c]) begin
+                  released_q[c] <= window[c];
                 end
               end
               if (index_q == '0) begin
@@ -316,6 +330,30 @@ module tul_gate_compiler
     end
   end
 
+  // RELEASED WINDOWS BY BANK
+  // A window counts from the start of an entry with no hold, where a preemptable frame can start,
+  // to its close, which may lie in a held entry. The copy is made per bank, because the operational
+  // list keeps its value while the next list is compiled into the other bank.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_valid_q <= '0;
+      for (int b = 0; b < 2; b++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          released_bank_q[b][c] <= TimeLeftMax;
+        end
+      end
+    end else if (done_q) begin
+      bank_valid_q[bank_q] <= 1'b1;
+      for (int c = 0; c < NumClasses; c++) begin
+        released_bank_q[bank_q][c] <= released_q[c];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_released
+    assign released_o[c] = bank_valid_q[oper_bank_i] ? released_bank_q[oper_bank_i][c] : TimeLeftMax;
+  end
+
   // RAM REQUESTS
   always_comb begin
     req_o   = 1'b0;
@@ -351,6 +389,9 @@ module tul_gate_compiler
   // ASSERTIONS
   `TUL_ASSERT_NEVER(start_while_copy,
                     start_i && state_q inside {CpCopyRead, CpCopyData, CpCopyWrite}, clk_i, rst_ni)
+  for (genvar c = 0; c < NumClasses; c++) begin : g_check
+    `TUL_ASSERT(released_within_longest, done_q |-> released_q[c] <= longest_q[c], clk_i, rst_ni)
+  end
   `TUL_ASSERT(first_entry_in_cycle,
               state_q == CpFwdWrite |-> offset_q < (IntervalWidth + 1)'(cycle_q), clk_i, rst_ni)
 

@@ -113,6 +113,7 @@ module tul_gate_engine
   logic                          compile_done;
   logic       [ListLenWidth-1:0] compile_effective;
   time_left_t                    compile_longest   [NumClasses];
+  time_left_t                    compile_released  [NumClasses];
   time_left_t                    pend_longest      [NumClasses];
   logic                          copy_start;
   logic                          copy_done;
@@ -191,6 +192,7 @@ module tul_gate_engine
       .done_o      (compile_done),
       .effective_o (compile_effective),
       .longest_o   (compile_longest),
+      .released_o  (compile_released),
       .copy_start_i(copy_start),
       .copy_len_i  (pend_len),
       .copy_done_o (copy_done),
@@ -289,6 +291,7 @@ module tul_gate_engine
       .open_i        (exec_open),
       .time_left_i   (exec_left),
       .longest_i     (exec_longest),
+      .released_i    (compile_released),
       .frac_tenths_i (frac_delay_q[FracDelay-1]),
       .hold_i        (exec_hold),
       .step_i        (time_change),

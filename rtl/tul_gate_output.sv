@@ -12,8 +12,9 @@ module tul_gate_output
     input class_cfg_t class_cfg_i   [Classes],
 
     input logic         [Classes-1:0] open_i,
-    input time_left_t                 time_left_i  [Classes],
-    input time_left_t                 longest_i    [Classes],
+    input time_left_t                 time_left_i  [   Classes],
+    input time_left_t                 longest_i    [   Classes],
+    input time_left_t                 released_i   [NumClasses],
     input frac_tenths_t               frac_tenths_i,
     input logic                       hold_i,
     input logic                       step_i,
@@ -25,6 +26,30 @@ module tul_gate_output
 );
 
   `include "tul_assert.svh"
+
+  // RELEASED WINDOW
+  // The compiler switches it with the bank at the install, two cycles before the executor's
+  // longest window reaches this stage, so it is delayed to match.
+  localparam int unsigned ReleasedDelay = 2;
+
+  time_left_t released_delay_q[ReleasedDelay][Classes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < ReleasedDelay; i++) begin
+        for (int c = 0; c < Classes; c++) begin
+          released_delay_q[i][c] <= TimeLeftMax;
+        end
+      end
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        released_delay_q[0][c] <= released_i[c];
+        for (int i = 1; i < ReleasedDelay; i++) begin
+          released_delay_q[i][c] <= released_delay_q[i-1][c];
+        end
+      end
+    end
+  end
 
   // PER CLASS
   gate_info_t               info_q[Classes];
@@ -53,13 +78,16 @@ module tul_gate_output
       info_d.open        = !gated[c] || open_i[c];
       info_d.time_left   = !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : '0;
       info_d.longest     = !gated[c] ? TimeLeftMax : longest_i[c];
+      info_d.released    = !gated[c] ? TimeLeftMax : released_delay_q[ReleasedDelay-1][c];
       info_d.frac_tenths = (gated[c] && open_i[c]) ? frac_tenths_i : '0;
       info_d.tenths_left = !gated[c] ? TenthsLeftMax : open_i[c] ? tenths_open : '0;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        info_q[c] <= {1'b1, TimeLeftMax, TimeLeftMax, frac_tenths_t'(0), TenthsLeftMax};
+        info_q[c] <= {
+          1'b1, TimeLeftMax, TimeLeftMax, TimeLeftMax, frac_tenths_t'(0), TenthsLeftMax
+        };
       end else begin
         info_q[c] <= info_d;
       end
@@ -129,6 +157,7 @@ module tul_gate_output
         info.tenths_left == tenths_left_t'(info.time_left) * 10 - tenths_left_t'(info.frac_tenths),
         clk_i, rst_ni)
     `TUL_ASSERT(frac_in_range, info.frac_tenths <= 4'd10, clk_i, rst_ni)
+    `TUL_ASSERT(released_within_longest, info.released <= info.longest, clk_i, rst_ni)
   end
 
 endmodule

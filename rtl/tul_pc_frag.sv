@@ -151,7 +151,7 @@ module tul_pc_frag
   assign gate    = gate_info_i[class_q];
   assign held_o  = active_i & hold_i;
   assign room    = bytes_left(gate.time_left, gate.frac_tenths, gate.tenths_left, link_rate_i);
-  assign longest = bytes_in(gate.longest, link_rate_i);
+  assign longest = bytes_in(active_i ? gate.released : gate.longest, link_rate_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

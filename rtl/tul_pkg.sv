@@ -224,6 +224,7 @@ package tul_pkg;
     logic        open;
     time_left_t  time_left;  // ns until the gate closes, saturated
     time_left_t  longest;    // longest open window of the class in the operational list, saturated
+    time_left_t  released;   // the same, counted only from instants with no hold in force
     frac_tenths_t frac_tenths;  // fraction of the instant, rounded up to tenths of a ns
     tenths_left_t tenths_left;  // 10 x time_left - frac_tenths
   } gate_info_t;

@@ -95,6 +95,8 @@ module tul_tx_select
     /* verilator lint_on UNUSEDSIGNAL */
     logic       fit;
     logic       fit_longest;
+    logic       preempt_path;
+    time_left_t window;
     logic       held;
     logic       masked;
     logic       eligible;
@@ -106,8 +108,11 @@ module tul_tx_select
     assign fit = frame_fits_exact(
         gate.time_left, gate.frac_tenths, gate.tenths_left, head.length, link_rate_i
     );
-    assign fit_longest = frame_fits(gate.longest, head.length, link_rate_i);
-    assign held = preempt_active_i & cfg.preemptable & hold_i;
+    // A preemptable frame starts only where no hold is in force while preemption is active.
+    assign preempt_path = preempt_active_i & cfg.preemptable;
+    assign window = preempt_path ? gate.released : gate.longest;
+    assign fit_longest = frame_fits(window, head.length, link_rate_i);
+    assign held = preempt_path & hold_i;
     assign masked = remainder_valid_i & (remainder_class_i == class_t'(c));
     assign eligible = head.valid & gate.open & shaper_eligible_i[c] & fit & ~class_busy_i[c] &
         ~held & ~masked & ~head_drop_q[c];
@@ -118,8 +123,8 @@ module tul_tx_select
     assign drop_want[c] = head.valid & ~fit_longest & ~eligible & ~class_busy_i[c] &
         ~in_flight[c] & ~head_drop_q[c];
 
-    assign express_elig_d[c] = eligible & ~(preempt_active_i & cfg.preemptable);
-    assign preempt_elig_d[c] = eligible & preempt_active_i & cfg.preemptable;
+    assign express_elig_d[c] = eligible & ~preempt_path;
+    assign preempt_elig_d[c] = eligible & preempt_path;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

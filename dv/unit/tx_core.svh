@@ -51,7 +51,12 @@
     assign class_cfg[c] = cfg;
     assign head[c] = {head_valid[c], head_len[c]};
     assign gate_info[c] = {
-      gate_open[c], time_left[c], longest[c], frac_tenths_t'(0), tenths_left_t'(32'(time_left[c]) * 10)
+      gate_open[c],
+      time_left[c],
+      longest[c],
+      released[c],
+      frac_tenths_t'(0),
+      tenths_left_t'(32'(time_left[c]) * 10)
     };
   end
 

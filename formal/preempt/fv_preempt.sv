@@ -73,6 +73,7 @@ module fv_preempt
       gate_info[c].open        = gate_open_i[c];
       gate_info[c].time_left   = time_left_i[c];
       gate_info[c].longest     = longest_i[c];
+      gate_info[c].released    = longest_i[c];  // the free hold input may still be low anywhere
     end
   end
 

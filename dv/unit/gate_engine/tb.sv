@@ -197,6 +197,7 @@ module tb;
   bit m_hold[2][Entries];
   int m_close[2][Entries][Classes];
   longint signed m_longest[2][Classes];
+  longint signed m_released[2][Classes];
 
   logic [7:0] m_initial;  // admin gate states at the enable
   int m_pend;  // 0 none, 1 requested, 2 change time known, 3 either
@@ -255,19 +256,24 @@ module tb;
       ever_closed = 1'b0;
       for (int i = 0; i < m_eff[slot]; i++) if (!m_gates[slot][i][c]) ever_closed = 1'b1;
       m_longest[slot][c] = ever_closed ? 0 : LeftMax;
-      if (ever_closed) begin
-        for (int i = 0; i < m_eff[slot]; i++) begin
-          int j;
-          if (!m_gates[slot][i][c]) continue;
-          run = 0;
-          j = i;
-          while (m_gates[slot][j][c] && run <= LeftMax) begin
-            run = run + m_end[slot][j] - m_start[slot][j];
-            j = (j + 1) % m_eff[slot];
-          end
-          if (run > LeftMax) run = LeftMax;
-          if (run > m_longest[slot][c]) m_longest[slot][c] = run;
+      m_released[slot][c] = 0;
+      for (int i = 0; i < m_eff[slot]; i++) begin
+        int j;
+        if (!m_gates[slot][i][c]) continue;
+        if (!ever_closed) begin
+          if (!m_hold[slot][i]) m_released[slot][c] = LeftMax;
+          continue;
         end
+        run = 0;
+        j = i;
+        while (m_gates[slot][j][c] && run <= LeftMax) begin
+          run = run + m_end[slot][j] - m_start[slot][j];
+          j = (j + 1) % m_eff[slot];
+        end
+        if (run > LeftMax) run = LeftMax;
+        if (run > m_longest[slot][c]) m_longest[slot][c] = run;
+        // released window: from the start of an entry with no hold to the close
+        if (!m_hold[slot][i] && run > m_released[slot][c]) m_released[slot][c] = run;
       end
     end
   endtask
@@ -382,6 +388,12 @@ module tb;
     return m_longest[0][c];
   endfunction
 
+  function automatic longint signed released_at(longint signed t, int c);
+    if ((m_pend == 2 || m_pend == 3) && t >= m_change) return m_released[1][c];
+    if (!m_valid[0]) return LeftMax;
+    return m_released[0][c];
+  endfunction
+
   function automatic longint signed extra_of(int c);
     longint signed value;
     if (!m_gates[1][0][c]) return 0;
@@ -491,6 +503,10 @@ module tb;
         if (longint'(info.longest) != (class_gated(c) ? longest_at(t, c) : LeftMax)) begin
           fail($sformatf("class %0d at instant %0d: longest window %0d, expected %0d", c, t,
                          info.longest, class_gated(c) ? longest_at(t, c) : LeftMax));
+        end
+        if (longint'(info.released) != (class_gated(c) ? released_at(t, c) : LeftMax)) begin
+          fail($sformatf("class %0d at instant %0d: released window %0d, expected %0d", c, t,
+                         info.released, class_gated(c) ? released_at(t, c) : LeftMax));
         end
         if (int'(info.frac_tenths) != ((class_gated(c) && info.open) ? tenths_of(cycle, GateLatency) : 0)
             || longint'(info.tenths_left) != longint'(info.time_left) * 10 - longint'(info.frac_tenths)) begin
@@ -815,7 +831,10 @@ module tb;
     m_ext[0]   = m_ext[1];
     m_len[0]   = m_len[1];
     m_eff[0]   = m_eff[1];
-    for (int c = 0; c < Classes; c++) m_longest[0][c] = m_longest[1][c];
+    for (int c = 0; c < Classes; c++) begin
+      m_longest[0][c]  = m_longest[1][c];
+      m_released[0][c] = m_released[1][c];
+    end
     for (int i = 0; i < m_eff[1]; i++) begin
       m_start[0][i] = m_start[1][i];
       m_end[0][i]   = m_end[1][i];

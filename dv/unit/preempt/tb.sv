@@ -49,6 +49,7 @@ module tb;
   logic                     gate_open      [Classes];
   logic [TimeLeftWidth-1:0] time_left      [Classes];
   logic [TimeLeftWidth-1:0] longest        [Classes];
+  logic [TimeLeftWidth-1:0] released       [Classes];
   logic                     preemptable    [Classes];
   logic [             1:0] rate;
   logic                     hold;
@@ -374,6 +375,7 @@ module tb;
       gate_open[c]   = 1'b1;
       time_left[c]   = TimeLeftFull;
       longest[c]     = TimeLeftFull;
+      released[c]    = TimeLeftFull;
       preemptable[c] = (c < 4);
     end
     hold = 1'b0;
@@ -707,9 +709,11 @@ module tb;
     while (!remainder_valid) idle(1);
     gate_open[2] = 1'b0;
     longest[2] = TimeLeftWidth'(58);
+    released[2] = TimeLeftWidth'(58);
     idle(300);
     if (!remainder_valid) fail("remainder discarded although a 60-byte fragment fits");
     longest[2] = TimeLeftWidth'(57);
+    released[2] = TimeLeftWidth'(57);
     idle(10);
     if (remainder_valid) fail("remainder kept with no usable window");
     if (!frame_discarded[p]) fail("channel not told to discard the remainder");
@@ -718,6 +722,56 @@ module tb;
     expect_eq(frags_of(other), 1, "frame after the discard");
     gate_open[2] = 1'b1;
     longest[2] = TimeLeftFull;
+    released[2] = TimeLeftFull;
+  endtask
+
+  // The same with the open window kept long and only the released window shrinking, because a
+  // remainder starts only where no hold is in force while preemption is active.
+  task automatic discard_released_case();
+    int p;
+    int e;
+    rate = 2'd3;
+    idle(3);
+    p = push(2, 1000);
+    idle(Lead + 20);
+    e = push(6, 60);
+    while (!remainder_valid) idle(1);
+    gate_open[2] = 1'b0;
+    released[2] = TimeLeftWidth'(58);
+    idle(300);
+    if (!remainder_valid) fail("remainder discarded although a released window holds 60 bytes");
+    released[2] = TimeLeftWidth'(57);
+    idle(10);
+    if (remainder_valid) fail("remainder kept with only held windows long enough");
+    if (!frame_discarded[p]) fail("channel not told to discard the remainder of a held window");
+    drain();
+    gate_open[2] = 1'b1;
+    released[2] = TimeLeftFull;
+  endtask
+
+  // A time change held on step_i for 14 cycles, as the gate engine gives it, cuts the fragment on
+  // the wire. The remainder's first planned start, 14 cycles after the last word, falls in the
+  // cancelled starts, so the remainder is sampled again the cycle after and leaves 13 cycles later.
+  task automatic step_resume_case();
+    int p;
+    int first;
+    int resume;
+    rate = 2'd3;
+    idle(3);
+    p = push(2, 1500);
+    while (!in_frag) idle(1);
+    idle(100);
+    step = 1'b1;
+    idle(14);
+    step = 1'b0;
+    drain();
+    expect_eq(frags_of(p), 2, "fragments after a time change");
+    first = find_frag(p, 0);
+    resume = find_frag(p, 1);
+    if (first >= 0 && resume >= 0) begin
+      $display("step_resume: last word %0d, remainder %0d", frag_last_cyc[first], frag_first[resume]);
+      expect_eq(frag_first[resume], frag_last_cyc[first] + 14 + 13, "remainder after a time change");
+    end
   endtask
 
   // A remainder that cannot finish before its gate closes is cut at the last legal boundary
@@ -885,6 +939,8 @@ module tb;
     after_remainder_case(3);
     after_remainder_case(0);
     discard_case();
+    discard_released_case();
+    step_resume_case();
     close_cut_case();
     reset_case();
     random_case(400000);

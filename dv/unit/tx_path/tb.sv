@@ -37,6 +37,7 @@ module tb;
   logic                              tx_ready;
 
   logic          [TimeLeftWidth-1:0] longest         [Classes];
+  logic          [TimeLeftWidth-1:0] released        [Classes];
   logic                              verified;
   logic                              preempt_en;
   logic          [              1:0] add_frag_size;
@@ -50,7 +51,8 @@ module tb;
   assign preempt_en = 1'b0;
   assign add_frag_size = '0;
   for (genvar c = 0; c < Classes; c++) begin : g_longest
-    assign longest[c] = TimeLeftMax;
+    assign longest[c]  = TimeLeftMax;
+    assign released[c] = TimeLeftMax;
   end
 
 `include "tx_core.svh"

@@ -55,9 +55,18 @@ module tb;
   bit head_valid[Classes];
   int head_length[Classes];
   int longest[Classes];
+  int released[Classes];
+  logic [Classes-1:0] preemptable;
   int time_left[Classes];
   bit gate_open[Classes];
   int frac_tenths[Classes];  // tenths of a ns past the whole ns of the instant, rounded up
+
+  function automatic class_cfg_t config_of(logic preemptable_class);
+    class_cfg_t cfg;
+    cfg = '0;
+    cfg.preemptable = preemptable_class;
+    return cfg;
+  endfunction
 
   for (genvar c = 0; c < Classes; c++) begin : g_drive
     assign head[c] = {head_valid[c], len_t'(head_length[c])};
@@ -65,10 +74,11 @@ module tb;
       gate_open[c],
       time_left_t'(time_left[c]),
       time_left_t'(longest[c]),
+      time_left_t'(released[c]),
       frac_tenths_t'(frac_tenths[c]),
       tenths_left_t'(time_left[c] * 10 - frac_tenths[c])
     };
-    assign class_cfg[c] = '0;
+    assign class_cfg[c] = config_of(preemptable[c]);
   end
 
   // RUN STATE
@@ -79,6 +89,8 @@ module tb;
   int drops_expected;
   int boundary_fit;
   int boundary_miss;
+  int held_only_drops;  // frames that fit the longest window but not the released one
+  int released_trials;
   int race_drops;
   int race_cands;
   int fraction_fit;
@@ -116,28 +128,41 @@ module tb;
   // BOUNDARY TRIALS
   // Every class gets a frame and a window at or just below its wire time, with no candidate in the
   // pipeline. Each class that misses must be dropped exactly once, highest class first, and the
-  // others never.
+  // others never. A preemptable class while preemption is active is judged on its released window,
+  // which is then placed at the boundary with a longer open window beside it.
   task automatic boundary_trial();
     bit expect_drop[Classes];
     bit dropped[Classes];
     int pending;
     int last_class;
     link_rate = link_rate_e'($urandom_range(0, 3));
+    preempt_active = $urandom_range(0, 1);
+    if (preempt_active) released_trials++;
     pending = 0;
     for (int c = 0; c < Classes; c++) begin
       int length;
       int window;
+      bit by_released;
       length = $urandom_range(60, 2044);
       window = miss_window(length, link_rate) + $urandom_range(0, 1);
+      preemptable[c] = $urandom_range(0, 1);
+      by_released = preempt_active && preemptable[c];
       head_valid[c] = ($urandom_range(0, 7) != 0);
       head_length[c] = length;
-      longest[c] = window;
+      if (by_released) begin
+        released[c] = window;
+        longest[c] = window + ($urandom_range(0, 1) ? $urandom_range(1, 20_000) : 0);
+      end else begin
+        longest[c] = window;
+        released[c] = $urandom_range(0, window);
+      end
       time_left[c] = $urandom_range(0, 1) ? window : 0;
       gate_open[c] = $urandom_range(0, 1);
       class_busy[c] = ($urandom_range(0, 5) == 0);
       expect_drop[c] = head_valid[c] && !class_busy[c] && !fits_window(length, window, link_rate);
       dropped[c] = 1'b0;
       if (expect_drop[c]) pending++;
+      if (expect_drop[c] && fits_window(length, longest[c], link_rate)) held_only_drops++;
       if (head_valid[c]) begin
         if (fits_window(length, window, link_rate)) boundary_fit++;
         else boundary_miss++;
@@ -159,8 +184,9 @@ module tb;
                          head_drop_event.tclass, head_drop_event.reason));
         end
         if (!expect_drop[c]) begin
-          fail($sformatf("class %0d dropped: length %0d window %0d ns rate %0d busy %b", c,
-                         head_length[c], longest[c], link_rate, class_busy[c]));
+          fail($sformatf("class %0d dropped: length %0d window %0d ns released %0d ns rate %0d busy %b preemptable %b active %b",
+                         c, head_length[c], longest[c], released[c], link_rate, class_busy[c],
+                         preemptable[c], preempt_active));
         end else if (dropped[c]) begin
           fail($sformatf("class %0d dropped twice", c));
         end
@@ -175,8 +201,9 @@ module tb;
     end
     for (int c = 0; c < Classes; c++) begin
       if (expect_drop[c] && !dropped[c]) begin
-        fail($sformatf("class %0d not dropped: length %0d window %0d ns rate %0d", c,
-                       head_length[c], longest[c], link_rate));
+        fail($sformatf("class %0d not dropped: length %0d window %0d ns released %0d ns rate %0d preemptable %b active %b",
+                       c, head_length[c], longest[c], released[c], link_rate, preemptable[c],
+                       preempt_active));
       end
     end
   endtask
@@ -204,6 +231,7 @@ module tb;
     head_valid[cls] = 1'b1;
     head_length[cls] = length;
     longest[cls] = 100_000;
+    released[cls] = 100_000;
     time_left[cls] = left_ns;
     frac_tenths[cls] = fraction;
     gate_open[cls] = 1'b1;
@@ -247,6 +275,7 @@ module tb;
       head_valid[c] = 1'b1;
       head_length[c] = $urandom_range(60, 1500);
       longest[c] = miss_window(head_length[c], Rate5G) + 1;
+      released[c] = longest[c];
       time_left[c] = longest[c];
       gate_open[c] = 1'b1;
       class_busy[c] = 1'b0;
@@ -274,6 +303,7 @@ module tb;
           head_valid[c] = 1'b1;
           head_length[c] = $urandom_range(60, 1500);
           longest[c] = miss_window(head_length[c], Rate5G) + 1;
+          released[c] = longest[c];
           time_left[c] = longest[c];
         end
         class_busy[c] = cand_now[c] || ($urandom_range(0, 15) == 0);
@@ -292,6 +322,8 @@ module tb;
     drops_expected = 0;
     boundary_fit = 0;
     boundary_miss = 0;
+    held_only_drops = 0;
+    released_trials = 0;
     race_drops = 0;
     race_cands = 0;
     fraction_fit = 0;
@@ -307,6 +339,8 @@ module tb;
       head_valid[c] = 1'b0;
       head_length[c] = 60;
       longest[c] = 0;
+      released[c] = 0;
+      preemptable[c] = 1'b0;
       time_left[c] = 0;
       gate_open[c] = 1'b0;
       frac_tenths[c] = 0;
@@ -317,10 +351,13 @@ module tb;
     rst_n = 1'b1;
 
     for (int trial = 0; trial < BoundaryTrials; trial++) boundary_trial();
+    preempt_active = 1'b0;
     for (int c = 0; c < Classes; c++) begin
-      head_valid[c] = 1'b0;
-      class_busy[c] = 1'b0;
-      gate_open[c]  = 1'b0;
+      head_valid[c]  = 1'b0;
+      class_busy[c]  = 1'b0;
+      gate_open[c]   = 1'b0;
+      preemptable[c] = 1'b0;
+      released[c]    = 0;
     end
     repeat (SettleCycles) @(negedge clk);
     cycle += SettleCycles;
@@ -329,10 +366,12 @@ module tb;
 
     $display("boundary: %0d frames that just fit, %0d that just miss, %0d drops of %0d expected",
              boundary_fit, boundary_miss, drops_seen, drops_expected);
+    $display("boundary: %0d trials with preemption active, %0d drops of frames that fit only a held window",
+             released_trials, held_only_drops);
     $display("fraction: %0d frames that just fit, %0d that just miss", fraction_fit, fraction_miss);
     $display("race: %0d candidate cycles, %0d drops", race_cands, race_drops);
     if (drops_seen != drops_expected) fail("drop count differs from the reference");
-    if (boundary_fit == 0 || boundary_miss == 0 || race_drops == 0 || race_cands == 0 ||
+    if (boundary_fit == 0 || boundary_miss == 0 || held_only_drops == 0 || race_drops == 0 || race_cands == 0 ||
         fraction_fit == 0 || fraction_miss == 0) begin
       fail("a required scenario was never exercised");
     end
