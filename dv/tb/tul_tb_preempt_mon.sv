@@ -107,6 +107,7 @@ module tul_tb_preempt_mon
   bit          cut_by_change;    // a time step or adjustment during the fragment
   int unsigned changes_at_start;
   longint      cut_wire_free;
+  longint      cut_express_by;   // latest release instant of an express frame that caused the cut
   longint      wire_free;
 
   function automatic void report(input string message);
@@ -340,7 +341,8 @@ module tul_tb_preempt_mon
       if (last_refusal < cut_wire_free - 1) begin
         if (tx_express_o) begin
           express_cuts++;
-          if (!cut_by_hold && cycle != cut_wire_free && cycle > latest_idle_start(tx_data_o))
+          if (!cut_by_hold && cycle != cut_wire_free && cycle > cut_express_by &&
+              cycle > latest_idle_start(tx_data_o))
             report($sformatf("express frame after a cut starts at %0d, the wire was free at %0d",
                              cycle, cut_wire_free));
         end else if (cut_by_hold) begin
@@ -397,6 +399,9 @@ module tul_tb_preempt_mon
       if (!tx_final_o) begin
         cut_waiting   = 1'b1;
         cut_wire_free = wire_free;
+        // At 10 Gb/s the wire can be free before the release instant of the express frame that
+        // the cut was made for, which was eligible no later than the sample two yield delays back.
+        cut_express_by = cycle - 2 * YieldCycles + TxLeadCycles;
         cut_by_hold   = hold_ahead(cycle);
         cut_by_change = tul_tb_gate_model_pkg::steps_seen + tul_tb_gate_model_pkg::adjustments_seen !=
                         changes_at_start;
