@@ -1,6 +1,7 @@
 // Random lists, changes, cancels, replacements and time steps under random traffic on every class.
 // Every list has one entry that opens all classes for longer than the largest frame needs at
-// 1 Gb/s. No frame is then without a window, so no head drop can race a list change.
+// 1 Gb/s, with no hold in force while preemption is active. No frame is then without a window, so
+// no head drop can race a list change.
 localparam int     RandomLongest    = 1500;
 localparam int     RandomListDepth  = 1024;
 localparam longint RandomAheadNs    = 90000;  // compile bound plus change margin, rounded up
@@ -113,6 +114,8 @@ task automatic random_make_list(input int length);
     if (random_ctrl[i][9:8] != 2'd0) random_holds++;
     if (i == wide) begin
       random_ctrl[i][7:0] = 8'hFF;
+      // With preemption active a preemptable frame needs a window with no hold in force
+      if (random_preempt) random_ctrl[i][9:8] = 2'd2;
       random_interval[i] = wide_ns;
       wide_end = sum + wide_ns;
     end else begin
