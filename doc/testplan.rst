@@ -173,7 +173,9 @@ state of the gate list. Both run in every test and only see traffic once preempt
    * - reason for a cut
      - After a cut the next fragment is the express frame, starting exactly when the wire is free
        unless its first word is refused, or else a hold is in force or a step was seen during the
-       cut fragment.
+       cut fragment. The express frame may also start at its release instant, 8 cycles after the
+       last word of the cut fragment, which only at 10 Gb/s lies after the free wire, because the
+       monitor cannot tell the sample in which a CBS or gated express class became eligible.
      - Preemption
    * - hold and precedence
      - No preemptable fragment starts while a hold is in force at its selection instant, or while
@@ -813,8 +815,13 @@ in the testbench.
      - ``mac_verified_i`` falling mid-fragment and with a remainder pending, and a status change
        with a remainder pending.
    * - discard, cut before the close, reset
-     - Longest window exactly enough and 1 ns short, a remainder cut at the last boundary before
-       its close, and a reset with a remainder pending.
+     - Longest window exactly enough and 1 ns short, the same for the released window with the
+       longest window left open, a remainder cut at the last boundary before its close, and a reset
+       with a remainder pending.
+   * - time change on the wire
+     - A 1,500-byte frame at 10 Gb/s with the step input held for 14 cycles from its 101st word.
+       The remainder leaves 27 cycles after the last word of the cut fragment, because its first
+       planned start falls in the cancelled starts.
 
 Not yet written
 ---------------
