@@ -517,7 +517,9 @@ longest window:
        force to the next close of its gate, joined across the end of the cycle like the longest
        window. The close may fall in a held entry. It is 0 when the class is open only in held
        entries, ``TimeLeftMax`` for a class that is never closed and open in some entry without
-       a hold, and otherwise saturated and switched like the longest window.
+       a hold, and otherwise saturated and switched like the longest window. A class that is not
+       gated still sees the hold, so while the list is enabled its released window is 0 when
+       every entry of the operational list is under a hold.
 
 The fit rule of selection and the cut before a close use the exact time left. A head frame that
 cannot fit the longest or the released window of its class at the current link rate, as given

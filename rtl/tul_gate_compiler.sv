@@ -15,6 +15,7 @@ module tul_gate_compiler
     output logic [ListLenWidth-1:0] effective_o,  // entries that start inside the cycle
     output time_left_t longest_o[NumClasses],
     output time_left_t released_o[NumClasses],  // of the list in bank oper_bank_i
+    output logic hold_free_o,  // that list has an entry with no hold
 
     input  logic                    copy_start_i,  // in the install cycle, before the bank swap
     input  logic [ListLenWidth-1:0] copy_len_i,
@@ -79,9 +80,11 @@ module tul_gate_compiler
   logic win_held_q;
   time_left_t longest_q[NumClasses];
   time_left_t released_q[NumClasses];
+  logic hold_free_q;
 
   // Released windows per bank, kept until that bank is compiled again
   time_left_t released_bank_q[2][NumClasses];
+  logic [1:0] hold_free_bank_q;
   logic [1:0] bank_valid_q;
 
   // FORWARD PASS
@@ -166,6 +169,7 @@ module tul_gate_compiler
       win_dur_q    <= '0;
       win_gates_q  <= '0;
       win_held_q   <= 1'b0;
+      hold_free_q  <= 1'b0;
       for (int c = 0; c < NumClasses; c++) begin
         succ_run_q[c] <= '0;
         win_run_q[c]  <= '0;
@@ -193,6 +197,7 @@ module tul_gate_compiler
         offset_q    <= '0;
         hold_seen_q <= 1'b0;
         hold_run_q  <= 1'b0;
+        hold_free_q <= 1'b0;
         for (int c = 0; c < NumClasses; c++) begin
           longest_q[c]  <= '0;
           released_q[c] <= '0;
@@ -295,6 +300,9 @@ module tul_gate_compiler
                   released_q[c] <= window[c];
                 end
               end
+              if (!win_held_q) begin
+                hold_free_q <= 1'b1;
+              end
               if (index_q == '0) begin
                 done_q  <= 1'b1;
                 state_q <= CpIdle;
@@ -336,19 +344,23 @@ module tul_gate_compiler
   // list keeps its value while the next list is compiled into the other bank.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_valid_q <= '0;
+      bank_valid_q     <= '0;
+      hold_free_bank_q <= '0;
       for (int b = 0; b < 2; b++) begin
         for (int c = 0; c < NumClasses; c++) begin
           released_bank_q[b][c] <= TimeLeftMax;
         end
       end
     end else if (done_q) begin
-      bank_valid_q[bank_q] <= 1'b1;
+      bank_valid_q[bank_q]     <= 1'b1;
+      hold_free_bank_q[bank_q] <= hold_free_q;
       for (int c = 0; c < NumClasses; c++) begin
         released_bank_q[bank_q][c] <= released_q[c];
       end
     end
   end
+
+  assign hold_free_o = !bank_valid_q[oper_bank_i] || hold_free_bank_q[oper_bank_i];
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_released
     assign released_o[c] = bank_valid_q[oper_bank_i] ? released_bank_q[oper_bank_i][c] : TimeLeftMax;

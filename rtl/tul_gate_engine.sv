@@ -114,6 +114,7 @@ module tul_gate_engine
   logic       [ListLenWidth-1:0] compile_effective;
   time_left_t                    compile_longest   [NumClasses];
   time_left_t                    compile_released  [NumClasses];
+  logic                          hold_free;
   time_left_t                    pend_longest      [NumClasses];
   logic                          copy_start;
   logic                          copy_done;
@@ -193,6 +194,7 @@ module tul_gate_engine
       .effective_o (compile_effective),
       .longest_o   (compile_longest),
       .released_o  (compile_released),
+      .hold_free_o (hold_free),
       .copy_start_i(copy_start),
       .copy_len_i  (pend_len),
       .copy_done_o (copy_done),
@@ -292,6 +294,7 @@ module tul_gate_engine
       .time_left_i   (exec_left),
       .longest_i     (exec_longest),
       .released_i    (compile_released),
+      .hold_free_i   (hold_free),
       .frac_tenths_i (frac_delay_q[FracDelay-1]),
       .hold_i        (exec_hold),
       .step_i        (time_change),

@@ -15,6 +15,7 @@ module tul_gate_output
     input time_left_t                 time_left_i  [   Classes],
     input time_left_t                 longest_i    [   Classes],
     input time_left_t                 released_i   [NumClasses],
+    input logic                       hold_free_i,
     input frac_tenths_t               frac_tenths_i,
     input logic                       hold_i,
     input logic                       step_i,
@@ -33,15 +34,18 @@ module tul_gate_output
   localparam int unsigned ReleasedDelay = 2;
 
   time_left_t released_delay_q[ReleasedDelay][Classes];
+  logic [ReleasedDelay-1:0] hold_free_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hold_free_q <= '1;
       for (int i = 0; i < ReleasedDelay; i++) begin
         for (int c = 0; c < Classes; c++) begin
           released_delay_q[i][c] <= TimeLeftMax;
         end
       end
     end else begin
+      hold_free_q <= {hold_free_q[ReleasedDelay-2:0], hold_free_i};
       for (int c = 0; c < Classes; c++) begin
         released_delay_q[0][c] <= released_i[c];
         for (int i = 1; i < ReleasedDelay; i++) begin
@@ -50,6 +54,12 @@ module tul_gate_output
       end
     end
   end
+
+  // The hold also applies to a preemptable class that is not gated, which therefore has no
+  // released window under a list that holds in every entry.
+  time_left_t ungated_released;
+
+  assign ungated_released = (gate_enabled_i && !hold_free_q[ReleasedDelay-1]) ? '0 : TimeLeftMax;
 
   // PER CLASS
   gate_info_t               info_q[Classes];
@@ -78,7 +88,7 @@ module tul_gate_output
       info_d.open        = !gated[c] || open_i[c];
       info_d.time_left   = !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : '0;
       info_d.longest     = !gated[c] ? TimeLeftMax : longest_i[c];
-      info_d.released    = !gated[c] ? TimeLeftMax : released_delay_q[ReleasedDelay-1][c];
+      info_d.released    = !gated[c] ? ungated_released : released_delay_q[ReleasedDelay-1][c];
       info_d.frac_tenths = (gated[c] && open_i[c]) ? frac_tenths_i : '0;
       info_d.tenths_left = !gated[c] ? TenthsLeftMax : open_i[c] ? tenths_open : '0;
     end

@@ -198,6 +198,7 @@ module tb;
   int m_close[2][Entries][Classes];
   longint signed m_longest[2][Classes];
   longint signed m_released[2][Classes];
+  bit m_hold_free[2];  // some entry has no hold
 
   logic [7:0] m_initial;  // admin gate states at the enable
   int m_pend;  // 0 none, 1 requested, 2 change time known, 3 either
@@ -232,6 +233,8 @@ module tb;
       if (adm_op[i] != 0) last_op = adm_op[i];
       m_hold[slot][i] = last_op == 1;
     end
+    m_hold_free[slot] = 1'b0;
+    for (int i = 0; i < m_eff[slot]; i++) if (!m_hold[slot][i]) m_hold_free[slot] = 1'b1;
     // close time from the end of each entry, walking the successors
     for (int i = 0; i < m_eff[slot]; i++) begin
       for (int c = 0; c < Classes; c++) begin
@@ -394,6 +397,14 @@ module tb;
     return m_released[0][c];
   endfunction
 
+  // A class that is not gated still sees the hold while the list is enabled
+  function automatic longint signed ungated_released_at(longint signed t);
+    bit free;
+    if ((m_pend == 2 || m_pend == 3) && t >= m_change) free = m_hold_free[1];
+    else free = !m_valid[0] || m_hold_free[0];
+    return (gate_cfg.gate_enabled && !free) ? 0 : LeftMax;
+  endfunction
+
   function automatic longint signed extra_of(int c);
     longint signed value;
     if (!m_gates[1][0][c]) return 0;
@@ -504,9 +515,9 @@ module tb;
           fail($sformatf("class %0d at instant %0d: longest window %0d, expected %0d", c, t,
                          info.longest, class_gated(c) ? longest_at(t, c) : LeftMax));
         end
-        if (longint'(info.released) != (class_gated(c) ? released_at(t, c) : LeftMax)) begin
+        if (longint'(info.released) != (class_gated(c) ? released_at(t, c) : ungated_released_at(t))) begin
           fail($sformatf("class %0d at instant %0d: released window %0d, expected %0d", c, t,
-                         info.released, class_gated(c) ? released_at(t, c) : LeftMax));
+                         info.released, class_gated(c) ? released_at(t, c) : ungated_released_at(t)));
         end
         if (int'(info.frac_tenths) != ((class_gated(c) && info.open) ? tenths_of(cycle, GateLatency) : 0)
             || longint'(info.tenths_left) != longint'(info.time_left) * 10 - longint'(info.frac_tenths)) begin
@@ -835,6 +846,7 @@ module tb;
       m_longest[0][c]  = m_longest[1][c];
       m_released[0][c] = m_released[1][c];
     end
+    m_hold_free[0] = m_hold_free[1];
     for (int i = 0; i < m_eff[1]; i++) begin
       m_start[0][i] = m_start[1][i];
       m_end[0][i]   = m_end[1][i];
