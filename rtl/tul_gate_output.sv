@@ -39,8 +39,8 @@ module tul_gate_output
     assign gated[c] = gate_enabled_i && gated_mode;
 
     logic unused_cfg;
-    assign unused_cfg = ^{cfg.preemptable, cfg.idle_slope, cfg.incr_1g, cfg.incr_2g5, cfg.incr_5g,
-                          cfg.incr_10g, cfg.cells_reserved, cfg.cells_max};
+    assign unused_cfg = ^{cfg.preemptable, cfg.idle_slope, cfg.incr_1g, cfg.cells_reserved,
+                          cfg.cells_max};
 
     gate_info_t   info_d;
     tenths_left_t tenths_open;

@@ -160,10 +160,7 @@ package tul_pkg;
     class_mode_e mode;
     logic        preemptable;
     logic [IdleSlopeWidth-1:0] idle_slope;
-    incr_t       incr_1g;
-    incr_t       incr_2g5;
-    incr_t       incr_5g;
-    incr_t       incr_10g;
+    incr_t       incr_1g;  // 3.2 x idle_slope, rounded
     cell_count_t cells_reserved;
     cell_count_t cells_max;
   } class_cfg_t;

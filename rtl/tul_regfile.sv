@@ -152,9 +152,6 @@ module tul_regfile
   logic preemptable_q[Classes];
   logic [IdleSlopeWidth-1:0] idle_slope_q[Classes];
   incr_t incr_1g_q[Classes];
-  incr_t incr_2g5_q[Classes];
-  incr_t incr_5g_q[Classes];
-  incr_t incr_10g_q[Classes];
   cell_count_t cells_reserved_q[Classes];
   cell_count_t cells_max_q[Classes];
   logic [CellCountWidth:0] reserved_total_q;  // sum of cells_reserved over the classes
@@ -455,9 +452,6 @@ module tul_regfile
   logic   slope_valid;
   class_t slope_class;
   incr_t  slope_incr_1g;
-  incr_t  slope_incr_2g5;
-  incr_t  slope_incr_5g;
-  incr_t  slope_incr_10g;
 
   tul_regfile_slope u_slope (
       .clk_i       (clk_i),
@@ -467,10 +461,7 @@ module tul_regfile
       .idle_slope_i(access_wdata_q[IdleSlopeWidth-1:0]),
       .valid_o     (slope_valid),
       .class_o     (slope_class),
-      .incr_1g_o   (slope_incr_1g),
-      .incr_2g5_o  (slope_incr_2g5),
-      .incr_5g_o   (slope_incr_5g),
-      .incr_10g_o  (slope_incr_10g)
+      .incr_1g_o   (slope_incr_1g)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -492,9 +483,6 @@ module tul_regfile
         preemptable_q[c] <= 1'b0;
         idle_slope_q[c] <= '0;
         incr_1g_q[c] <= '0;
-        incr_2g5_q[c] <= '0;
-        incr_5g_q[c] <= '0;
-        incr_10g_q[c] <= '0;
         cells_reserved_q[c] <= '0;
         cells_max_q[c] <= cell_count_t'(NumCells);
       end else begin
@@ -510,10 +498,7 @@ module tul_regfile
           cells_max_q[c] <= access_wdata_q[16+CellCountWidth-1:16];
         end
         if (slope_valid && slope_class == class_t'(c)) begin
-          incr_1g_q[c]  <= slope_incr_1g;
-          incr_2g5_q[c] <= slope_incr_2g5;
-          incr_5g_q[c]  <= slope_incr_5g;
-          incr_10g_q[c] <= slope_incr_10g;
+          incr_1g_q[c] <= slope_incr_1g;
         end
       end
     end
@@ -525,9 +510,6 @@ module tul_regfile
       class_config.preemptable = preemptable_q[c];
       class_config.idle_slope = idle_slope_q[c];
       class_config.incr_1g = incr_1g_q[c];
-      class_config.incr_2g5 = incr_2g5_q[c];
-      class_config.incr_5g = incr_5g_q[c];
-      class_config.incr_10g = incr_10g_q[c];
       class_config.cells_reserved = cells_reserved_q[c];
       class_config.cells_max = cells_max_q[c];
     end

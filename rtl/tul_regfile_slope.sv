@@ -1,4 +1,4 @@
-// Per-cycle credit increments of one class from its idle slope.
+// 1 Gb/s credit increment of one class from its idle slope.
 module tul_regfile_slope
   import tul_pkg::*;
 (
@@ -11,17 +11,13 @@ module tul_regfile_slope
 
     output logic   valid_o,
     output class_t class_o,
-    output incr_t  incr_1g_o,
-    output incr_t  incr_2g5_o,
-    output incr_t  incr_5g_o,
-    output incr_t  incr_10g_o
+    output incr_t  incr_1g_o
 );
 
   `include "tul_assert.svh"
 
-  // The increment is idle_slope times the port bits per cycle (32, 16, 8 and 3.2). The first
-  // three are shifts. 3.2 = 16/5 has no finite binary form, so the 1 Gb/s increment is rounded
-  // to nearest: round(16x/5) = 3x + floor((x + 2) / 5), and the division by 5 is
+  // The shaper shifts the slope for the three faster rates. 3.2 = 16/5 has no finite binary
+  // form, so the 1 Gb/s increment is rounded to nearest: round(16x/5) = 3x + floor((x + 2) / 5), and the division by 5 is
   // floor(n * 0x19999A / 2^23), taken as (n * 0x333333 + n) >> 24. Checked exhaustively for
   // every 20-bit x. One add per stage.
   localparam int unsigned Stages = 8;
@@ -81,12 +77,9 @@ module tul_regfile_slope
   end
 
   // OUTPUTS
-  assign valid_o = valid_q[Stages-1];
-  assign class_o = class_q[Stages-1];
+  assign valid_o   = valid_q[Stages-1];
+  assign class_o   = class_q[Stages-1];
   assign incr_1g_o = incr_1g_q;
-  assign incr_2g5_o = IncrWidth'({slope_q[Stages-1], 3'b000});
-  assign incr_5g_o = IncrWidth'({slope_q[Stages-1], 4'b0000});
-  assign incr_10g_o = IncrWidth'({slope_q[Stages-1], 5'b00000});
 
   // ASSERTIONS
   // 5 * incr_1g is within 2 of 16x when the rounding is right
@@ -95,7 +88,7 @@ module tul_regfile_slope
   logic [31:0] sixteen_slope;
 
   assign five_incr_1g  = 32'(incr_1g_o) * 32'd5;
-  assign sixteen_slope = 32'(incr_2g5_o) * 32'd2;
+  assign sixteen_slope = 32'(slope_q[Stages-1]) * 32'd16;
 `endif
 
   `TUL_ASSERT(

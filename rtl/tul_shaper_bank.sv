@@ -23,7 +23,21 @@ module tul_shaper_bank
 
   `include "tul_assert.svh"
 
-  logic [Classes-1:0] queued;
+  logic       [Classes-1:0] queued;
+
+  // RATE CHANGE
+  link_rate_e               link_rate_q;
+  logic                     rate_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_rate_q <= Rate10G;
+    end else begin
+      link_rate_q <= link_rate_i;
+    end
+  end
+
+  assign rate_change = link_rate_i != link_rate_q;
 
   for (genvar c = 0; c < Classes; c++) begin : gen_class
     head_info_t head;
@@ -37,19 +51,20 @@ module tul_shaper_bank
     assign frag_cut = frag_cut_i.valid && frag_cut_i.tclass == class_t'(c);
 
     tul_shaper_credit u_credit (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .cfg_i       (class_cfg_i[c]),
-        .link_rate_i (link_rate_i),
-        .gate_open_i (gate_now_i[c]),
-        .head_valid_i(head.valid),
-        .frag_start_i(frag_start),
-        .frag_bytes_i(frag_start_i.wire_bytes),
-        .frag_rate_i (frag_start_i.rate),
-        .frag_cut_i  (frag_cut),
-        .cut_bytes_i (frag_cut_i.wire_bytes),
-        .credit_o    (credit),
-        .eligible_o  (eligible)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .cfg_i        (class_cfg_i[c]),
+        .link_rate_i  (link_rate_i),
+        .rate_change_i(rate_change),
+        .gate_open_i  (gate_now_i[c]),
+        .head_valid_i (head.valid),
+        .frag_start_i (frag_start),
+        .frag_bytes_i (frag_start_i.wire_bytes),
+        .frag_rate_i  (frag_start_i.rate),
+        .frag_cut_i   (frag_cut),
+        .cut_bytes_i  (frag_cut_i.wire_bytes),
+        .credit_o     (credit),
+        .eligible_o   (eligible)
     );
 
     assign queued[c]     = head.valid;

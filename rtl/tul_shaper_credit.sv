@@ -7,6 +7,7 @@ module tul_shaper_credit
 
     input class_cfg_t cfg_i,
     input link_rate_e link_rate_i,
+    input logic       rate_change_i,  // link_rate_i differs from the cycle before
     input logic       gate_open_i,
     input logic       head_valid_i,
 
@@ -171,30 +172,43 @@ module tul_shaper_credit
 
   // CONFIGURATION
   // Mode and slope are taken at a frame boundary only, so a frame on the wire keeps its rules.
+  // Only the increment of the current rate is held. A rate change reloads it from the register
+  // file in the same cycle, because the credit must rise by the new rate's increment at once.
   class_mode_e mode_q;
-  incr_t       incr_q   [4];
+  incr_t       incr_q;
+  incr_t       incr_cfg;
   logic        cbs_q;
   logic        cbs_next;
   incr_t       incr_now;
 
+  always_comb begin
+    case (link_rate_i)
+      Rate10G: incr_cfg = incr_t'(cfg_i.idle_slope) << 5;
+      Rate5G:  incr_cfg = incr_t'(cfg_i.idle_slope) << 4;
+      Rate2G5: incr_cfg = incr_t'(cfg_i.idle_slope) << 3;
+      default: incr_cfg = cfg_i.incr_1g;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q <= ModeStrict;
-      for (int r = 0; r < 4; r++) begin
-        incr_q[r] <= '0;
-      end
     end else if (at_boundary) begin
       mode_q <= cfg_i.mode;
-      incr_q[Rate1G] <= cfg_i.incr_1g;
-      incr_q[Rate2G5] <= cfg_i.incr_2g5;
-      incr_q[Rate5G] <= cfg_i.incr_5g;
-      incr_q[Rate10G] <= cfg_i.incr_10g;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      incr_q <= '0;
+    end else if (at_boundary || rate_change_i) begin
+      incr_q <= incr_cfg;
     end
   end
 
   assign cbs_q = is_cbs(mode_q);
   assign cbs_next = at_boundary ? is_cbs(cfg_i.mode) : cbs_q;
-  assign incr_now = incr_q[link_rate_i];
+  assign incr_now = rate_change_i ? incr_cfg : incr_q;
 
   // CREDIT
   credit_t credit_q;
@@ -257,8 +271,8 @@ module tul_shaper_credit
   assign credit_o = credit_q;
 
   logic unused_bits;
-  assign unused_bits = ^{cfg_i.preemptable, cfg_i.idle_slope, cfg_i.cells_reserved, cfg_i.cells_max};
-  assign eligible_o = eligible_q;
+  assign unused_bits = ^{cfg_i.preemptable, cfg_i.cells_reserved, cfg_i.cells_max};
+  assign eligible_o  = eligible_q;
 
   // ASSERTIONS
   // An idle debit sequence has charged exactly 8 bits for every wire byte.

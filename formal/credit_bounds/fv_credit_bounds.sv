@@ -67,12 +67,10 @@ module fv_credit_bounds
   always_comb begin
     global_cfg = '0;
     for (int c = 0; c < Classes; c++) begin
-      class_cfg[c]          = '0;
-      class_cfg[c].mode     = mode_i[c];
-      class_cfg[c].incr_10g = incr_t'(slope_q[c]) << 5;
-      class_cfg[c].incr_5g  = incr_t'(slope_q[c]) << 4;
-      class_cfg[c].incr_2g5 = incr_t'(slope_q[c]) << 3;
-      class_cfg[c].incr_1g  = incr_1g_q[c];
+      class_cfg[c]            = '0;
+      class_cfg[c].mode       = mode_i[c];
+      class_cfg[c].idle_slope = slope_q[c];
+      class_cfg[c].incr_1g    = incr_1g_q[c];
     end
   end
 
@@ -176,7 +174,7 @@ module fv_credit_bounds
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      lead_gain_max[c] = wide_t'(Lead + 1) * wide_t'(class_cfg[c].incr_10g);
+      lead_gain_max[c] = wide_t'(Lead + 1) * (wide_t'(slope_q[c]) <<< 5);
       future[c] = pending_q[c] ?
           wide_t'(32'(remaining_q[c]) + FragOverhead * 32'(frags_left_q[c])) <<< BitShift : '0;
     end
@@ -242,9 +240,7 @@ module fv_credit_bounds
         // Level 1: held rates and the frame still to come
         `FV_LEMMA(1, !pending_q[c] || (frags_left_q[c] != '0 && remaining_q[c] <= max_data_q
                   && 32'(frags_left_q[c]) * MinFragDataBytes <= 32'(remaining_q[c])))
-        for (int r = 0; r < 4; r++) begin
-          `FV_LEMMA(1, u_dut.gen_class[c].u_credit.incr_q[r] <= class_cfg[c].incr_10g)
-        end
+        `FV_LEMMA(1, wide_t'(u_dut.gen_class[c].u_credit.incr_q) <= wide_t'(slope_q[c]) <<< 5)
         `FV_LEMMA(1, cbs || credit[c] == '0)
 
         // Level 2: lead gain and the charge left of one frame

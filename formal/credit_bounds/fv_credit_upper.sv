@@ -38,7 +38,6 @@ module fv_credit_upper
   // shows up only as the lower frames below. The link runs at 10 Gb/s throughout, and the slope
   // is a parameter because a free one puts a multiplier into the bound that the solvers do not
   // get through at this depth.
-  localparam incr_t Incr10G = incr_t'(Slope) << 5;
 
   len_t max_data_q;
 
@@ -65,9 +64,9 @@ module fv_credit_upper
       head[c]           = '0;
       head[c].length    = len_t'(MinFabricBytes);
     end
-    class_cfg[Top].mode     = ModeCbs;
-    class_cfg[Top].incr_10g = Incr10G;
-    head[Top].valid         = head_valid_i;
+    class_cfg[Top].mode       = ModeCbs;
+    class_cfg[Top].idle_slope = IdleSlopeWidth'(Slope);
+    head[Top].valid           = head_valid_i;
   end
 
   // SELECTION AND WIRE

@@ -704,19 +704,9 @@ module tb;
           || cfg.cells_max !== m_limits[c][25:16]) begin
         fail($sformatf("class_cfg_o[%0d] differs from the registers", c));
       end
-      // Port bits per cycle 32, 16, 8 and 3.2, the last rounded to nearest
-      if (cfg.incr_10g !== incr_t'(x * 32) || cfg.incr_5g !== incr_t'(x * 16)
-          || cfg.incr_2g5 !== incr_t'(x * 8)
-          || cfg.incr_1g !== incr_t'((x * 32 + 5) / 10)) begin
-        fail($sformatf(
-             "class %0d increments %0d %0d %0d %0d for slope %0d",
-             c,
-             cfg.incr_1g,
-             cfg.incr_2g5,
-             cfg.incr_5g,
-             cfg.incr_10g,
-             x
-             ));
+      // 3.2 port bits per cycle at 1 Gb/s, rounded to nearest
+      if (cfg.incr_1g !== incr_t'((x * 32 + 5) / 10)) begin
+        fail($sformatf("class %0d 1 Gb/s increment %0d for slope %0d", c, cfg.incr_1g, x));
       end
     end
   endtask

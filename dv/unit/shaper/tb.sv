@@ -79,9 +79,6 @@ module tb;
     cfg = '0;
     cfg.mode = mode;
     cfg.idle_slope = IdleSlopeWidth'(slope);
-    cfg.incr_10g = incr_t'(slope * 32);
-    cfg.incr_5g = incr_t'(slope * 16);
-    cfg.incr_2g5 = incr_t'(slope * 8);
     cfg.incr_1g = incr_t'((slope * 32 + 5) / 10);
     cfg.cells_max = cell_count_t'(NumCells);
     return cfg;
@@ -89,9 +86,9 @@ module tb;
 
   function automatic longint incr_of(class_cfg_t cfg, link_rate_e rate);
     case (rate)
-      Rate10G: return longint'(cfg.incr_10g);
-      Rate5G:  return longint'(cfg.incr_5g);
-      Rate2G5: return longint'(cfg.incr_2g5);
+      Rate10G: return longint'(cfg.idle_slope) * 32;
+      Rate5G:  return longint'(cfg.idle_slope) * 16;
+      Rate2G5: return longint'(cfg.idle_slope) * 8;
       default: return longint'(cfg.incr_1g);
     endcase
   endfunction
@@ -125,6 +122,7 @@ module tb;
   bit         model_eligible[Classes];
   longint     model_lead    [Classes];
   class_cfg_t model_cfg     [Classes];
+  longint     model_incr    [Classes];
   bit         model_on      [Classes];
   longint     model_k       [Classes];
   longint     model_total   [Classes];
@@ -134,6 +132,7 @@ module tb;
   bit         gate_before   [Classes];
   int unsigned overruns = 0;
   int unsigned cuts = 0;
+  link_rate_e  rate_before = Rate10G;
 
   task automatic model_reset();
     for (int c = 0; c < Classes; c++) begin
@@ -141,6 +140,7 @@ module tb;
       model_eligible[c] = 1'b1;
       model_lead[c] = 0;
       model_cfg[c] = '0;
+      model_incr[c] = 0;
       model_on[c] = 1'b0;
       model_k[c] = 0;
       model_total[c] = 0;
@@ -154,7 +154,11 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
+      rate_before = Rate10G;
     end else begin
+      bit rate_changed;
+      rate_changed = link_rate != rate_before;
+      rate_before  = link_rate;
       for (int c = 0; c < Classes; c++) begin
         bit         start;
         bit         sending;
@@ -192,7 +196,7 @@ module tb;
 
         cbs = is_cbs(held.mode);
         cbs_next = (!model_on[c] || start) ? is_cbs(cf.mode) : cbs;
-        now_incr = incr_of(held, link_rate);
+        now_incr = rate_changed ? incr_of(cf, link_rate) : model_incr[c];
         gaining = gate_now[c] && (hd.valid || sending || model_credit[c] < 0);
 
         sum = model_credit[c] + (gaining ? now_incr : 0) - debit;
@@ -209,6 +213,10 @@ module tb;
         // A frame boundary is a cycle with no fragment being charged, or a fragment start
         if (!model_on[c] || start) begin
           model_cfg[c] = cf;
+        end
+        // The increment of the new rate is taken from the registers at once
+        if (!model_on[c] || start || rate_changed) begin
+          model_incr[c] = incr_of(cf, link_rate);
         end
 
         if (model_on[c]) begin
@@ -274,7 +282,7 @@ module tb;
   function automatic longint lo_credit(int unsigned c);
     class_cfg_t held;
     held = model_cfg[c];
-    return -(WorstCharge * BitUnits + LeadFactor * longint'(held.incr_10g));
+    return -(WorstCharge * BitUnits + LeadFactor * longint'(held.idle_slope) * 32);
   endfunction
 
   // hiCredit of the highest CBS class, which holds in the phases where every other class is
