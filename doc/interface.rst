@@ -743,9 +743,8 @@ the port rate, so the slopes rescale with the link rate and f can never exceed t
 Credit rules
 ~~~~~~~~~~~~
 
-The register file turns f into one increment per rate: 32f, 16f and 8f bits per cycle at 10, 5
-and 2.5 Gb/s, and 3.2f bits at 1 Gb/s, rounded to the nearest 2^-20 bit. In every cycle, for a
-class in a CBS mode:
+The increment is 32f, 16f and 8f bits per cycle at 10, 5 and 2.5 Gb/s, and 3.2f bits at 1 Gb/s,
+rounded to the nearest 2^-20 bit. In every cycle, for a class in a CBS mode:
 
 - While its gate is open at the current time, the credit rises by the increment of the current
   rate if the class has a head frame, is being charged for a fragment, or has negative credit.
@@ -840,12 +839,14 @@ each unit at its own frame boundary:
    * - unit
      - takes the new value
    * - shaper
-     - at the end of the first cycle b >= a + 1 (a + 9 for ``IDLE_SLOPE``) in which no fragment of
-       the class is being charged, or in which the shaper sees a fragment of the class start. A
-       class that sends back to back therefore changes at its next fragment start, and that
-       fragment is charged under the new mode. The start of a remainder is such a cycle too,
-       because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when the class
-       enters or leaves a CBS mode.
+     - at the end of the first cycle b >= a + 1 (a + 9 for ``IDLE_SLOPE`` at 1 Gb/s) in which no
+       fragment of the class is being charged, or in which the shaper sees a fragment of the
+       class start. A class that sends back to back therefore changes at its next fragment start,
+       and that fragment is charged under the new mode. The start of a remainder is such a cycle
+       too, because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when the
+       class enters or leaves a CBS mode. The shaper holds the increment of one rate only, so a
+       change of the link rate before b already takes the new ``IDLE_SLOPE``, with the same
+       delays.
    * - gate control engine
      - ``MODE`` from cycle a + 1, with no boundary. A class that leaves a gated mode sees its gate
        open at once.
