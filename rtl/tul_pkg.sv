@@ -141,6 +141,8 @@ package tul_pkg;
   localparam int unsigned CreditWidth = 40;
   typedef logic [IncrWidth-1:0] incr_t;
   typedef logic signed [CreditWidth-1:0] credit_t;
+  localparam int unsigned ShaperDebitWidth = IncrWidth;  // charge of one cycle
+  localparam int unsigned ShaperOwedWidth = LenWidth + 4 + CreditFracBits;  // charge of a fragment
 
   // DROP REASONS
   typedef enum logic [2:0] {

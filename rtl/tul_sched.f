@@ -29,6 +29,7 @@ rtl/tul_buf_ram_arb.sv
 rtl/tul_buf_read_chan.sv
 rtl/tul_buffer_mgr.sv
 rtl/tul_shaper_credit.sv
+rtl/tul_shaper_debit.sv
 rtl/tul_shaper_bank.sv
 rtl/tul_tx_select.sv
 rtl/tul_pc_wire.sv

@@ -39,16 +39,38 @@ module tul_shaper_bank
 
   assign rate_change = link_rate_i != link_rate_q;
 
+  // DEBIT SEQUENCE
+  // One fragment is on the wire at a time, so one sequence charges every class.
+  logic                          charging;
+  class_t                        charged_class;
+  logic   [ShaperDebitWidth-1:0] debit;
+  logic   [ ShaperOwedWidth-1:0] owed;
+
+  tul_shaper_debit u_debit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .frag_start_i(frag_start_i),
+      .frag_cut_i  (frag_cut_i),
+      .busy_o      (charging),
+      .class_o     (charged_class),
+      .debit_o     (debit),
+      .owed_o      (owed)
+  );
+
   for (genvar c = 0; c < Classes; c++) begin : gen_class
-    head_info_t head;
-    logic       frag_start;
-    logic       frag_cut;
-    credit_t    credit;
-    logic       eligible;
+    head_info_t                        head;
+    logic                              frag_start;
+    logic                              charging_class;
+    logic       [ShaperDebitWidth-1:0] class_debit;
+    logic       [ ShaperOwedWidth-1:0] class_owed;
+    credit_t                           credit;
+    logic                              eligible;
 
     assign head = head_i[c];
     assign frag_start = frag_start_i.valid && frag_start_i.tclass == class_t'(c);
-    assign frag_cut = frag_cut_i.valid && frag_cut_i.tclass == class_t'(c);
+    assign charging_class = charging && charged_class == class_t'(c);
+    assign class_debit = charging_class ? debit : '0;
+    assign class_owed = charging_class ? owed : '0;
 
     tul_shaper_credit u_credit (
         .clk_i        (clk_i),
@@ -59,10 +81,9 @@ module tul_shaper_bank
         .gate_open_i  (gate_now_i[c]),
         .head_valid_i (head.valid),
         .frag_start_i (frag_start),
-        .frag_bytes_i (frag_start_i.wire_bytes),
-        .frag_rate_i  (frag_start_i.rate),
-        .frag_cut_i   (frag_cut),
-        .cut_bytes_i  (frag_cut_i.wire_bytes),
+        .charging_i   (charging_class),
+        .debit_i      (class_debit),
+        .owed_i       (class_owed),
         .credit_o     (credit),
         .eligible_o   (eligible)
     );
@@ -106,7 +127,7 @@ module tul_shaper_bank
   logic unused_gate_info;
   always_comb begin
     unused_gate_info = ^{global_cfg_i.max_frame, global_cfg_i.add_frag_size,
-                         global_cfg_i.preempt_enable, frag_cut_i.rate};
+                         global_cfg_i.preempt_enable};
     for (int c = 0; c < Classes; c++) begin
       unused_gate_info = unused_gate_info ^ (^gate_info_i[c]);
     end

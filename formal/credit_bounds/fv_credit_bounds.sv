@@ -208,8 +208,8 @@ module fv_credit_bounds
   // The invariants are proved in levels. The task of a level asserts its own invariants and
   // assumes those of every lower level, which their own tasks prove, so no proof leans on one
   // that is not yet shown. Level 6 is the bound itself, and level 0 asserts every invariant.
-  // A level can also be proved one class at a time, because the credit machines do not
-  // interact.
+  // A level can also be proved one class at a time, because the invariant of each class is
+  // inductive on its own over the lower levels.
 `define FV_LEMMA(level, cond) \
   if (Level == 0 || (Level == (level) && (OnlyClass >= Classes || OnlyClass == c))) begin \
     assert (cond); \
@@ -217,26 +217,33 @@ module fv_credit_bounds
     assume (cond); \
   end
 
+  // WIRE
+  // One fragment is on the wire at a time, so a start meets at most the last debit of the one
+  // before, whatever its class.
+  logic debit_done;
+
+  assign debit_done = u_dut.u_debit.count_q == '0
+      || (u_dut.u_debit.count_q == 1 && u_dut.u_debit.tail_q == '0);
+
+  always_comb begin
+    if (rst_n && start_i) begin
+      `TUL_ASSUME(debit_done)
+    end
+  end
+
   for (genvar c = 0; c < Classes; c++) begin : g_class
     wide_t credit_now;
     wide_t owed;
     wide_t lo_credit;
-    logic  debit_done;
     logic  cbs;
 
     assign credit_now = wide_t'(credit[c]);
-    assign owed = wide_t'(u_dut.gen_class[c].u_credit.rem_q);
+    assign owed = wide_t'(u_dut.gen_class[c].class_owed);
     assign lo_credit = -(lead_gain_max[c] + charge_max);
-    assign debit_done = u_dut.gen_class[c].u_credit.count_q == '0
-        || (u_dut.gen_class[c].u_credit.count_q == 1 && u_dut.gen_class[c].u_credit.tail_q == '0);
     assign cbs = u_dut.gen_class[c].u_credit.cbs_q;
 
     always_comb begin
       if (rst_n) begin
-        if (start_i && start_class_i == class_t'(c)) begin
-          `TUL_ASSUME(debit_done)
-        end
-
         // Level 1: held rates and the frame still to come
         `FV_LEMMA(1, !pending_q[c] || (frags_left_q[c] != '0 && remaining_q[c] <= max_data_q
                   && 32'(frags_left_q[c]) * MinFragDataBytes <= 32'(remaining_q[c])))
