@@ -39,7 +39,7 @@ Units
      - time base, admin and operational lists, compiler, change time, executor, step resync, gate
        state and time left per class
    * - ``tul_shaper_bank``
-     - eight credit machines and their eligibility
+     - eight credit machines and their eligibility, one debit sequence for the fragment on the wire
    * - ``tul_tx_select``
      - eligibility and the strict-priority pick, one selector for express and one for preemptable
        classes
@@ -339,6 +339,91 @@ Hold advance
 ``HOLD_ADVANCE`` comes from a 16-entry constant table built at elaboration from the blocking bound,
 indexed by the link rate and ``ADD_FRAG_SIZE`` and registered.
 
+Shaper bank
+-----------
+
+The bank has one credit machine per class (``tul_shaper_credit``) and one debit sequence
+(``tul_shaper_debit``) that charges whichever class has the fragment on the wire. A credit machine
+keeps only what belongs to its class:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - register
+     - bits
+     - holds
+   * - ``credit_q``
+     - 40
+     - credit
+   * - ``mode_q``
+     - 3
+     - mode taken at the last frame boundary
+   * - ``incr_q``
+     - 26
+     - increment of the current rate
+   * - ``lead_gain_q``
+     - 30
+     - 13 times the increment of the cycle before
+   * - ``eligible_q``
+     - 1
+     - shaper eligibility
+
+Increments
+~~~~~~~~~~
+
+The register file keeps ``IDLE_SLOPE`` (f) and, from the write, computes the 1 Gb/s increment
+3.2f in the 8-stage pipeline of ``tul_regfile_slope``. The other three increments are 8f, 16f and
+32f, which the credit machine shifts from f itself. It holds the increment of one rate only. It
+takes it at its frame boundary, like the mode, and again whenever the link rate differs from that
+of the cycle before. In the cycle of a rate change the new increment goes straight from the
+registers into the credit sum, so the credit rises by the new rate's increment at once. Because
+the increment of the other rates is not kept, a rate change while a fragment of the class is on
+the wire takes the slope from the registers rather than the one held at the boundary.
+
+Debit sequence
+~~~~~~~~~~~~~~
+
+Every fragment's charge starts two cycles after its first word and ends with its wire time, and the
+wire takes one fragment at a time, so one sequence is enough for all classes. It holds the class
+of the fragment, the full cycles left, the tail, the 1 Gb/s phase, the debit still owed and the
+planned length for a cut. The bank passes the debit and the debit owed only to the class that
+matches the sequence's class, and every other class sees 0 and is at a frame boundary in every
+cycle.
+
+The sequence is scheduled as follows:
+
+- A start (``frag_start_o``) loads the sequence with the new class, whatever the class before.
+- A start may come in the cycle of the last debit of the fragment before, which is either its last
+  full cycle with no tail or its tail. That debit still goes to the old class, and the sequence
+  takes the new class and fragment at the end of the cycle. The debit owed then holds only the new
+  fragment, because the old one owed exactly its last debit.
+- A start any earlier would need a second sequence. ``FragmentAfterWire`` checks that it never
+  comes.
+- A cut (``frag_cut_o``) always belongs to the class in the sequence and never meets a start
+  (``CutLeavesCycles`` and ``StartCutApart``).
+
+The eligibility of the class on the wire still subtracts the debit owed for its own fragment. A
+class whose fragment has been cut and is waiting to resume owes nothing, since its charge ended
+with the cut.
+
+The flop bits below are from Yosys (``read_slang`` of the unit's files, ``proc``, ``flatten``,
+``stat``), before the increments and the debit sequence were shared and after.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - unit
+     - before
+     - after
+   * - ``tul_shaper_bank``
+     - 2,320
+     - 931
+   * - ``tul_regfile`` with ``tul_regfile_slope`` and ``tul_regfile_counters``
+     - 4,104
+     - 3,480
+
 Gate control engine
 -------------------
 
@@ -620,9 +705,11 @@ exclusion proof with the gate engine.
 The credit-bounds proof is one induction split into levels of invariants
 (``credit_bounds_level1`` to ``credit_bounds_level6``). The task of a level asserts the
 invariants of that level for every class and assumes those of the lower levels, which their own
-tasks prove. Level 5 is proved one class at a time, which is sound because the credit machines
-share no state. Every task also asserts the two invariants of ``tul_shaper_credit`` on the debit
-still owed (``RemainingDebit`` and ``DebitTailLegal``).
+tasks prove. Level 5 is proved one class at a time, which is sound because the invariant of
+each class is inductive on its own over the lower levels, although the classes share the debit
+sequence. Every task also asserts the two invariants of ``tul_shaper_debit`` on the debit still
+owed (``RemainingDebit`` and ``DebitTailLegal``). The harness starts a fragment of any class only
+when the debit sequence is idle or in its last debit, as the wire does.
 
 .. list-table::
    :header-rows: 1
@@ -631,7 +718,7 @@ still owed (``RemainingDebit`` and ``DebitTailLegal``).
    * - level
      - invariants of every class
    * - 1
-     - every held increment is at most the 10 Gb/s one, the credit is 0 outside the CBS modes,
+     - the held increment is at most 32f, the credit is 0 outside the CBS modes,
        and the fragments still to come of a preempted frame carry at least 60 bytes each
    * - 2
      - the registered lead gain is at most 13 times the 10 Gb/s increment, and the debit owed
