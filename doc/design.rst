@@ -684,12 +684,12 @@ classes, and its properties are written again as concurrent assertions for Veril
      - ``make unit UNIT=buffer_mgr``
    * - credit bounds (loCredit)
      - k-induction, depth 1, nine tasks, pass
-     - 53 s to 5 min 22 s a task, 33 min 42 s in all
+     - 13 s to 7 min 50 s a task, 42 min 56 s in all, two at a time under a load of 30 to 40
      - ``CreditAboveLo``, ``RemainingDebit``, ``DebitTailLegal``
      - ``make unit UNIT=shaper``
    * - credit bounds (hiCredit)
-     - BMC, depth 45, pass with D + 24 a multiple of 4, fails otherwise (known)
-     - 49 s and 19 s
+     - BMC, depth 45, pass for D + 24 a multiple of 4 and for any D
+     - 94 s and 111 s, two at a time under a load of 30 to 40
      - ``CreditBelowHi``
      - ``make unit UNIT=shaper``
    * - preemption (three proofs)
