@@ -141,6 +141,8 @@ package tul_pkg;
   localparam int unsigned CreditWidth = 40;
   typedef logic [IncrWidth-1:0] incr_t;
   typedef logic signed [CreditWidth-1:0] credit_t;
+  localparam int unsigned ShaperDebitWidth = IncrWidth;  // charge of one cycle
+  localparam int unsigned ShaperOwedWidth = LenWidth + 4 + CreditFracBits;  // charge of a fragment
 
   // DROP REASONS
   typedef enum logic [2:0] {
@@ -160,10 +162,7 @@ package tul_pkg;
     class_mode_e mode;
     logic        preemptable;
     logic [IdleSlopeWidth-1:0] idle_slope;
-    incr_t       incr_1g;
-    incr_t       incr_2g5;
-    incr_t       incr_5g;
-    incr_t       incr_10g;
+    incr_t       incr_1g;  // 3.2 x idle_slope, rounded
     cell_count_t cells_reserved;
     cell_count_t cells_max;
   } class_cfg_t;
