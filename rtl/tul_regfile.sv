@@ -1,6 +1,7 @@
 // APB register file of the scheduler.
 module tul_regfile
   import tul_pkg::*;
+  import tul_regfile_pkg::*;
 #(
     parameter int unsigned Classes = NumClasses
 ) (
@@ -52,82 +53,10 @@ module tul_regfile
 
   `include "tul_assert.svh"
 
-  // GLOBAL WORDS (paddr[7:2])
-  localparam logic [5:0] WordId = 6'h00;
-  localparam logic [5:0] WordCtrl = 6'h01;
-  localparam logic [5:0] WordStatus = 6'h02;
-  localparam logic [5:0] WordIrqStatus = 6'h03;
-  localparam logic [5:0] WordIrqEnable = 6'h04;
-  localparam logic [5:0] WordErrorAddr = 6'h05;
-  localparam logic [5:0] WordMaxFrame = 6'h06;
-  localparam logic [5:0] WordAddFragSize = 6'h07;
-  localparam logic [5:0] WordCqfPair = 6'h08;
-  localparam logic [5:0] WordFreeCells = 6'h09;
-  localparam logic [5:0] WordHoldAdvance = 6'h0A;
-  localparam logic [5:0] WordReleaseAdvance = 6'h0B;
-  localparam logic [5:0] WordOrphanWords = 6'h0C;
-  localparam logic [5:0] WordGateCtrl = 6'h10;
-  localparam logic [5:0] WordAdminGateStates = 6'h11;
-  localparam logic [5:0] WordAdminListLen = 6'h12;
-  localparam logic [5:0] WordAdminCycleTime = 6'h13;
-  localparam logic [5:0] WordAdminCycleExt = 6'h14;
-  localparam logic [5:0] WordAdminBaseNsec = 6'h15;
-  localparam logic [5:0] WordAdminBaseSecLo = 6'h16;
-  localparam logic [5:0] WordAdminBaseSecHi = 6'h17;
-  localparam logic [5:0] WordOperGateStates = 6'h18;
-  localparam logic [5:0] WordOperListLen = 6'h19;
-  localparam logic [5:0] WordOperCycleTime = 6'h1A;
-  localparam logic [5:0] WordOperCycleExt = 6'h1B;
-  localparam logic [5:0] WordOperBaseNsec = 6'h1C;
-  localparam logic [5:0] WordOperBaseSecLo = 6'h1D;
-  localparam logic [5:0] WordOperBaseSecHi = 6'h1E;
-  localparam logic [5:0] WordChangeTimeLo = 6'h1F;
-  localparam logic [5:0] WordChangeTimeHi = 6'h20;
-  localparam logic [5:0] WordChangeErrors = 6'h21;
-
-  // CLASS WORDS (paddr[5:2] of the block at 0x100 + 0x40 * class)
-  localparam logic [3:0] ClassMode = 4'h0;
-  localparam logic [3:0] ClassIdleSlope = 4'h1;
-  localparam logic [3:0] ClassCellLimits = 4'h2;
-  localparam logic [3:0] ClassCellsHeld = 4'h3;
-  localparam logic [3:0] ClassCreditLo = 4'h4;
-  localparam logic [3:0] ClassCreditHi = 4'h5;
-  localparam logic [3:0] ClassTxFrames = 4'h6;
-  localparam logic [3:0] ClassCqfOverrun = 4'hC;
-  localparam logic [3:0] ClassDropNoWindow = 4'hD;
-  localparam logic [3:0] ClassDropRemainder = 4'hE;
-
   // VALUES
   localparam logic [31:0] IdValue = 32'h5453_4E31;
-  localparam logic [31:0] NsecLimit = 32'd1_000_000_000;
   localparam logic [31:0] CycleTimeDefault = 32'd1_000_000;
-  localparam int unsigned ModeLast = 4;
-  localparam int unsigned MinFrameBytes = MinFabricBytes + FcsBytes;
-
-  // APB PHASES
-  logic setup;
-  logic late_decode;
-  logic decode;
-  logic access_done;
-  logic access_decoded_q;  // access state holds the decode of the transfer in progress
-  logic pready_q;
-
-  // An access phase with no decode behind it has its setup phase in reset. It is decoded in its
-  // first access cycle, where pready_q is still low from reset, and answered one cycle later.
-  assign setup = psel_i && !penable_i;
-  assign late_decode = psel_i && penable_i && !access_decoded_q;
-  assign decode = setup || late_decode;
-  assign access_done = psel_i && penable_i && pready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      access_decoded_q <= 1'b0;
-    end else if (decode) begin
-      access_decoded_q <= 1'b1;
-    end else if (access_done) begin
-      access_decoded_q <= 1'b0;
-    end
-  end
+  localparam int unsigned CounterEntryWidth = $clog2(counter_entries(Classes));
 
   // CONFIGURATION STATE
   logic preempt_enable_q;
@@ -159,236 +88,58 @@ module tul_regfile
   cell_count_t cells_max_q[Classes];
   logic [CellCountWidth:0] reserved_total_q;  // sum of cells_reserved over the classes
 
-  // SETUP DECODE
-  logic [5:0] setup_word;
-  logic [3:0] setup_class_reg;
-  logic [3:0] setup_class_slot;
-  class_t setup_class;
-  logic setup_aligned;
-  logic setup_global;
-  logic setup_class_block;
-  logic setup_list;
-  logic setup_lockable;
-  logic setup_error;
-  cell_count_t setup_old_reserved;
-  logic [CellCountWidth+1:0] setup_reserved_total;
-
-  assign setup_word = paddr_i[7:2];
-  assign setup_class_reg = paddr_i[5:2];
-  assign setup_class_slot = paddr_i[9:6] - 4'd4;
-  assign setup_class = setup_class_slot[ClassWidth-1:0];
-  assign setup_aligned = paddr_i[1:0] == 2'b00;
-  assign setup_global = setup_aligned && paddr_i[15:8] == 8'h00
-      && (setup_word <= WordOrphanWords
-          || (setup_word >= WordGateCtrl && setup_word <= WordChangeErrors));
-  assign setup_class_block = setup_aligned && paddr_i[15:10] == 6'b000000
-      && paddr_i[9:8] != 2'b00 && 32'(setup_class_slot) < Classes
-      && setup_class_reg <= ClassDropRemainder;
-  assign setup_list = setup_aligned && paddr_i[15:14] == 2'b01;
-
-  // Reserved total if this write were accepted
-  always_comb begin
-    setup_old_reserved = '0;
-    for (int c = 0; c < Classes; c++) begin
-      if (setup_class == class_t'(c)) begin
-        setup_old_reserved = cells_reserved_q[c];
-      end
-    end
-  end
-
-  assign setup_reserved_total = (CellCountWidth + 2)'(reserved_total_q)
-      - (CellCountWidth + 2)'(setup_old_reserved) + (CellCountWidth + 2)'(pwdata_i[9:0]);
-
-  // Writes that the list lock refuses
-  assign setup_lockable = pwrite_i && setup_global
-      && ((setup_word == WordGateCtrl && pwdata_i[1])
-          || (setup_word >= WordAdminGateStates && setup_word <= WordAdminBaseSecHi));
-
-  // Refusal rules
-  always_comb begin
-    setup_error = 1'b0;
-
-    if (!setup_global && !setup_class_block && !setup_list) begin
-      setup_error = 1'b1;
-    end else if (pwrite_i) begin
-      if (pstrb_i != 4'hF) begin
-        setup_error = 1'b1;
-      end
-
-      if (setup_global) begin
-        case (setup_word)
-          WordCtrl, WordIrqStatus, WordIrqEnable, WordAddFragSize: ;
-          WordMaxFrame: begin
-            if (32'(pwdata_i[11:0]) < MinFrameBytes || 32'(pwdata_i[11:0]) > MaxFrameLimit) begin
-              setup_error = 1'b1;
-            end
-          end
-          WordCqfPair: begin
-            if (pwdata_i[0] && pwdata_i[6:4] == pwdata_i[10:8]) begin
-              setup_error = 1'b1;
-            end
-          end
-          // The list lock is checked in the access phase only, because the release can fall
-          // between setup and access.
-          WordGateCtrl, WordAdminGateStates, WordAdminCycleExt: ;
-          WordAdminBaseSecLo, WordAdminBaseSecHi: ;
-          WordAdminListLen: begin
-            if (pwdata_i[10:0] == '0 || 32'(pwdata_i[10:0]) > ListEntries) begin
-              setup_error = 1'b1;
-            end
-          end
-          WordAdminCycleTime: begin
-            if (pwdata_i == '0) begin
-              setup_error = 1'b1;
-            end
-          end
-          WordAdminBaseNsec: begin
-            if ({2'b00, pwdata_i[29:0]} >= NsecLimit) begin
-              setup_error = 1'b1;
-            end
-          end
-          default: setup_error = 1'b1;
-        endcase
-      end
-
-      if (setup_class_block) begin
-        case (setup_class_reg)
-          ClassIdleSlope: ;
-          ClassMode: begin
-            if (32'(pwdata_i[2:0]) > ModeLast) begin
-              setup_error = 1'b1;
-            end
-          end
-          ClassCellLimits: begin
-            if (pwdata_i[9:0] > pwdata_i[25:16] || 32'(pwdata_i[25:16]) > NumCells
-                || 32'(setup_reserved_total) > NumCells) begin
-              setup_error = 1'b1;
-            end
-          end
-          default: setup_error = 1'b1;
-        endcase
-      end
-
-      // Operational entries are read-only. The list lock is checked by the list port in the
-      // first access cycle, as for the registers it covers.
-      if (setup_list) begin
-        if (paddr_i[13]) begin
-          setup_error = 1'b1;
-        end else if (!paddr_i[2] && pwdata_i[9:8] == 2'd3) begin
-          setup_error = 1'b1;
-        end else if (paddr_i[2] && pwdata_i < MinIntervalNs) begin
-          setup_error = 1'b1;
-        end
-      end
-    end
-  end
-
-  // ACCESS STATE
-  logic                      access_write_q;
-  logic   [            15:0] access_addr_q;
-  logic   [            31:0] access_wdata_q;
-  logic                      access_global_q;
-  logic                      access_class_q;
-  logic                      access_list_q;
-  logic                      access_error_q;
-  logic                      access_lockable_q;
-  logic   [             5:0] access_word_q;
-  class_t                    access_class_index_q;
-  logic   [             3:0] access_class_reg_q;
-  logic   [CellCountWidth:0] access_reserved_total_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      access_write_q <= 1'b0;
-      access_addr_q <= '0;
-      access_wdata_q <= '0;
-      access_global_q <= 1'b0;
-      access_class_q <= 1'b0;
-      access_list_q <= 1'b0;
-      access_error_q <= 1'b0;
-      access_lockable_q <= 1'b0;
-      access_word_q <= '0;
-      access_class_index_q <= '0;
-      access_class_reg_q <= '0;
-      access_reserved_total_q <= '0;
-    end else if (decode) begin
-      access_write_q <= pwrite_i;
-      access_addr_q <= paddr_i;
-      access_wdata_q <= pwdata_i;
-      access_global_q <= setup_global;
-      access_class_q <= setup_class_block;
-      access_list_q <= setup_list;
-      access_error_q <= setup_error;
-      access_lockable_q <= setup_lockable;
-      access_word_q <= setup_word;
-      access_class_index_q <= setup_class;
-      access_class_reg_q <= setup_class_reg;
-      access_reserved_total_q <= setup_reserved_total[CellCountWidth:0];
-    end
-  end
-
-  // GATE LIST WINDOW
-  list_req_t        list_req_q;
-  logic             list_pending_d;
-  logic             list_error_q;
-  logic      [31:0] list_rdata_q;
-
-  assign list_pending_d = (decode && setup_list && !setup_error)
-      || (list_req_q.valid && !list_rsp_i.done);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_req_q <= '0;
-      pready_q <= 1'b0;
-      list_error_q <= 1'b0;
-      list_rdata_q <= '0;
-    end else begin
-      pready_q <= !list_pending_d;
-      if (decode && setup_list && !setup_error) begin
-        list_req_q.valid <= 1'b1;
-        list_req_q.write <= pwrite_i;
-        list_req_q.oper  <= paddr_i[13];
-        list_req_q.index <= paddr_i[12:3];
-        list_req_q.word  <= paddr_i[2];
-        list_req_q.wdata <= pwdata_i;
-      end else if (list_rsp_i.done) begin
-        list_req_q.valid <= 1'b0;
-      end
-      if (list_req_q.valid && list_rsp_i.done) begin
-        list_error_q <= list_rsp_i.error;
-        list_rdata_q <= list_rsp_i.rdata;
-      end
-    end
-  end
-
-  // ACCESS COMPLETION
-  logic refused;
-  logic commit;
+  // APB SLAVE
+  logic access_global_q;
+  logic access_class_q;
+  logic access_list_q;
+  logic [15:0] access_addr_q;
+  logic [31:0] access_wdata_q;
+  logic [5:0] access_word_q;
+  class_t access_class_index_q;
+  logic [3:0] access_class_reg_q;
+  logic [CellCountWidth:0] access_reserved_total_q;
   logic commit_global;
   logic commit_class;
-
-  // The lock can start between setup and access. A write that completes in the cycle the swap
-  // begins must be refused, so the lock is checked again here.
-  assign refused = access_done && (access_error_q || (access_list_q && list_error_q)
-                                   || (access_lockable_q && gate_status_i.list_locked));
-  assign commit = access_done && access_write_q && !refused && !access_list_q;
-  assign commit_global = commit && access_global_q;
-  assign commit_class = commit && access_class_q;
-
-  // LIST CHANGE STROBES
-  // The change flow takes a lockable write in its access cycle, because the swap can begin in the
-  // next cycle and would then drop it. The strobes come from the registered access state, which
-  // marks the access cycle under the APB protocol, to keep the APB inputs off this path.
-  logic access_final;
-  logic change_write;
+  logic refused;
   logic admin_write;
   logic config_change;
+  logic counter_read;
+  logic [CounterEntryWidth-1:0] counter_entry;
 
-  assign access_final = access_decoded_q && pready_q;
-  assign change_write = access_final && access_write_q && access_lockable_q && !access_error_q
-                     && !gate_status_i.list_locked;
-  assign admin_write = change_write && access_word_q != WordGateCtrl;
-  assign config_change = change_write && access_word_q == WordGateCtrl;
+  tul_regfile_apb #(
+      .Classes(Classes)
+  ) u_apb (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .psel_i                 (psel_i),
+      .penable_i              (penable_i),
+      .pwrite_i               (pwrite_i),
+      .paddr_i                (paddr_i),
+      .pwdata_i               (pwdata_i),
+      .pstrb_i                (pstrb_i),
+      .pready_o               (pready_o),
+      .pslverr_o              (refused),
+      .access_global_o        (access_global_q),
+      .access_class_o         (access_class_q),
+      .access_list_o          (access_list_q),
+      .access_addr_o          (access_addr_q),
+      .access_wdata_o         (access_wdata_q),
+      .access_word_o          (access_word_q),
+      .access_class_index_o   (access_class_index_q),
+      .access_class_reg_o     (access_class_reg_q),
+      .access_reserved_total_o(access_reserved_total_q),
+      .commit_global_o        (commit_global),
+      .commit_class_o         (commit_class),
+      .counter_read_o         (counter_read),
+      .counter_entry_o        (counter_entry),
+      .cells_reserved_i       (cells_reserved_q),
+      .reserved_total_i       (reserved_total_q),
+      .list_req_o             (list_req_o),
+      .list_rsp_i             (list_rsp_i),
+      .list_locked_i          (gate_status_i.list_locked),
+      .admin_write_o          (admin_write),
+      .config_change_o        (config_change)
+  );
 
   // GLOBAL REGISTERS
   logic [1:0] irq_clear;
@@ -458,11 +209,15 @@ module tul_regfile
   incr_t  slope_incr_2g5;
   incr_t  slope_incr_5g;
   incr_t  slope_incr_10g;
+  logic   slope_start;
+
+  // Icarus does not resolve package names in a port connection, so the start is decoded here.
+  assign slope_start = commit_class && access_class_reg_q == ClassIdleSlope;
 
   tul_regfile_slope u_slope (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (commit_class && access_class_reg_q == ClassIdleSlope),
+      .start_i     (slope_start),
       .class_i     (access_class_index_q),
       .idle_slope_i(access_wdata_q[IdleSlopeWidth-1:0]),
       .valid_o     (slope_valid),
@@ -537,26 +292,21 @@ module tul_regfile
 
   // COUNTERS
   logic [31:0] counter_rdata;
-  logic [31:0] orphan_words;
-  logic [ 3:0] counter_index;
-
-  assign counter_index = access_class_reg_q - ClassTxFrames;
 
   tul_regfile_counters #(
       .Classes(Classes)
   ) u_counters (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tx_frame_i    (tx_frame_i),
-      .drop_event_i  (drop_event_i),
-      .head_drop_i   (head_drop_i),
-      .tx_discard_i  (tx_discard_i),
-      .cqf_overrun_i (cqf_overrun_i),
-      .orphan_word_i (orphan_word_i),
-      .read_class_i  (access_class_index_q),
-      .read_index_i  (counter_index),
-      .read_data_o   (counter_rdata),
-      .orphan_words_o(orphan_words)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tx_frame_i   (tx_frame_i),
+      .drop_event_i (drop_event_i),
+      .head_drop_i  (head_drop_i),
+      .tx_discard_i (tx_discard_i),
+      .cqf_overrun_i(cqf_overrun_i),
+      .orphan_word_i(orphan_word_i),
+      .read_i       (counter_read),
+      .read_entry_i (counter_entry),
+      .read_data_o  (counter_rdata)
   );
 
   // READ DATA
@@ -589,7 +339,7 @@ module tul_regfile
       WordFreeCells: global_rdata[CellCountWidth-1:0] = cells_free_i;
       WordHoldAdvance: global_rdata[WireWidth-1:0] = hold_advance_i;
       WordReleaseAdvance: global_rdata[WireWidth-1:0] = release_advance_i;
-      WordOrphanWords: global_rdata = orphan_words;
+      WordOrphanWords: global_rdata = counter_rdata;
       WordGateCtrl: global_rdata[0] = gate_enabled_q;
       WordAdminGateStates: global_rdata[NumClasses-1:0] = admin_gate_states_q;
       WordAdminListLen: global_rdata[ListLenWidth-1:0] = admin_list_len_q;
@@ -641,7 +391,7 @@ module tul_regfile
   always_comb begin
     prdata_o = '0;
     if (access_list_q) begin
-      prdata_o = list_rdata_q;
+      prdata_o = access_wdata_q;
     end else if (access_class_q) begin
       prdata_o = class_rdata;
     end else if (access_global_q) begin
@@ -650,10 +400,8 @@ module tul_regfile
   end
 
   // OUTPUTS
-  assign pready_o = pready_q;
   assign pslverr_o = refused;
   assign config_change_o = config_change;
-  assign list_req_o = list_req_q;
   assign irq_o = irq_q;
 
   always_comb begin
@@ -678,27 +426,9 @@ module tul_regfile
 
   // Protection attributes are not used
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, setup_class_slot[3:ClassWidth]};
+  assign unused_inputs = ^pprot_i;
 
   // ASSERTIONS
-  `TUL_ASSERT(ApbSetupThenAccess, setup |=> (psel_i && penable_i && $stable(paddr_i) && $stable
-                                  (pwrite_i)), clk_i, rst_ni)
-  `TUL_ASSERT(ApbWriteDataStable, (setup && pwrite_i) |=> ($stable(pwdata_i) && $stable(pstrb_i)),
-              clk_i, rst_ni)
-  `TUL_ASSERT(ApbWaitHolds, (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable
-                            (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i)), clk_i, rst_ni)
-  `TUL_ASSERT(ListReqHeldUntilDone,
-              (list_req_o.valid && !list_rsp_i.done) |=> (list_req_o.valid && $stable(list_req_o)),
-              clk_i, rst_ni)
-  `TUL_ASSERT(ListDoneOnlyWhenRequested, list_rsp_i.done |-> list_req_o.valid, clk_i, rst_ni)
-  `TUL_ASSERT(WaitOnlyForList,
-              (psel_i && penable_i && !pready_o) |-> (list_req_o.valid || late_decode), clk_i,
-              rst_ni)
-  `TUL_ASSERT(LateDecodeWaits, late_decode |-> !pready_o, clk_i, rst_ni)
   `TUL_ASSERT(ReservedWithinBuffer, 32'(reserved_total_q) <= NumCells, clk_i, rst_ni)
-  `TUL_ASSERT(AccessFinalIsAccess, access_final |-> access_done, clk_i, rst_ni)
-  `TUL_ASSERT(AccessDoneIsFinal, access_done |-> access_final, clk_i, rst_ni)
-  `TUL_ASSERT(ChangeWriteCommits, change_write |-> commit_global, clk_i, rst_ni)
-  `TUL_ASSERT(ConfigChangeIsPulse, config_change_o |=> !config_change_o, clk_i, rst_ni)
 
 endmodule

@@ -2,6 +2,7 @@
 rtl/tul_pkg.sv
 rtl/tul_buf_pkg.sv
 rtl/tul_gate_pkg.sv
+rtl/tul_regfile_pkg.sv
 rtl/tul_reset_sync.sv
 rtl/macros/fakeram7_model.sv
 rtl/macros/fakeram7_256x256.sv
@@ -9,6 +10,7 @@ rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_64x21.sv
 rtl/tul_ram_sp.sv
+rtl/tul_regfile_apb.sv
 rtl/tul_regfile_counters.sv
 rtl/tul_regfile_slope.sv
 rtl/tul_regfile.sv

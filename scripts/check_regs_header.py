@@ -310,7 +310,7 @@ def main():
                     "and with the address words that the register file decodes.")
     parser.add_argument("--spec", default="doc/interface.rst")
     parser.add_argument("--header", default="sw/tul_regs.h")
-    parser.add_argument("--rtl", default="rtl/tul_regfile.sv")
+    parser.add_argument("--rtl", default="rtl/tul_regfile_pkg.sv")
     args = parser.parse_args()
 
     try:

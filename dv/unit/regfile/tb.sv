@@ -138,9 +138,26 @@ module tb;
   int unsigned model_nowindow   [Classes];
   int unsigned model_remainder  [Classes];
   bit          events_on = 1'b0;
+  bit          events_flood = 1'b0;  // every source in every cycle, one drop counter only
+  drop_reason_e flood_reason = DropLong;
+  class_t      flood_class = class_t'(5);
 
   always @(negedge clk) begin
-    if (events_on) begin
+    if (events_flood) begin
+      tx_frame.valid <= 1'b1;
+      tx_frame.tclass <= class_t'(pick(Classes));
+      drop_event.valid <= 1'b1;
+      drop_event.tclass <= flood_class;
+      drop_event.reason <= flood_reason;
+      orphan_word <= 1'b1;
+      head_drop.valid <= 1'b1;
+      head_drop.tclass <= class_t'(pick(Classes));
+      head_drop.reason <= DropNoWindow;
+      tx_discard.valid <= 1'b1;
+      tx_discard.tclass <= class_t'(pick(Classes));
+      tx_discard.reason <= DropRemainder;
+      cqf_overrun <= '1;
+    end else if (events_on) begin
       tx_frame.valid <= pick(3) == 0;
       tx_frame.tclass <= class_t'(pick(Classes));
       drop_event.valid <= pick(4) == 0;
@@ -313,6 +330,8 @@ module tb;
     end
   endtask
 
+  bit back_to_back = 1'b0;  // next setup phase right after the access cycle
+
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, input start_e start, output logic [31:0] rdata,
                      output logic err, output int unsigned waits);
@@ -365,7 +384,7 @@ module tb;
     #1;
     psel = 1'b0;
     penable = 1'b0;
-    if (pick(2) == 0) begin
+    if (!back_to_back && pick(2) == 0) begin
       repeat (pick(3)) @(posedge clk);
     end
   endtask
@@ -1048,6 +1067,28 @@ module tb;
       read_check(class_addr(c, 16'h18 + 4 * pick(9)));
       if (pick(8) == 0) read_check(16'h0030);
     end
+
+    // Every counter source in every cycle, with counter reads back to back. The RAM sweep then
+    // gets one cycle in two, which is what the accumulator width is sized for.
+    events_on = 1'b0;
+    events_flood = 1'b1;
+    back_to_back = 1'b1;
+    for (int n = 0; n < 1500; n++) begin
+      int unsigned c;
+      c = pick(Classes);
+      case (pick(4))
+        0: read_check(class_addr(flood_class, 16'h1C + 4 * flood_reason));
+        1: read_check(16'h0030);
+        default: read_check(class_addr(c, 16'h18 + 4 * pick(9)));
+      endcase
+    end
+    back_to_back = 1'b0;
+    repeat (600) @(posedge clk);
+    for (int n = 0; n < 200; n++) begin
+      read_check(class_addr(pick(Classes), 16'h18 + 4 * pick(9)));
+    end
+    events_flood = 1'b0;
+    events_on = 1'b1;
 
     // Status inputs
     link_rate = Rate2G5;
