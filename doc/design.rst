@@ -46,7 +46,7 @@ Units
    * - ``tul_preempt_ctrl``
      - wire tracking, reservation and release, output stream and sideband, fragmentation
    * - ``tul_regfile``
-     - APB4 slave, registers, list windows, counters and the interrupt
+     - APB4 slave, registers, list windows, counters and the interrupt (see Register file)
 
 The shared definitions live in ``tul_pkg``. RAMs go through ``tul_ram_sp``, which maps a depth and
 width onto the ASAP7 ``fakeram7`` macros, and the reset is released through ``tul_reset_sync``.
@@ -75,6 +75,9 @@ Memories
    * - gate list
      - 2,048 entries (two banks)
      - ``fakeram7_2048x39`` macros side by side
+   * - counters
+     - 73 x 32 bits
+     - one ``fakeram7_256x32`` through ``tul_ram_sp``, declared 256 deep (see Register file)
 
 The data RAM is single-ported and one row is accessed per cycle. At 10 Gb/s the load is one row
 write and one row read every eight cycles. The arbiter has a fixed order (enqueue write, then the
@@ -538,6 +541,77 @@ m026 use a miter over the change flow, the compiler and one shared time base, wi
 and read data left free. For m026 a PDR proof first shows that the change time calculation never
 starts before the time base and the base time are ready, and the miter then holds by one-step
 induction. On a loaded machine m025 took 35 s, m026 46 s and m030 90 s.
+
+Register file
+-------------
+
+The register file is two modules. ``tul_regfile_apb`` is the APB slave. It decodes a transfer in
+its setup phase, applies the refusal rules, registers the access state, and runs the gate list
+window and the change strobes. ``tul_regfile`` holds the configuration registers, the counters
+and the interrupt, and builds the read data. The address words of the register map are constants
+of ``tul_regfile_pkg``, which the register header check of ``make lint`` compares with the
+specification and ``sw/tul_regs.h``.
+
+The list request is not a register of its own. Its fields are the registered address and write
+data of the access, which stay still until the access ends, and a list read returns its data in
+the write data register, which a read does not otherwise use.
+
+Counters
+~~~~~~~~
+
+The 72 class counters and ``ORPHAN_WORDS`` are words of a RAM. A class counter sits at word
+kind x 8 + class, with the kinds in the order of the class words from ``TX_FRAMES`` to
+``DROP_REMAINDER``, and ``ORPHAN_WORDS`` is word 72. The array goes through ``tul_ram_sp`` declared
+256 deep, because the wrapper keeps an array of up to 4,096 bits in flops, and so takes one
+``fakeram7_256x32``. Updates work as follows:
+
+- Every counter has a 9-bit accumulator in flops, which takes its events. Any number of counters
+  can count in the same cycle.
+- A sweep moves the accumulators into the RAM one word at a time, in word order. It reads the word
+  in a free cycle of the port and writes word plus accumulator in the next free cycle. The write
+  clears the accumulator on the same edge and keeps an event of that cycle, so RAM word plus
+  accumulator is the count after every edge and no event is lost.
+- An APB counter read takes the port in its decode cycle, and its access cycle returns the RAM word
+  plus the accumulator of that cycle. An event in the access cycle is therefore counted after the
+  read. A sweep write of the same word in the access cycle moves the same sum and does not change
+  the result.
+- When the cycle after a sweep read goes to an APB read, the word is kept in ``sweep_data_q`` until
+  the next free cycle.
+- Reset clears the accumulators only. The first pass of the sweep after reset writes the
+  accumulators without a read, which clears the RAM, and a read of a word that this pass has not
+  reached returns the accumulator alone.
+
+The width of the accumulators follows from the port schedule. Two APB reads are never decoded in
+consecutive cycles, because every transfer has a setup cycle before its access cycle. The sweep
+therefore writes a word at least every 4 cycles, each word is written at least every
+73 x 4 = 292 cycles, and a counter that counts in every cycle collects at most 293 events in
+between. Assertions in ``tul_regfile_counters`` check each step of this (``ReadsApart``,
+``SweepStalls``, ``AccumulatorRoom``, ``ReadOwnsPort``, ``ReadDataNotTaken``, ``SweepWordKept`` and
+``FlushWritesOwnEntry``). The unit testbench drives every event source in every cycle, with one drop
+counter, ``ORPHAN_WORDS`` and the eight ``CQF_OVERRUN`` counters counting in every cycle, while it
+reads counters back to back.
+
+The counters in flops took 2,336 flops and a 32-bit incrementer each. We counted the register file
+alone with Yosys (``read_slang`` of its files, ``proc``, ``flatten`` and ``stat`` for the flops, then
+``synth``, ``dfflibmap`` and ``abc`` onto the ASAP7 RVT cells at the slow corner for the cells). This
+is not the OpenROAD flow of ``make synth``, which gave 19,072 cells for the old register file and
+has not been run since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - register file
+     - flops
+     - ASAP7 cells
+   * - counters in flops
+     - 4,104
+     - 16,145
+   * - counters in a RAM with accumulators
+     - 2,399
+     - 11,606 and one ``fakeram7_256x32``
+
+Of the remaining flops, 657 are the accumulators, and 992 are the idle slopes and their increments.
 
 Invariants
 ----------

@@ -864,8 +864,11 @@ gate list windows take wait states. A read or write of an unmapped address, a wr
 register, a write with ``pstrb_i`` other than 4'b1111, and every invalid write named below return
 ``PSLVERR``. They change nothing, set ``IRQ_STATUS.CONFIG_ERROR`` and record the address in
 ``ERROR_ADDR``. Unused bits read 0 and are ignored on writes. Counters are 32 bits wide, read only,
-wrap modulo 2^32 and are cleared by reset. A read in the cycle a counter increments returns the
-value before the increment. ``pprot_i`` is ignored.
+wrap modulo 2^32 and are cleared by reset. A counter read returns every event counted before its
+access cycle, and an event in the access cycle is counted after the read. Events of several
+counters in one cycle are all counted, also when one of the counters is being read. A read does
+not clear a counter, and a write to a counter is refused like any write to a read-only register.
+``pprot_i`` is ignored.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1208,7 +1211,7 @@ Requests that meet
    * - a write of ``CLASS_MODE`` or ``IDLE_SLOPE`` while the class transmits
      - each unit takes the new value at its own frame boundary (see Mode changes)
    * - a counter read and its increment in the same cycle
-     - the read returns the value before the increment
+     - the read returns the value before the increment, and the increment is kept (see Registers)
    * - ``tx_ready_i`` low at a planned start and a frame of higher priority becoming eligible
      - the order is free: either frame may be the next one sent
    * - two frames of different classes eligible in the same sample

@@ -816,6 +816,32 @@ in the testbench.
      - Longest window exactly enough and 1 ns short, a remainder cut at the last boundary before
        its close, and a reset with a remainder pending.
 
+Register file unit testbench
+----------------------------
+
+``make unit UNIT=regfile`` drives the APB port of ``tul_regfile`` and checks every read, refusal and
+configuration output against a register model of its own, with a stand-in for the gate list window.
+The counter events come from random sources, and the model counts them at the clock edge, so a read
+is expected to return the events before its access cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - case
+     - checks
+   * - counters under random events
+     - 2,000 reads of the class counters and ``ORPHAN_WORDS`` while events arrive on every source,
+       exact against the model.
+   * - every source in every cycle
+     - ``TX_FRAMES``, ``DROP_NOWINDOW`` and ``DROP_REMAINDER`` of random classes, one drop counter,
+       ``ORPHAN_WORDS`` and all eight ``CQF_OVERRUN`` counters count in every cycle while 1,500
+       counter reads run back to back, then 200 more after 600 cycles. Every read is exact, and the
+       accumulator assertions hold (Verilator).
+   * - reset
+     - Counters read 0 right after reset and while the RAM is being cleared, and accesses whose
+       setup phase falls in reset complete afterwards.
+
 Not yet written
 ---------------
 
