@@ -51,6 +51,9 @@ package tul_tb_gate_model_pkg;
   longint      pending_write_cycle;
   longint      pending_max_frame;
   bit          lock_free;        // no change between its swap and the end of its copy-back
+  // A test that writes around the earlier lock of a cycle that the pending change extends sets
+  // where that lock may begin, because the model does not predict it.
+  longint      early_lock_ps;
 
   // CONFIGURATION
   bit          gate_enabled;
@@ -107,6 +110,7 @@ package tul_tb_gate_model_pkg;
     admin_base_sec  = 0;
     pending_known   = 1'b0;
     lock_free       = 1'b1;
+    early_lock_ps   = NeverPs;
     gate_enabled    = 1'b0;
     admin_gates     = 8'hFF;
     early_gates     = 8'hFF;
@@ -362,8 +366,24 @@ package tul_tb_gate_model_pkg;
     return NeverPs;
   endfunction
 
-  // Longest open window of `cls` in the operational list, 0 if none, NeverPs if always open
-  function automatic longint gm_longest_window(input int cls, input int slot);
+  // Hold state of every entry, carried cyclically from the last hold or release entry
+  bit          entry_held [GateListDepth];
+
+  function automatic void find_holds(input int slot);
+    bit state;
+    state = 1'b0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < list_length[slot]; i++) begin
+        if (list_ctrl[slot][i][9:8] == 2'd1) state = 1'b1;
+        if (list_ctrl[slot][i][9:8] == 2'd2) state = 1'b0;
+        if (pass == 1) entry_held[i] = state;
+      end
+    end
+  endfunction
+
+  // Longest open window of `cls` in the operational list, 0 if none, NeverPs if always open. With
+  // `released_only` an entry under Set-And-Hold-MAC breaks the window like a closed gate.
+  function automatic longint gm_longest_window(input int cls, input int slot, input bit released_only);
     longint best;
     longint run;
     longint acc;
@@ -373,12 +393,13 @@ package tul_tb_gate_model_pkg;
     run  = 0;
     acc  = 0;
     wrapped = 1'b1;
+    if (released_only) find_holds(slot);
     for (int pass = 0; pass < 2; pass++) begin
       acc = 0;
       for (int i = 0; i < list_length[slot]; i++) begin
         stop = acc + list_interval[slot][i];
         if (i == list_length[slot] - 1 || stop > list_cycle[slot]) stop = list_cycle[slot];
-        if (list_ctrl[slot][i][cls]) run += stop - acc;
+        if (list_ctrl[slot][i][cls] && !(released_only && entry_held[i])) run += stop - acc;
         else begin
           wrapped = 1'b0;
           if (run > best) best = run;
@@ -393,12 +414,14 @@ package tul_tb_gate_model_pkg;
     return best;
   endfunction
 
-  // Head frame of `length` fabric bytes that the longest window of its class cannot hold
-  function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate);
+  // Head frame of `length` fabric bytes that the longest window of its class cannot hold. A
+  // preemptable class while preemption is active counts only the windows free of a hold.
+  function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate,
+                                       input bit released_only);
     longint window;
     longint byte_ps;
     if (!follows_list(cls) || !list_valid[SlotOper]) return 1'b0;
-    window = gm_longest_window(cls, SlotOper);
+    window = gm_longest_window(cls, SlotOper, released_only);
     if (window == NeverPs) return 1'b0;
     byte_ps = ClockPs * 10 / longint'(wire_units_per_cycle(rate));
     return window < longint'(8 + length + FcsBytes) * byte_ps;
@@ -459,6 +482,7 @@ package tul_tb_gate_model_pkg;
     if (!list_valid[SlotPending]) return;
     list_valid[SlotPending] = 1'b0;
     pending_known = 1'b0;
+    early_lock_ps = NeverPs;
     cancels_seen++;
     tb_note({"gate model: pending change cancelled by ", why});
     resolve_deferred();
@@ -530,6 +554,7 @@ package tul_tb_gate_model_pkg;
     copy_list(SlotOper, SlotPending);
     list_valid[SlotPending] = 1'b0;
     pending_known = 1'b0;
+    early_lock_ps = NeverPs;
     lock_free = 1'b0;
     entry_end_ps = 0;
     tb_note($sformatf("gate model: new list in force at %0d ns", now_ps / 1000));
@@ -538,6 +563,7 @@ package tul_tb_gate_model_pkg;
   // Outcome of a write to a locked address: 0 accepted, 1 refused, -1 not predictable
   function automatic int gm_locked_write(input longint now_ps);
     if (list_valid[SlotPending]) begin
+      if (pending_known && now_ps >= early_lock_ps) return -1;
       if (!pending_known && now_ps < earliest_change() - SwapMarginPs) return 0;
       if (pending_known && now_ps < list_start[SlotPending] - SwapMarginPs) return 0;
       return -1;

@@ -238,7 +238,9 @@ package tul_tb_model_pkg;
   // A head frame that no window of its class can hold at the current rate leaves the queue
   function automatic void drop_unfit_head(input int cls);
     int frame;
-    if (queue_count[cls] == 0 || !gm_head_unfit(cls, fr_len[queue_at(cls, 0)], mac_rate_now)) return;
+    if (queue_count[cls] == 0 ||
+        !gm_head_unfit(cls, fr_len[queue_at(cls, 0)], mac_rate_now,
+                       class_mode[cls][4] && preempt_en && mac_verified_now)) return;
     frame = queue_at(cls, 0);
     queue_remove(cls, 0);
     fr_fate[frame] = FateDropUnfit;

@@ -112,6 +112,7 @@ module tul_tb_monitors (
   bit gate_enable_seen;
   bit cqf_enable_seen;
   bit preempt_enable;
+  bit class_preemptable [NumClasses];
   int unsigned read_checks;                 // read data compared against the model
   int unsigned response_checks;             // PSLVERR compared against the model
 
@@ -395,6 +396,7 @@ module tul_tb_monitors (
     gate_enable_seen = 1'b0;
     cqf_enable_seen = 1'b0;
     preempt_enable = 1'b0;
+    for (int c = 0; c < NumClasses; c++) class_preemptable[c] = 1'b0;
     gate_enabled = 1'b0;
     change_time_low_seen = 1'b0;
     gm_reset();
@@ -741,6 +743,11 @@ module tul_tb_monitors (
     end
   endtask
 
+  // The earlier lock of a cycle that the pending change extends may begin at `from_ps`
+  task automatic set_early_lock(input longint from_ps);
+    early_lock_ps = from_ps;
+  endtask
+
   // APB
   task automatic apb_access();
     logic [15:0] address = paddr_i;
@@ -797,7 +804,10 @@ module tul_tb_monitors (
     if (address >= 16'h0100 && address < 16'h0300) begin
       class_index = class_of_address(address);
       case (address[5:0])
-        6'h00: class_mode[class_index] = int'(data[2:0]);
+        6'h00: begin
+          class_mode[class_index] = int'(data[2:0]);
+          class_preemptable[class_index] = data[4];
+        end
         6'h08: begin
           reserved[class_index] = int'(data[9:0]);
           maximum[class_index] = int'(data[25:16]);
@@ -1046,7 +1056,8 @@ module tul_tb_monitors (
       // head frames that no window of their class can hold are dropped
       for (int c = 0; c < NumClasses; c++) begin
         if (stored_count[c] > 0 &&
-            gm_head_unfit(c, stored_length[c][stored_head[c]], mac_link_rate_i)) begin
+            gm_head_unfit(c, stored_length[c][stored_head[c]], mac_link_rate_i,
+                          class_preemptable[c] && preempt_enable && mac_verified_i)) begin
           returned[c] += stored_cells[c][stored_head[c]];
           stored_head[c] = (stored_head[c] + 1) % RingDepth;
           stored_count[c]--;
