@@ -650,6 +650,51 @@ set back to strict before the final drain.
      - The replacing list takes over, and after each cancel STATUS shows nothing pending and the
        running list keeps its openings.
      - List change
+   * - ``gate_step_past_change``
+     - A change 1 ms ahead to a four-entry 8 us list, then a forward step of about 0.9 ms that lands
+       12 new cycles and 500 ns past the change time, with three class 2 frames waiting. Then a
+       change to a four-entry 9 us list and a step from 5 cycles before its swap begins to 300 ns
+       past its change time. Icarus runs the second step only (``+quick``).
+     - STATUS 36 cycles after the step shows the lock and nothing pending, ``irq_o`` rises 0 to 1
+       cycles after R = S + 4 x 4 + 64 with S the step cycle, plus at most the 1.5 us resync, and
+       STATUS and IRQ_STATUS read back after it. No class 2 frame starts between the step and the
+       first opening of the new list, which is met, the third frame meets the second opening,
+       and the operational registers show the new list.
+     - List change, Time of day
+   * - ``gate_step_seconds_rollover``
+     - Class 2 open for 3 us in a 12,345 ns or 12,000 ns cycle. Steps of -1, +1, -0.5, +0.75, -2, +1,
+       -1.25 and +2.5 s arriving 1, 2, 7, 15, 26, 27, 40 and 60 cycles before a seconds rollover,
+       the time set 30 us or 100 us before it. The +1, +0.75 and +2.5 s steps have a change to
+       the other cycle pending, 40 us after the landing. Icarus runs the -1, -2 and +2.5 s steps
+       (``+quick``).
+     - After the resync a class 2 frame stored in a closed stretch meets the next opening of the
+       stepped time, twice per step. A pending change still shows in STATUS after the resync and
+       has taken over 1 us after its change time. Neither cycle divides a second, so a time one
+       second off would miss every opening.
+     - Time of day, List change
+   * - ``gate_hold_only_window``
+     - Preemption active and class 1 preemptable and gated in a 20 us cycle with a 10 us window under
+       Set-And-Hold-MAC and a released window of 1 us. A 1,500-byte frame and a 100-byte frame are
+       stored while class 1 is closed. Then preemption is made inactive and a second 1,500-byte
+       frame is stored.
+     - The first long frame never leaves and DROP_NOWINDOW of class 1 reads 1, the short frame meets
+       the opening of the released window, and with preemption inactive the second long frame
+       meets the opening of the held window. The drop follows the longest released window of a
+       preemptable class while preemption is active, which is not yet stated in the interface
+       specification.
+     - Eligibility, Preemption
+   * - ``gate_cancel_lock_edge``
+     - A 20 us list with a 20 us extension whose last entry opens class 2 for 1 us, changed to the
+       same list with a change time 17 us past a nominal cycle end. ADMIN_GATE_STATES is written
+       with its own value with the access phase in E - 2 to E + 2 (E - 1 to E + 1 on Icarus), E
+       being the first cycle whose sample instant lies in the last entry. A 1,500-byte class 2
+       frame waits for that entry.
+     - A write before E is accepted and one after E refused. An accepted write cancels the change,
+       so the frame waits for the next opening of the old list and the old base stays. A refused
+       one leaves the change pending and locked, the frame starts in the extended last entry and
+       the new base is taken. The gate model checks that no byte of an accepted case runs past the
+       nominal end.
+     - List change
 
 Cover points
 ~~~~~~~~~~~~
@@ -908,7 +953,14 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - The response to an admin write from 16,800 ns before the change time until the copy-back ends
   is not predicted unless a test sets it. The gate model does not predict the earlier lock from
   the start of the last entry of a cycle that the change extends, so a test that writes in such a
-  cycle must set the response itself.
+  cycle must set the response itself. It gives the monitors the instant from which the lock may
+  be set (``set_early_lock``), and the monitors then take the response as it comes.
+- In a cycle that a change extends, the lock begins one cycle after the first sample instant in
+  the last entry, and also "at the latest at the start of the last entry". We take a write whose
+  access phase is in the cycle of that first sample instant (E) as allowed either way, one before
+  E as accepted and one after E as refused.
+- A forward step past the change time is taken to start the copy-back in the step cycle, which is
+  then S. The step meets the start of the copy-back, so R may move out by up to the 1.5 us resync.
 - CHANGE_TIME is compared from 66 us after CONFIG_CHANGE on. An earlier read is not judged.
 - irq_o may rise in the release cycle R or one cycle later, since LIST_DONE is set in R and the
   delay from IRQ_STATUS to ``irq_o`` is not given.

@@ -151,6 +151,10 @@ endfunction
 `include "test_gate_step_range.svh"
 `include "test_gate_lock_edge_write.svh"
 `include "test_gate_time_adjust.svh"
+`include "test_gate_step_past_change.svh"
+`include "test_gate_step_seconds_rollover.svh"
+`include "test_gate_hold_only_window.svh"
+`include "test_gate_cancel_lock_edge.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -230,6 +234,10 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_step_range)
 `TUL_TEST_PROCESS(gate_lock_edge_write)
 `TUL_TEST_PROCESS(gate_time_adjust)
+`TUL_TEST_PROCESS(gate_step_past_change)
+`TUL_TEST_PROCESS(gate_step_seconds_rollover)
+`TUL_TEST_PROCESS(gate_hold_only_window)
+`TUL_TEST_PROCESS(gate_cancel_lock_edge)
 
 task automatic run_test(input string name);
   -> test_start;
