@@ -689,7 +689,7 @@ set back to strict before the final drain.
        with its own value with the access phase in E - 2 to E + 2 (E - 1 to E + 1 on Icarus), E
        being the first cycle whose sample instant lies in the last entry. A 1,500-byte class 2
        frame waits for that entry.
-     - A write before E is accepted and one after E refused. An accepted write cancels the change,
+     - A write in E - 2 is accepted and one after E refused. An accepted write cancels the change,
        so the frame waits for the next opening of the old list and the old base stays. A refused
        one leaves the change pending and locked, the frame starts in the extended last entry and
        the new base is taken. The gate model checks that no byte of an accepted case runs past the
@@ -956,9 +956,11 @@ Where the specification leaves a detail open, the monitors and tests take this r
   cycle must set the response itself. It gives the monitors the instant from which the lock may
   be set (``set_early_lock``), and the monitors then take the response as it comes.
 - In a cycle that a change extends, the lock begins one cycle after the first sample instant in
-  the last entry, and also "at the latest at the start of the last entry". We take a write whose
-  access phase is in the cycle of that first sample instant (E) as allowed either way, one before
-  E as accepted and one after E as refused.
+  the last entry, at the latest. Let E be the first cycle whose sample instant lies in that entry.
+  Read with the executor's instant, two cycles ahead of the sample as for the lock 16,800 ns
+  before the change time, LIST_LOCKED reads 1 from E - 1, and read with the sample instant from
+  E + 1. A write whose access phase is in E - 1 or E may therefore be accepted or refused, one in
+  E - 2 or earlier must be accepted and one in E + 1 or later refused.
 - A forward step past the change time is taken to start the copy-back in the step cycle, which is
   then S. The step meets the start of the copy-back, so R may move out by up to the 1.5 us resync.
 - CHANGE_TIME is compared from 66 us after CONFIG_CHANGE on. An earlier read is not judged.
