@@ -684,8 +684,9 @@ set back to strict before the final drain.
        specification.
      - Eligibility, Preemption
    * - ``gate_cancel_lock_edge``
-     - A 20 us list with a 20 us extension whose last entry opens class 2 for 1 us, changed to the
-       same list with a change time 17 us past a nominal cycle end. ADMIN_GATE_STATES is written
+     - A 20 us list with a 20 us extension whose last entry opens class 2 for 1 us after an entry
+       that closes every gate, changed to the same list with a change time 17 us past a nominal
+       cycle end. ADMIN_GATE_STATES is written
        with its own value with the access phase in E - 2 to E + 2 (E - 1 to E + 1 on Icarus), E
        being the first cycle whose sample instant lies in the last entry. A 1,500-byte class 2
        frame waits for that entry.

@@ -1,5 +1,7 @@
 // Cancels around the start of the last entry of a cycle that a pending change extends. The list
-// opens class 2 for 4 us from 2 us into a 20 us cycle and for the last 1 us, and the change time
+// opens class 2 for 4 us from 2 us into a 20 us cycle and for the last 1 us. The entry before the
+// last closes every gate, also those of the strict classes, so that the last entry is the first
+// whose gates stay open to the nominal end and the lock cannot begin before it. The change time
 // lies 17 us into the 20 us extension, so the lock from 16,800 ns before the change time comes
 // 1.2 us after the last entry starts. A 1,500-byte frame (1,209.6 ns at 10 Gb/s) waits for the last
 // entry, where it fits only on the extension.
@@ -13,7 +15,7 @@ task automatic cancel_edge_program(input longint base_ns);
   gate_list(4, CancelEdgeCycleNs, CancelEdgeExtNs, base_ns);
   gate_entry(0, 8'hFB, CancelEdgeReopenNs);
   gate_entry(1, 8'hFF, 4000);
-  gate_entry(2, 8'hFB, CancelEdgeCycleNs - CancelEdgeReopenNs - 4000 - CancelEdgeLastNs);
+  gate_entry(2, 8'h00, CancelEdgeCycleNs - CancelEdgeReopenNs - 4000 - CancelEdgeLastNs);
   gate_entry(3, 8'hFF, CancelEdgeLastNs);
 endtask
 
