@@ -687,7 +687,7 @@ set back to strict before the final drain.
      - A 20 us list with a 20 us extension whose last entry opens class 2 for 1 us after an entry
        that closes every gate, changed to the same list with a change time 17 us past a nominal
        cycle end. ADMIN_GATE_STATES is written
-       with its own value with the access phase in E - 2 to E + 2 (E - 1 to E + 1 on Icarus), E
+       with its own value with the access phase in E - 2 to E + 2 (E - 2 to E + 1 on Icarus), E
        being the first cycle whose sample instant lies in the last entry. A 1,500-byte class 2
        frame waits for that entry.
      - A write in E - 2 is accepted and one after E refused. An accepted write cancels the change,
