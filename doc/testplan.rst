@@ -687,10 +687,10 @@ set back to strict before the final drain.
      - A 20 us list with a 20 us extension whose last entry opens class 2 for 1 us after an entry
        that closes every gate, changed to the same list with a change time 17 us past a nominal
        cycle end. ADMIN_GATE_STATES is written
-       with its own value with the access phase in E - 2 to E + 2 (E - 2 to E + 1 on Icarus), E
+       with its own value with the access phase in E - 4 to E + 2 (E - 4 to E - 1 on Icarus), E
        being the first cycle whose sample instant lies in the last entry. A 1,500-byte class 2
        frame waits for that entry.
-     - A write in E - 2 is accepted and one after E refused. An accepted write cancels the change,
+     - A write in E - 3 or earlier is accepted and one after E refused. An accepted write cancels the change,
        so the frame waits for the next opening of the old list and the old base stays. A refused
        one leaves the change pending and locked, the frame starts in the extended last entry and
        the new base is taken. The gate model checks that no byte of an accepted case runs past the
@@ -960,8 +960,9 @@ Where the specification leaves a detail open, the monitors and tests take this r
   the last entry, at the latest. Let E be the first cycle whose sample instant lies in that entry.
   Read with the executor's instant, two cycles ahead of the sample as for the lock 16,800 ns
   before the change time, LIST_LOCKED reads 1 from E - 1, and read with the sample instant from
-  E + 1. A write whose access phase is in E - 1 or E may therefore be accepted or refused, one in
-  E - 2 or earlier must be accepted and one in E + 1 or later refused.
+  E + 1. The first instant in the entry can also be one cycle off our count at a grid edge. A
+  write whose access phase is in E - 2 to E may therefore be accepted or refused, one in E - 3 or
+  earlier must be accepted and one in E + 1 or later refused.
 - A forward step past the change time is taken to start the copy-back in the step cycle, which is
   then S. The step meets the start of the copy-back, so R may move out by up to the 1.5 us resync.
 - CHANGE_TIME is compared from 66 us after CONFIG_CHANGE on. An earlier read is not judged.

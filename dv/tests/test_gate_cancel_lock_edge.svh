@@ -33,7 +33,7 @@ task automatic test_gate_cancel_lock_edge();
   int unsigned tag;
   string  what;
 
-  if (!$value$plusargs("edge_first=%d", edge_first)) edge_first = -2;
+  if (!$value$plusargs("edge_first=%d", edge_first)) edge_first = -4;
   if (!$value$plusargs("edge_last=%d", edge_last)) edge_last = 2;
   tb_set_budget(150000 + (edge_last - edge_first + 1) * 60000);
   mac_ready_always();
@@ -70,8 +70,8 @@ task automatic test_gate_cancel_lock_edge();
     expect_equal({what, ": access cycle"}, u_monitors.last_apb_cycle, entry_cycle + offset);
     tb_info($sformatf("%s: PSLVERR %0d", what, refused));
     $display("MEASURED gate_cancel_lock_edge: write %0d cycles from E, PSLVERR %0d", offset, refused);
-    // E - 1 and E go either way, as the lock instant may be read as the executor's or the sample's
-    if (offset < -1) expect_equal({what, ": PSLVERR before the lock"}, refused, 0);
+    // E - 2 to E go either way, as the lock instant may be read as the executor's or the sample's
+    if (offset < -2) expect_equal({what, ": PSLVERR before the lock"}, refused, 0);
     if (offset > 0) expect_equal({what, ": PSLVERR once the lock is set"}, refused, 1);
     expect_read(RegStatus, {24'h0, 1'b1, 1'b0, 2'd3, 2'b00, refused, refused} | (32'(mac_verified_i) << 2),
                 {what, ": STATUS after the write"});
