@@ -750,6 +750,19 @@ module tul_gate_executor
                               || (extended && (cur_cycle_end_q || reach)));
   assign swap_o = do_swap;
 
+  // TIME LOST
+  // The state below is moved by the delta of samples without a valid time while the time base
+  // multiplies, so the gates of a list read closed until the resync that follows has placed it.
+  logic time_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_lost_q <= 1'b0;
+    end else begin
+      time_lost_q <= !time_valid_i && list_valid_q;
+    end
+  end
+
   // TIME LEFT
   tul_gate_timeleft #(
       .Classes(Classes)
@@ -759,7 +772,7 @@ module tul_gate_executor
       .gates_i      (cur_gates_q),
       .close_i      (cur_close_q),
       .hold_i       (cur_hold_q && mode_q == ExRun),
-      .closed_i     (mode_q == ExResync || lead_in_q || rearm_q),
+      .closed_i     (mode_q == ExResync || lead_in_q || rearm_q || time_lost_q),
       .keep_hold_i  (mode_q == ExResync),
       .rem_end_i    (rem_end_q),
       .endless_i    (endless_q),
