@@ -174,6 +174,35 @@ module tb;
     else since_reset <= since_reset + 1;
   end
 
+  // SECONDS PRODUCT
+  // A sample whose seconds are neither those of the product nor one more starts a multiply, and
+  // that sample and the MultiplyCycles after it have no valid time. Each sample is taken at the
+  // rising edge that registers it.
+  localparam int unsigned MultiplyCycles = 48;
+  longint unsigned m_product_sec = 0;
+  int unsigned     m_multiply = 0;  // multiply cycles left
+  bit              hist_valid[History];
+
+  always @(posedge clk) begin
+    longint unsigned seconds;
+    seconds = hist_ns[cycle%History] / 64'd1_000_000_000;
+    if (!rst_n) begin
+      m_product_sec = 0;
+      m_multiply = 0;
+      hist_valid[cycle%History] = 1'b0;
+    end else if (m_multiply != 0) begin
+      m_multiply--;
+      hist_valid[cycle%History] = 1'b0;
+    end else if (seconds == m_product_sec || seconds == m_product_sec + 1) begin
+      m_product_sec = seconds;
+      hist_valid[cycle%History] = 1'b1;
+    end else begin
+      m_product_sec = seconds;
+      m_multiply = MultiplyCycles;
+      hist_valid[cycle%History] = 1'b0;
+    end
+  end
+
   // SCHEDULE MODEL
   // Slot 0 is the operational list, slot 1 the pending one. Both are compiled here from the admin
   // entries the testbench wrote, following the list rules rather than the hardware passes.
@@ -399,6 +428,7 @@ module tb;
   logic check_time = 1'b1;
   logic check_gates = 1'b0;
   longint unsigned time_checks = 0;
+  longint unsigned invalid_checks = 0;
   longint unsigned gate_checks = 0;
   longint unsigned steps_seen = 0;
   longint unsigned adjusts_seen = 0;
@@ -446,9 +476,13 @@ module tb;
       longint unsigned expected;
       bit expected_step;
       expected = instant_of(cycle, TimeLatency);
-      if (u_dut.time_ns !== expected) begin
+      if (u_dut.time_valid !== hist_valid[(cycle-TimeLatency)%History]) begin
+        fail($sformatf("time valid %0b, expected %0b", u_dut.time_valid,
+                       hist_valid[(cycle-TimeLatency)%History]));
+      end else if (u_dut.time_valid && u_dut.time_ns !== expected) begin
         fail($sformatf("instant %0d, expected %0d", u_dut.time_ns, expected));
       end
+      if (!u_dut.time_valid) invalid_checks++;
       time_checks++;
       expected_step = step_model != 0
           || ((is_step(cycle - 1) || is_adjust(cycle - 1)) && gate_cfg.gate_enabled);
@@ -554,6 +588,16 @@ module tb;
       disabled_checks++;
     end
     disabled_before = !rst_n || !gate_cfg.gate_enabled;
+  end
+
+  // SWAP INSTANT
+  // A list swaps on a valid time at or past its change time, never on a sample of a multiply.
+  always @(posedge clk) begin
+    if (rst_n && u_dut.exec_swap
+        && (!u_dut.time_valid || u_dut.time_ns < u_dut.pend_time)) begin
+      fail($sformatf("swap at instant %0d (valid %0b) before the change time %0d",
+                     u_dut.time_ns, u_dut.time_valid, u_dut.pend_time));
+    end
   end
 
   // LIST WINDOW
@@ -1125,6 +1169,79 @@ module tb;
     run_ns(10_000);
     jump(-2_500);
     run_ns(10_000);
+    loose_until = 0;
+  endtask
+
+  // STEPS BEFORE A SECONDS ROLLOVER
+  // Each step lands 1 to 60 cycles before a second boundary, so that the seconds roll over while
+  // the time base multiplies or just after it. The time is set at a rising edge, a settling time
+  // of whole 16 ns groups before the step, so that the step is exactly the jump given. A change
+  // pending past every time reached here must not swap.
+  localparam int unsigned SettleGroups = 100;  // 5 cycles and 16 ns each
+  localparam int unsigned AfterStepCycles = 600;
+  localparam longint signed LooseNs = 90 + 1500;  // first instant after the step, then 1.5 us
+  localparam int unsigned RolloverKinds = 5;
+
+  longint unsigned rollover_cases = 0;
+
+  function automatic longint signed rollover_jump(int kind);
+    case (kind)
+      0: return -64'sd1_000_000_000;
+      1: return -64'sd250_000_000;
+      2: return 64'sd2_000_000_000;
+      3: return 64'sd2_750_000_000;
+      default: return 64'sd1_000_000_000;
+    endcase
+  endfunction
+
+  task automatic step_before_rollover(input longint signed jump_ns, input int unsigned lead,
+                                      input longint unsigned boundary);
+    longint signed target;
+    target = longint'(boundary) - (longint'(lead + 1) * 16 + 4) / 5;
+    @(posedge clk);
+    now_ns = longint'(target - jump_ns - 16 * SettleGroups);
+    loose_until = longint'(now_ns) + LooseNs;
+    repeat (5 * SettleGroups) @(posedge clk);
+    if (longint'(now_ns) != target - jump_ns) fail("time before the step not as set");
+    now_ns = longint'(target);
+    loose_until = target + LooseNs;
+    rollover_cases++;
+    repeat (AfterStepCycles) @(posedge clk);
+  endtask
+
+  task automatic test_steps_before_rollover();
+    longint unsigned boundary;
+    longint unsigned invalid_before;
+    int unsigned leads[4] = '{1, 48, 49, 60};
+    $display("test: time steps 1 to 60 cycles before a seconds rollover");
+    boundary = next_second(now_ns) + 64'd3_000_000_000;
+    set_entry(0, 8'hC3, 2'd0, 7000);
+    set_entry(1, 8'h3C, 2'd0, 5000);
+    write_list(2);
+    set_admin(2, 12_000, 0, longint'(boundary) + 1_500_000_000);
+    request_change(1'b0);
+    invalid_before = invalid_checks;
+    for (int kind = 0; kind < RolloverKinds; kind++) begin
+      if (short_run) begin
+        foreach (leads[i]) step_before_rollover(rollover_jump(kind), leads[i], boundary);
+      end else begin
+        for (int lead = 1; lead <= 60; lead++) begin
+          step_before_rollover(rollover_jump(kind), lead, boundary);
+        end
+      end
+    end
+    if (!gate_status.config_pending || gate_status.list_locked) fail("change no longer pending");
+    // Every case changes the seconds by other than +1 on the step, on the settling or on both
+    if (invalid_checks - invalid_before < longint'(rollover_cases) * (MultiplyCycles + 1)) begin
+      fail($sformatf("only %0d samples without a valid time", invalid_checks - invalid_before));
+    end
+
+    // The pending change then swaps on time
+    @(posedge clk);
+    now_ns = longint'(m_change) - 40_000;
+    loose_until = longint'(now_ns) + LooseNs;
+    wait_change_done(2);
+    run_ns(20_000);
     loose_until = 0;
   endtask
 
@@ -1827,6 +1944,7 @@ module tb;
     test_replace_after_step_back();
     if (!short_run) test_long_entries();
     test_steps_long_entries();
+    test_steps_before_rollover();
     if (!short_run) test_full_list();
     if (!short_run) test_short_after_full();
     if (!short_run) test_short_after_full_off_grid();
