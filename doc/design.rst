@@ -352,8 +352,8 @@ executor, with a two-stage time-left calculation and an output stage behind it.
    * - module
      - job
    * - ``tul_gate_timebase``
-     - 1588 time to a 64-bit ns count plus the lead, per-cycle delta, step detection (full and
-       early), adjustment detection
+     - 1588 time to a 64-bit ns count plus the lead, seconds product, per-cycle delta, step and
+       adjustment detection
    * - ``tul_gate_ram_arb``
      - list windows and the one port of the list RAM (executor, then window, then compiler, except
        that the copy-back goes ahead of the window while the list is locked)
@@ -368,10 +368,6 @@ executor, with a two-stage time-left calculation and an output stage behind it.
    * - ``tul_gate_timeleft``, ``tul_gate_output``
      - time left with the change applied, class modes, registered outputs
 
-The time base adds the lead of 27 cycles as 86 ns and 26,214 units of 2^-16 ns, so the instant
-it hands over lies 0.4 unit before the exact one. The engine adds that remainder, as 4 tenths of a
-unit, to the rounding constant of the fraction. The rounded fraction is then that of the exact
-instant for every value of ``ptp_frac_i``, at no cost in logic.
 
 The compiler makes three passes over the admin bank. The forward pass writes each entry's start and
 end offset and its effective hold. The backward passes walk the list from its last entry and derive,
@@ -417,20 +413,74 @@ protocol marks the access cycle, so no APB input reaches the change flow. A writ
 cycle before the lock therefore cancels or replaces the change, and one in the next cycle is
 refused.
 
+Time base
+~~~~~~~~~
+
+The time base forms the instant as seconds x 10^9 plus nanoseconds plus the lead. We keep the
+seconds product in ``product_q`` beside the seconds value it stands for (``product_sec_q``), and
+compare the seconds of every sample with that value rather than with the previous sample:
+
+- Equal seconds use the product as it is.
+- Seconds one higher add 10^9 to the product and advance ``product_sec_q``.
+- Any other value starts a multiply on the new seconds.
+
+The multiply is a shift-add over the 48 second bits, most significant bit first, one bit a cycle.
+``product_q`` is doubled each cycle and takes 10^9 when the bit is set, and ``product_sec_q`` is
+rotated by one bit to supply it, so it holds its own value again after 48 cycles. The compare then
+resumes, so a second that passed while the multiply ran is added in the first cycle after it, and
+any other change of the seconds starts a new multiply. Note that the sample that starts the
+multiply and the 48 samples after it (156.8 ns of instants) have no valid time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 52
+
+   * - cycle
+     - registers
+     - content
+   * - 1
+     - ``sec_q``, ``nsec_q``, ``frac_q``
+     - 1588 inputs, early step and adjustment of the sample
+   * - 2
+     - ``product_q``, ``product_ok_q``, ``small_q``
+     - seconds product for the sample and whether it stands for it, nanoseconds plus lead
+   * - 3 to 11
+     - ``time_q``, ``time_frac_q``, ``valid_q``
+     - the sum, delayed so that the 11 cycles the lead counts on are kept
+   * - 11
+     - ``delta_q``, ``step_q``
+     - advance since the previous sample, step
+
+A sample without a valid time leaves ``valid_o`` low, and ``step_o`` is high from the first such
+sample up to and including the first valid one after them, which starts the resync. While the time
+is invalid, the executor tracks no boundary, does not arm or swap, and closes every gate of an
+installed list (``time_lost_q``) as during a resync. The change flow does not take the time for a
+change time or compare it with the change time of a disabled list. Both CQF gates are closed, so the
+queue choice of the enqueue holds its phase.
+
+The time base adds the lead of 27 cycles as 86 ns and 26,214 units of 2^-16 ns, so the instant
+it hands over lies 0.4 unit before the exact one. The engine adds that remainder, as 4 tenths of a
+unit, to the rounding constant of the fraction. The rounded fraction is then that of the exact
+instant for every value of ``ptp_frac_i``, at no cost in logic.
+
 Time steps
 ~~~~~~~~~~
 
-A step is detected twice. The full detector compares the converted 64-bit times and starts the
-resync of the executor 11 cycles after the 1588 inputs. The early detector works on the input ports
-themselves and registers the step at the end of the cycle it arrives in. It keeps bounds from the
-previous cycle's inputs in registers (the nanoseconds and fraction plus the limit, and the same
-value less one second, with its limit, for a seconds field that advances by one), so the input path
-is one compare of about 48 bits against a register, behind the 30% input delay. In ``make synth``
-this path from ``ptp_frac_i`` to the step register is the worst one of the gate engine, with
-+974 ps of setup slack at the slow corner (synthesized netlist, no wires). That figure was
-measured before the adjustment bounds below were added, and ``make synth`` has not been run since.
+The step detector works on the input ports themselves and registers the step at the end of the
+cycle it arrives in. It keeps bounds from the previous cycle's inputs in registers (the nanoseconds
+and fraction plus the limit, and the same value less one second, with its limit, for a seconds field
+that advances by one), so the input path is one compare of about 48 bits against a register, behind
+the 30% input delay. In ``make synth`` this path from ``ptp_frac_i`` to the step register is the
+worst one of the gate engine, with +974 ps of setup slack at the slow corner (synthesized netlist,
+no wires). That figure was measured before the adjustment bounds below were added, and ``make
+synth`` has not been run since.
 
-The early detector also finds adjustments, changes that are not steps but lie outside the advance
+The time base delays the registered step by 10 cycles beside the converted time, where it starts
+the resync of the executor 11 cycles after the 1588 inputs. After a multiply the resync starts at
+the first valid sample instead, because the step that started it was taken while the time was
+invalid.
+
+The detector also finds adjustments, changes that are not steps but lie outside the advance
 window around 3.2 ns. Four more bounds are registered beside the step bounds (the previous input
 plus the low and high ends of the window, and both less one second), so its input path is still
 one compare against a register. The adjustment is ORed with the early step into ``step_o`` and the
@@ -452,7 +502,8 @@ the change is armed again and the cycle has been planned with it, which takes ab
 that no open gate reports a time left without the change. A change more than 2^34 ns away is armed
 only later, and the gates open as soon as the arming finds it that far. The hold ends before the instant
 1,024 ns after the step for which the resync placed the list (assertion ``rearm_before_target``),
-so the closure after a step keeps the 1.5 us bound.
+so the closure after a step keeps the 1.5 us bound. A step that starts a multiply starts the resync
+49 samples later, so its closure ends before the instant 1,181 ns after the step.
 
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
@@ -522,6 +573,10 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
      - the second-reading cases on change margin, hold and cancellation
    * - entries of 100 us to 1 ms, steps into long entries, steps while a list runs
      - saturation of close times, resync
+   * - steps of -1 s, -0.25 s, +1 s, +2 s and +2.75 s that land 1 to 60 cycles before a seconds
+       rollover (1, 48, 49 and 60 under ``+short``), with a change pending 1.5 s after it
+     - the instant after the multiply, gates back within 1.5 us, no swap on an invalid time or
+       before the change time, then the change on time
    * - list of 1,024 entries (Verilator only)
      - compile and copy-back time, writes and ``CONFIG_CHANGE`` during the copy-back
    * - time adjustments, with no list and while a list runs
@@ -533,11 +588,12 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
        (``+short`` drives only 6,554, 19,661, 39,322 and 52,429)
 
 The mutant rows of the engine run in ``make mutants``. m027, m028 and m029 are killed by the unit
-testbench. m025, m026 and m030 are proved equivalent by the scripts in ``mutants/equiv``. m025 and
-m026 use a miter over the change flow, the compiler and one shared time base, with the RAM grant
-and read data left free. For m026 a PDR proof first shows that the change time calculation never
-starts before the time base and the base time are ready, and the miter then holds by one-step
-induction. On a loaded machine m025 took 35 s, m026 46 s and m030 90 s.
+testbench. m025 and m026 are proved equivalent by the scripts in ``mutants/equiv``. They use a
+miter over the change flow, the compiler and one shared time base, with the RAM grant and read data
+left free. For m026 a PDR proof first shows that the change time calculation never starts before
+the time base and the base time are ready, and the miter then holds by one-step induction. On a
+loaded machine m025 took 35 s and m026 46 s. The line of m030, a reset value in the old delay of the
+time base, went with the sequential multiply, and the row is dropped.
 
 Invariants
 ----------
