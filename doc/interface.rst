@@ -783,21 +783,42 @@ portTransmitRate would also count the credit earned while the frame is sent. We 
 because a frame that runs under a closed gate after a time step or adjustment earns none.
 
 Credit rises above 0 only while the class has a head frame that waits with its gate open. The
-upper bound therefore depends on the interference that the class sees, which we assume to be:
+upper bound therefore depends on the interference that the class sees. The classes ahead of a
+class are those with a higher number and, while preemption is active, every express class ahead of
+every preemptable one, whatever their numbers. We assume:
 
-- no class in strict mode above it, because a backlogged strict class can hold it off without
-  limit and the credit then saturates,
-- at most one frame of a lower class already on the wire when it becomes eligible,
-- for a class in gated with CBS mode, its own head frame waiting for a fit while the gate is open,
-  which adds at most one frame of its own,
-- the classes in CBS modes above it, which are limited by their own credit.
+- no class in strict, CQF member or gated mode ahead of it, because such a class can hold it off
+  without limit and the credit then saturates,
+- for a preemptable class while preemption is active, no hold in force while it waits, for the
+  same reason,
+- at most one frame of a class behind it already on the wire when it becomes eligible or its gate
+  opens,
+- the classes in CBS modes ahead of it, which are limited by their own credit.
 
 A frame of D fabric bytes holds the wire for W = 32 x ceil((D + 24) / 4) bit times, because its
-last fragment occupies the wire up to the end of the slot of its last word. For the highest class
-in a CBS mode this gives hiCredit = f x (W + 13 x 32) bits, and W bits more in gated with CBS mode.
-For a lower class c the interference of the CBS classes above it adds, as in IEEE 802.1Q Annex L,
-W bits for each such class d and the bits that class d can send on its credit,
-hiCredit[d] / (1 - f[d]).
+last fragment occupies the wire up to the end of the slot of its last word. The interference of
+class c is, as in IEEE 802.1Q Annex L,
+
+  I = W + 13 x 32 + the sum over the CBS classes d ahead of c of (W + hiCredit[d] / (1 - f[d])) bits,
+
+and in CBS mode hiCredit = f x I bits.
+
+In gated with CBS mode the head frame can also wait for a fit, and it can do so in more than one
+window. A window is an open stretch of the class's gate in the operational list, joined across
+the end of the cycle, and its length is counted in bits at the port rate. A window of at least
+I + F bits, with F = 8 x (D + 12), always lets a waiting head frame start, because the frame is held
+off for at most I and then fits. A shorter window can pass without a start. The head frame
+therefore waits at most through the rest of one window (less than I + F), then through a run of
+short windows, and then for I in the window in which it starts:
+
+  hiCredit = f x (2 x I + F + S) bits,
+
+where S is the largest total length of consecutive short windows of the class. Around a list
+change or a time step the run of the old list or time can join that of the new one with a cut
+window between them, so S is then the sum of both runs plus I + F. A class whose windows are all
+short has no upper bound. One frame time of waiting for a fit is not a bound, because a head frame
+held off by a lower frame at the opening of a window too short for the rest waits through that
+whole window and then through the interference of the next one.
 
 The lower bound is the subject of a proof for four classes by k-induction at depth 1
 (``formal/credit_bounds``), for every rate, mode, gate and head sequence and any mix of fragments
@@ -805,7 +826,8 @@ that follows the selection contract: a new frame starts 12 or 13 cycles after a 
 class was eligible, and every fragment but the last carries at least 60 data bytes. The README
 gives the outcome of the last run. The proof treats a cut fragment as one started with its cut
 length, which the shaper unit testbench checks. The upper bound is not proved. The shaper unit
-testbench checks it for the highest CBS class with no strict class above it.
+testbench checks it for the highest CBS class with no strict class above it, and the top-level
+credit monitor for every CBS class wherever the assumptions above hold.
 
 CQF
 ~~~

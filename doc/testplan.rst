@@ -628,6 +628,8 @@ set back to strict before the final drain.
        extension of the running list, and many cycles or 10 s in the past. Cancels by an admin
        write, replacements by a second CONFIG_CHANGE, forward and backward steps of 9 ns to 30 us,
        and rate changes under random traffic on all eight classes with runts among the frames.
+       The last three phases make up a cancel, a replacement, a past base time and a step in each
+       direction that the seed has not produced by then.
      - Change times, the operational registers and one operational entry after each change,
        STATUS after a cancel, CHANGE_ERRORS, DROP_NOWINDOW 0, and the monitors on every frame.
        Prints ``MEASURED gate_random`` with the entries run, changes, cancels, steps and frames.
@@ -638,8 +640,7 @@ set back to strict before the final drain.
        past the change time or backward by up to 30 us. Some backward steps of the steady run land
        up to two cycles (40 us at most) before the change time of the running list. Half the
        phases run with preemption active, random preemptable classes and a random
-       ``ADD_FRAG_SIZE``, and no preemptable class is in CBS mode. No class is in gated with CBS
-       mode. With ``+no_crossing`` every step while a change is pending lands before its swap
+       ``ADD_FRAG_SIZE``, and the classes take every mode. With ``+no_crossing`` every step while a change is pending lands before its swap
        begins.
      - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
        ``MEASURED gate_random_steps`` with the count of each kind of step.
@@ -856,10 +857,18 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - A frame becomes eligible no earlier than the cycle after its ``tlast`` word, so it never leaves
   within 12 cycles of that word.
 - The credit monitor checks hiCredit only where the interference that the specification assumes
-  holds. A class in strict, gated or CQF mode above a CBS class that has sent a frame since the
+  holds. A class in strict, gated or CQF mode ahead of a CBS class that has sent a frame since the
   last reset leaves hiCredit of that class unchecked. So do refused first words at the transmit
-  port, and a rate change while a fragment of the class is still charged at the old rate, until
-  the credit of the class falls back to 0.
+  port, a rate change while a fragment of the class is still charged at the old rate, and a hold
+  that may be in force while a preemptable class waits with preemption active, until the credit
+  of the class falls back to 0. Where the order of selection, the lists or a step change the
+  bound, the largest bound since the credit was last at most 0 applies.
+- The credit monitor keeps the credit as a range where the gate state at the current time is not
+  known: from a step to 517 cycles after it (the lead on the time before the step, then the
+  closure of up to 1.5 us), and while a change whose CHANGE_TIME has not been read back may be in
+  force, from the earliest change time the rules allow less the extension of the running list.
+  The range closes when the class is idle with its gate open. hiCredit is checked on its lower
+  end, loCredit and the start of a frame on its upper end, and a credit read must fall within it.
 - The shaper sees a fragment start in the cycle of ``tx_start_o``. When a backlogged class takes a
   new mode there, the charge that the fragment before it still owes is taken under the new mode
   too. A frame that starts within 64 cycles of the change is not judged by the start check, and the
@@ -938,7 +947,6 @@ Where the specification leaves a detail open, the monitors and tests take this r
   cycle cut or extended by the change time as usual. A forward step past the change time puts the
   new list in force at the stepped time, whether or not the swap had begun, and a backward step
   after the swap has begun does not undo it, so the new list takes over at the change time.
-- The credit monitor sees a new list from the change time read back, and it does not model the
-  closure of gated classes for up to 1.5 us after a step, whose length the specification leaves
-  open. ``gate_random`` therefore puts no class in gated with CBS mode in a phase with a base time
-  in the past or with time steps.
+- The specification leaves the length of the closure after a step open, up to 1.5 us, and the
+  credit monitor therefore checks the credit of a gated with CBS class only as a range there (see
+  above).

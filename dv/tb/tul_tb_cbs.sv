@@ -4,6 +4,7 @@ module tul_tb_cbs
   import tul_tb_pkg::*;
   import tul_tb_model_pkg::*;
   import tul_tb_gate_model_pkg::gm_open;
+  import tul_tb_gate_model_pkg::follows_list;
 (
   input  logic        clk_i,
   input  logic        rst_ni,
@@ -53,6 +54,7 @@ module tul_tb_cbs
   localparam int     ChargeDelay   = 2;
   localparam int     SlopeDelay    = 9;
   localparam int     LeadBits      = 13 * 32;
+  localparam longint ResyncCycles  = 27 + 490;  // old time through the lead, then up to 1.5 us closed
 
   localparam int ModeStrict    = 0;
   localparam int ModeCbs       = 1;
@@ -70,15 +72,21 @@ module tul_tb_cbs
   bit          class_sent [ClassCount];
 
   // CREDIT
+  // The credit is kept as a range, credit to credit_high. It widens where the gate state is not
+  // known (the closure after a step, a change whose CHANGE_TIME is not read back yet) and closes
+  // again when the class falls idle.
   longint credit [ClassCount];
+  longint credit_high [ClassCount];
   longint wire_left [ClassCount];          // charge still owed, in tenths of a byte
   longint charge_from [ClassCount];         // a fragment is charged from its start plus 2
   int     wire_rate [ClassCount];
   bit     starting [ClassCount];            // a fragment of the class starts in this cycle
-  bit     high_waived [ClassCount];         // held off by refused starts or a rate change
-  longint fit_wait [ClassCount];            // cycles a gated with CBS head waited for a fit
-  longint frame_wire_units;                 // largest frame on the wire, in tenths of a byte
+  bit     high_waived [ClassCount];         // held off by refused starts, a rate change or a hold
   real    hi_bits [ClassCount];             // below 0 where no bound applies
+  real    hi_held [ClassCount];             // largest hiCredit since the credit was last at most 0
+  real    short_run_bits [ClassCount];      // windows that need not hold a waiting head, below 0 if all
+  int     rank_seen [ClassCount];
+  longint lists_seen;                       // lists, change and step state the bounds were taken from
   real    lo_bits [ClassCount];
   bit     bound_reported [ClassCount];
   int     zero_cycles [ClassCount];         // idle at zero credit
@@ -110,6 +118,7 @@ module tul_tb_cbs
   logic [31:0] read_high;
   logic [31:0] read_low;
   longint      read_model;
+  longint      read_model_high;
 
   // CQF
   bit         cqf_enabled;
@@ -174,28 +183,151 @@ module tul_tb_cbs
     return gm_open(class_index, t_ns * 1000);
   endfunction
 
+  // ORDER OF SELECTION
+  // While preemption is active every express class goes ahead of every preemptable one, and the
+  // class number decides within each group.
+  function automatic int rank(input int class_index);
+    if (preempt_en && mac_verified_now && !class_mode[class_index][4]) return ClassCount + class_index;
+    return class_index;
+  endfunction
+
+  // GATE WINDOWS
+  function automatic real bits_per_ps();
+    return 0.8 * real'(units_per_cycle(int'(mac_link_rate_i))) / real'(ClockPs);
+  endfunction
+
+  // Longest open time, in bits at the port rate, of consecutive windows of the class in `slot`
+  // that are each shorter than `need_bits`. It is below 0 when every window is that short, and 0
+  // when none is or the gate never closes.
+  function automatic real short_run(input int class_index, input int slot, input real need_bits);
+    real    window [$];
+    real    run;
+    real    best;
+    real    scale;
+    longint acc;
+    longint stop;
+    longint open_ps;
+    longint first_ps;
+    longint period;
+    bit     closed_seen;
+    bit     all_short;
+    int     length;
+    length = tul_tb_gate_model_pkg::list_length[slot];
+    period = tul_tb_gate_model_pkg::list_cycle[slot];
+    scale = bits_per_ps();
+    acc = 0;
+    open_ps = 0;
+    first_ps = 0;
+    closed_seen = 1'b0;
+    for (int i = 0; i < length && acc < period; i++) begin
+      stop = acc + tul_tb_gate_model_pkg::list_interval[slot][i];
+      if (i == length - 1 || stop > period) stop = period;
+      if (tul_tb_gate_model_pkg::list_ctrl[slot][i][class_index]) begin
+        open_ps += stop - acc;
+      end else begin
+        if (!closed_seen) first_ps = open_ps;
+        else if (open_ps > 0) window.push_back(real'(open_ps) * scale);
+        closed_seen = 1'b1;
+        open_ps = 0;
+      end
+      acc = stop;
+    end
+    if (!closed_seen) return 0.0;
+
+    // the window open across the end of the cycle joins its continuation
+    if (open_ps + first_ps > 0) window.push_back(real'(open_ps + first_ps) * scale);
+    if (window.size() == 0) return 0.0;
+    all_short = 1'b1;
+    foreach (window[i]) if (window[i] >= need_bits) all_short = 1'b0;
+    if (all_short) return -1.0;
+    best = 0.0;
+    for (int i = 0; i < window.size(); i++) begin
+      run = 0.0;
+      for (int k = 0; k < window.size() && window[(i + k) % window.size()] < need_bits; k++)
+        run += window[(i + k) % window.size()];
+      if (run > best) best = run;
+    end
+    return best;
+  endfunction
+
+  // Short windows the class may wait through. Across a list change or a step the runs of the old
+  // and the new list can join, with a cut window between them.
+  function automatic real short_windows(input int class_index, input real need_bits);
+    real run_old;
+    real run_new;
+    bit  change_near;
+    if (!follows_list(class_index) ||
+        !tul_tb_gate_model_pkg::list_valid[tul_tb_gate_model_pkg::SlotOper])
+      return 0.0;
+    run_old = short_run(class_index, tul_tb_gate_model_pkg::SlotOper, need_bits);
+    run_new = run_old;
+    change_near = tul_tb_gate_model_pkg::gm_last_step() >= cycle - ResyncCycles;
+    if (tul_tb_gate_model_pkg::list_valid[tul_tb_gate_model_pkg::SlotPending]) begin
+      run_new = short_run(class_index, tul_tb_gate_model_pkg::SlotPending, need_bits);
+      change_near = 1'b1;
+    end
+    if (run_old < 0.0 || run_new < 0.0) return -1.0;
+    if (!change_near) return run_old;
+    return run_old + run_new + need_bits;
+  endfunction
+
+  function automatic longint lists_now();
+    longint state;
+    state = tul_tb_gate_model_pkg::list_start[tul_tb_gate_model_pkg::SlotOper] ^
+            (tul_tb_gate_model_pkg::list_base[tul_tb_gate_model_pkg::SlotPending] << 3) ^
+            (longint'(tul_tb_gate_model_pkg::step_count) << 40);
+    state = {state[59:0], tul_tb_gate_model_pkg::gate_enabled,
+             tul_tb_gate_model_pkg::gm_last_step() >= cycle - ResyncCycles,
+             tul_tb_gate_model_pkg::list_valid[tul_tb_gate_model_pkg::SlotOper],
+             tul_tb_gate_model_pkg::list_valid[tul_tb_gate_model_pkg::SlotPending]};
+    for (int c = 0; c < ClassCount; c++) state ^= longint'(tul_tb_gate_model_pkg::class_mode[c]) << (4 * c + 8);
+    return state;
+  endfunction
+
   // BOUNDS
-  // loCredit and hiCredit as the specification derives them from MAX_FRAME and the slopes. Its
-  // interference assumption has no strict class above a CBS class, so a non-CBS class above that
-  // has sent anything leaves hiCredit unchecked.
+  // loCredit and hiCredit as the specification derives them from MAX_FRAME, the slopes, the order
+  // of selection and, in gated with CBS mode, the windows of the class. A class that is not in a
+  // CBS mode and goes ahead of a CBS class leaves hiCredit of that class unchecked once it has sent.
   function automatic void update_bounds();
     real frame_bits;
+    real fit_bits;
     real cut_bits;
     real interference;
+    real run;
     bit  open_ended;
     int  largest;
+    int  next;
+    int  cls;
+    int  order [ClassCount];
     largest = max_frame - FcsBytes;
     frame_bits = real'(32 * ((largest + WireExtraBytes + 3) / 4));  // wire held to a whole slot
-    frame_wire_units = longint'(frame_bits) * 10 / 8;
+    fit_bits   = real'(8 * (largest + 12));
     cut_bits   = real'(8 * (largest + WireExtraBytes * (largest / 60)));
-    for (int c = ClassCount - 1; c >= 0; c--) begin
-      lo_bits[c] = -(cut_bits + real'(LeadBits) * slope_fraction(c));
-      hi_bits[c] = -1.0;
-      if (!is_cbs(c)) continue;
+
+    lists_seen = lists_now();
+
+    // classes ahead first
+    for (int c = 0; c < ClassCount; c++) begin
+      rank_seen[c] = rank(c);
+      order[c] = c;
+    end
+    for (int i = 1; i < ClassCount; i++)
+      for (int k = i; k > 0 && rank(order[k]) > rank(order[k - 1]); k--) begin
+        next = order[k];
+        order[k] = order[k - 1];
+        order[k - 1] = next;
+      end
+
+    foreach (order[i]) begin
+      cls = order[i];
+      lo_bits[cls] = -(cut_bits + real'(LeadBits) * slope_fraction(cls));
+      hi_bits[cls] = -1.0;
+      short_run_bits[cls] = 0.0;
+      if (!is_cbs(cls)) continue;
       interference = frame_bits + real'(LeadBits);
-      if (mode[c] == ModeGatedCbs) interference += frame_bits;
       open_ended = 1'b0;
-      for (int d = c + 1; d < ClassCount; d++) begin
+      for (int d = 0; d < ClassCount; d++) begin
+        if (d == cls || rank(d) < rank(cls)) continue;
         if (is_cbs(d)) begin
           if (hi_bits[d] < 0.0 || slope_fraction(d) >= 1.0) open_ended = 1'b1;
           else interference += frame_bits + hi_bits[d] / (1.0 - slope_fraction(d));
@@ -203,7 +335,15 @@ module tul_tb_cbs
           open_ended = 1'b1;
         end
       end
-      if (!open_ended) hi_bits[c] = slope_fraction(c) * interference;
+
+      // a head that waits for a fit: the tail of a window, then the short windows after it
+      if (mode[cls] == ModeGatedCbs) begin
+        run = short_windows(cls, interference + fit_bits);
+        short_run_bits[cls] = run;
+        if (run < 0.0) open_ended = 1'b1;
+        else interference += interference + fit_bits + run;
+      end
+      if (!open_ended) hi_bits[cls] = slope_fraction(cls) * interference;
     end
   endfunction
 
@@ -219,10 +359,11 @@ module tul_tb_cbs
       charge_from[c]      = 0;
       starting[c]         = 1'b0;
       high_waived[c]      = 1'b0;
-      fit_wait[c]         = 0;
+      hi_held[c]          = -1.0;
       last_change[c]      = cycle;
       class_sent[c]       = 1'b0;
       credit[c]           = 0;
+      credit_high[c]      = 0;
       wire_left[c]        = 0;
       wire_rate[c]        = 3;
       bound_reported[c]   = 1'b0;
@@ -266,7 +407,10 @@ module tul_tb_cbs
     if (!changed) return;
     tb_note($sformatf("class %0d takes mode %0d slope %05h, credit %0.1f bits", class_index,
                       mode[class_index], slope[class_index], to_bits(credit[class_index])));
-    if (was_cbs != is_cbs(class_index)) credit[class_index] = 0;
+    if (was_cbs != is_cbs(class_index)) begin
+      credit[class_index] = 0;
+      credit_high[class_index] = 0;
+    end
     last_change[class_index]    = cycle;
     bound_reported[class_index] = 1'b0;
     update_bounds();
@@ -323,9 +467,12 @@ module tul_tb_cbs
     credit_reads_checked++;
     if (read_high[31:8] != {24{read_high[7]}})
       report($sformatf("CREDIT_HI of class %0d is %08h, not sign-extended", class_index, read_high));
+    if (dut_fine > read_model_high) difference = to_bits(dut_fine - read_model_high);
+    else if (dut_fine >= read_model) difference = 0.0;
     if (difference > tolerance_bits(class_index))
-      report($sformatf("class %0d credit reads %0.1f bits, the model has %0.1f bits", class_index,
-                       to_bits(dut_fine), to_bits(read_model)));
+      report($sformatf("class %0d credit reads %0.1f bits, the model has %0.1f to %0.1f bits",
+                       class_index, to_bits(dut_fine), to_bits(read_model),
+                       to_bits(read_model_high)));
   endfunction
 
   function automatic void apb_read(input logic [15:0] address, input logic [31:0] data);
@@ -344,6 +491,7 @@ module tul_tb_cbs
       read_step  = 2;
       read_low   = data;
       read_model = credit[class_index];
+      read_model_high = credit_high[class_index];
     end else begin
       read_step = 0;
     end
@@ -397,7 +545,7 @@ module tul_tb_cbs
     // with the credit of the lead missing, when its gate closed inside the lead and reopened.
     if (tx_start_o && is_cbs(class_index) && cycle > last_change[class_index] + SettleCycles) begin
       start_checks++;
-      start_bits = to_bits(credit[class_index]);
+      start_bits = to_bits(credit_high[class_index]);
       allowance = SlackBits + 2.0 * to_bits(increment(class_index, 3));
       if (mode[class_index] == ModeGatedCbs) allowance += real'(LeadBits) * slope_fraction(class_index);
       if (start_bits < -allowance)
@@ -512,16 +660,85 @@ module tul_tb_cbs
     return waiting < 0 ? 0 : waiting;
   endfunction
 
+  // GATE AT THE CURRENT TIME
+  // Returned as {may be open, may be closed}. For a lead after a step the block can still show the
+  // time before it, and then it holds gated classes closed for up to 1.5 us. A change whose
+  // CHANGE_TIME has not been read back may already be in force, and the cycle of the old list
+  // before it may be extended in its last entry.
+  function automatic logic [1:0] gate_view(input int class_index);
+    logic [1:0] view;
+    bit         open;
+    longint     now_ps;
+    longint     old_ps;
+    longint     earliest;
+    int         entry;
+    int         oper;
+    int         pending;
+    open = gate_open(class_index, now_ns);
+    view = {open, !open};
+    if (!follows_list(class_index)) return view;
+    now_ps = now_ns * 1000;
+
+    // step
+    for (int s = tul_tb_gate_model_pkg::step_count - 1; s >= 0; s--) begin
+      if (tul_tb_gate_model_pkg::step_cycle[s] < cycle - ResyncCycles) break;
+      if (tul_tb_gate_model_pkg::step_slack[s] >= 0 || !tul_tb_gate_model_pkg::step_listed[s]) continue;
+      old_ps = tul_tb_gate_model_pkg::gm_time_at(tul_tb_gate_model_pkg::step_cycle[s] - 1) +
+               (cycle - tul_tb_gate_model_pkg::step_cycle[s] + 1) * ClockPs;
+      view[0] = 1'b1;
+      if (gm_open(class_index, old_ps)) view[1] = 1'b1;
+    end
+
+    // change time not read back
+    oper    = tul_tb_gate_model_pkg::SlotOper;
+    pending = tul_tb_gate_model_pkg::SlotPending;
+    if (!tul_tb_gate_model_pkg::list_valid[pending] || tul_tb_gate_model_pkg::pending_known) return view;
+    earliest = tul_tb_gate_model_pkg::earliest_change();
+    if (tul_tb_gate_model_pkg::list_base[pending] > earliest) earliest = tul_tb_gate_model_pkg::list_base[pending];
+    if (tul_tb_gate_model_pkg::list_valid[oper] && tul_tb_gate_model_pkg::list_ext[oper] > 0 &&
+        now_ps >= earliest - tul_tb_gate_model_pkg::list_ext[oper]) begin
+      entry = tul_tb_gate_model_pkg::entry_at(oper, tul_tb_gate_model_pkg::list_cycle[oper] - 1,
+                                              tul_tb_gate_model_pkg::list_cycle[oper]);
+      open = tul_tb_gate_model_pkg::list_ctrl[oper][entry][class_index];
+      view |= {open, !open};
+    end
+    if (now_ps >= earliest) begin
+      tul_tb_gate_model_pkg::cycle_at(pending, now_ps);
+      entry = tul_tb_gate_model_pkg::entry_at(pending, now_ps - tul_tb_gate_model_pkg::found_start,
+                                              tul_tb_gate_model_pkg::found_length);
+      open = tul_tb_gate_model_pkg::list_ctrl[pending][entry][class_index];
+      view |= {open, !open};
+    end
+    return view;
+  endfunction
+
+  // One cycle of the credit rules from `value`
+  function automatic longint credit_after(input int class_index, input longint value,
+                                          input bit open, input bit waiting, input bit owed,
+                                          input longint drained, input int rate);
+    if (open && (waiting || owed || value < 0)) value += increment(class_index, rate);
+    value -= drained * FinePerUnit;
+    if (open && !waiting && wire_left[class_index] == 0 && value > 0) value = 0;
+    return value;
+  endfunction
+
   // CREDIT STEP
   function automatic void credit_cycle();
-    int     rate;
-    bit     open;
-    bit     waiting;
-    bit     owed;
-    longint drained;
-    real    bits;
-    real    tolerance;
+    int         rate;
+    logic [1:0] view;
+    bit         waiting;
+    bit         owed;
+    bit         order_moved;
+    longint     drained;
+    longint     low [2];
+    longint     high [2];
+    real        bits;
+    real        bits_high;
+    real        tolerance;
     rate = int'(mac_link_rate_i);
+    order_moved = 1'b0;
+    for (int c = 0; c < ClassCount; c++) if (rank(c) != rank_seen[c]) order_moved = 1'b1;
+    if (order_moved || lists_now() != lists_seen) update_bounds();
     for (int c = 0; c < ClassCount; c++) begin
       owed = wire_left[c] > 0;
       drained = 0;
@@ -532,6 +749,7 @@ module tul_tb_cbs
       end
       if (!is_cbs(c)) begin
         credit[c] = 0;
+        credit_high[c] = 0;
         cbs_ready_history[c][cycle % CbsHistoryDepth] =
             cycle > last_change[c] + SettleCycles && mode_written[c] < 0;
         if (!owed || starting[c]) apply_mode(c);
@@ -539,40 +757,52 @@ module tul_tb_cbs
       end
 
       // rise while open and waiting, owed or in debt, fall by the bytes on the wire
-      open    = gate_open(c, now_ns);
+      view    = gate_view(c);
       waiting = queued_waiting(c) > 0;
-      if (open && (waiting || owed || credit[c] < 0)) credit[c] += increment(c, rate);
-      credit[c] -= drained * FinePerUnit;
-      if (open && !waiting && wire_left[c] == 0 && credit[c] > 0) credit[c] = 0;
-      if (credit[c] <= 0 && wire_left[c] == 0) high_waived[c] = 1'b0;
+      for (int g = 0; g < 2; g++) begin
+        low[g]  = view[g] ? credit_after(c, credit[c], g == 1, waiting, owed, drained, rate)
+                          : 64'h7FFF_FFFF_FFFF_FFFF;
+        high[g] = view[g] ? credit_after(c, credit_high[c], g == 1, waiting, owed, drained, rate)
+                          : -64'h7FFF_FFFF_FFFF_FFFF;
+      end
+      credit[c]      = low[0] < low[1] ? low[0] : low[1];
+      credit_high[c] = high[0] > high[1] ? high[0] : high[1];
 
-      // hiCredit allows a gated with CBS head one frame time of waiting for a fit. A head that
-      // waits longer on an idle wire, in windows that are all too short for it, is outside the
-      // interference the bound assumes, so the bound is left unchecked until the credit is spent.
-      if (credit[c] <= 0 && wire_left[c] == 0) fit_wait[c] = 0;
-      else if (mode[c] == ModeGatedCbs && open && waiting && !frag_active) fit_wait[c]++;
-      if ((fit_wait[c] - 2 * LeadBits / 32) * units_per_cycle(rate) > frame_wire_units)
+      // hiCredit in force: the largest since the credit was last at most 0
+      if (credit_high[c] <= 0 && wire_left[c] == 0) begin
+        high_waived[c] = 1'b0;
+        hi_held[c] = hi_bits[c];
+      end else if (hi_bits[c] < 0.0 || hi_held[c] < 0.0) begin
+        hi_held[c] = -1.0;
+      end else if (hi_bits[c] > hi_held[c]) begin
+        hi_held[c] = hi_bits[c];
+      end
+
+      // a hold in force holds a preemptable class off without limit
+      if (rank(c) < ClassCount && preempt_en && mac_verified_now && hold_possible && waiting)
         high_waived[c] = 1'b1;
 
       // bandwidth window needs the class backlogged throughout
       if (measuring[c] && measure_first[c] >= 0 && !waiting && wire_left[c] == 0)
         measure_starved[c]++;
 
-      zero_cycles[c] = (credit[c] == 0 && wire_left[c] == 0) ? zero_cycles[c] + 1 : 0;
+      zero_cycles[c] = (credit[c] == 0 && credit_high[c] == 0 && wire_left[c] == 0) ?
+                       zero_cycles[c] + 1 : 0;
       bits = to_bits(credit[c]);
+      bits_high = to_bits(credit_high[c]);
       tolerance = tolerance_bits(c);
       cbs_ready_history[c][cycle % CbsHistoryDepth] =
           (bits >= tolerance || zero_cycles[c] > SlackCycles) && cycle > last_change[c] + SettleCycles &&
           mode_written[c] < 0 && slope_written[c] < 0;
 
-      // credit bounds
+      // credit bounds, on the part of the range that the block must reach
       if (cycle > last_change[c] + SettleCycles) begin
         bound_checks++;
-        if (bits < lo_bits[c] - tolerance ||
-            (hi_bits[c] >= 0.0 && !high_waived[c] && bits > hi_bits[c] + tolerance)) begin
+        if (bits_high < lo_bits[c] - tolerance ||
+            (hi_held[c] >= 0.0 && !high_waived[c] && bits > hi_held[c] + tolerance)) begin
           if (!bound_reported[c])
-            report($sformatf("class %0d credit %0.1f bits outside loCredit %0.1f and hiCredit %0.1f",
-                             c, bits, lo_bits[c], hi_bits[c]));
+            report($sformatf("class %0d credit %0.1f to %0.1f bits outside loCredit %0.1f and hiCredit %0.1f",
+                             c, bits, bits_high, lo_bits[c], hi_held[c]));
           bound_reported[c] = 1'b1;
         end else begin
           bound_reported[c] = 1'b0;
@@ -609,7 +839,7 @@ module tul_tb_cbs
   endfunction
 
   function automatic real credit_bits(input int class_index);
-    return to_bits(credit[class_index]);
+    return to_bits(credit_high[class_index]);
   endfunction
 
   // MAIN
