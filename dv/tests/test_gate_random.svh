@@ -6,6 +6,7 @@ localparam int     RandomListDepth  = 1024;
 localparam longint RandomAheadNs    = 90000;  // compile bound plus change margin, rounded up
 localparam longint RandomQueueCycles = 4000;  // queued wire time the traffic stays below
 localparam longint RandomLockNs     = 16800;
+localparam longint RandomReadNs     = 60000;  // CHANGE_TIME read back, rounded up
 
 // LIST BEING BUILT
 int         random_length;
@@ -190,19 +191,22 @@ endtask
 
 // TIME STEPS
 // A backward step stays after the change time of the running list, because the list before it is
-// gone from the block. Only gate_random_steps also lands before that change time.
-task automatic random_step(input longint list_start_ns);
+// gone from the block. Only gate_random_steps also lands before that change time. A direction of
+// 1 or -1 forces a forward or a backward step.
+task automatic random_step(input longint list_start_ns, input int direction);
   longint delta_ns;
   longint room_ns;
   longint reach_ns;
   int     pick;
   bit     behind;
+  if (direction < 0 && gate_now_ns() < list_start_ns + 1100)
+    random_wait_until((list_start_ns + 1100) * 1000);
   pick = $urandom_range(2);
   delta_ns = pick == 0 ? 9 + $urandom_range(91) : pick == 1 ? 100 + $urandom_range(4900) :
              5000 + $urandom_range(25000);
   room_ns = gate_now_ns() - list_start_ns - 1000;
   behind = 1'b0;
-  if (random_wide) behind = $urandom_range(2) == 0;
+  if (random_wide && direction == 0) behind = $urandom_range(2) == 0;
   if (behind) begin
     // lands 1 ns to two cycles, at most 40 us, before the change time of the running list
     reach_ns = 2 * random_oper_cycle_ns;
@@ -210,7 +214,7 @@ task automatic random_step(input longint list_start_ns);
     delta_ns = -(gate_now_ns() - list_start_ns + 1 + $urandom_range(int'(reach_ns)));
     random_before_list++;
     random_backward++;
-  end else if ($urandom_range(1) == 0 && room_ns > 9) begin
+  end else if (direction < 0 || (direction == 0 && $urandom_range(1) == 0 && room_ns > 9)) begin
     if (delta_ns > room_ns) delta_ns = room_ns;
     delta_ns = -delta_ns;
     random_backward++;
@@ -272,20 +276,12 @@ task automatic random_pending_step(input longint change_ns);
 endtask
 
 // CLASS MODES
-// Gated with CBS mode is left out of phases whose change can take effect before CHANGE_TIME is
-// read back (a base time in the past) and of phases with time steps. The credit monitor sees the
-// new list only from that read, and it does not model the closure of up to 1.5 us after a step.
-task automatic random_modes_set(input bit gated_cbs, input logic [7:0] preemptable);
+task automatic random_modes_set(input logic [7:0] preemptable);
   int mode;
   int pick;
   for (int c = 0; c < ClassCount; c++) begin
     pick = $urandom_range(19);
     mode = pick < 4 ? 0 : pick < 8 ? 1 : pick < 15 ? 3 : 4;
-    if (mode == 4 && !gated_cbs) mode = 3;
-
-    // The credit monitor's hiCredit counts interference by class number, but an express class of
-    // any number goes ahead of a preemptable one, so a preemptable class is kept out of CBS modes.
-    if (preemptable[c] && mode == 1) mode = 0;
     if (mode == 1 || mode == 4)
       apb_write(class_register(c, RegIdleSlope), 32'(20'd52429 + 20'($urandom_range(471859))));
     apb_write(class_register(c, RegClassMode), 32'(mode) | 32'(preemptable[c]) << 4);
@@ -312,6 +308,8 @@ task automatic test_gate_random();
   bit     stepping;
   bit     replaced;
   bit     quick;
+  bit     force_steps;
+  int     force_action;
   logic [7:0] preemptable;
 
   if (!$value$plusargs("phases=%d", phases)) phases = 12;
@@ -340,13 +338,26 @@ task automatic test_gate_random();
     random_load_milli = random_load(rate);
     future = phase == 0 || $urandom_range(4) >= 2;
     stepping = !future || $urandom_range(1) == 0;
+
+    // the last three phases make up a cancel, a replacement, a past base time and a step in
+    // either direction that the seed has left out
+    force_action = -1;
+    force_steps = 1'b0;
+    if (phases >= 8 && phase == phases - 3 && random_cancels == 0) force_action = 2;
+    if (phases >= 8 && phase == phases - 2 && random_replaced == 0) force_action = 1;
+    if (force_action >= 0) future = 1'b1;
+    if (phases >= 8 && phase == phases - 1) begin
+      if (random_past == 0) future = 1'b0;
+      force_steps = random_forward == 0 || random_backward == 0;
+      stepping = stepping || force_steps || !future;
+    end
     preemptable = 8'h00;
     if (random_wide) begin
       stepping = 1'b1;
       random_preempt = $urandom_range(1) == 0;
       if (random_preempt) preemptable = 8'($urandom_range(254, 1));
     end
-    random_modes_set(future && !stepping, preemptable);
+    random_modes_set(preemptable);
     if (random_preempt) begin
       apb_write(RegAddFragSize, 32'($urandom_range(3)));
       apb_write(RegCtrl, 32'd1);
@@ -358,11 +369,14 @@ task automatic test_gate_random();
     random_make_list(phase == long_phase ? RandomListDepth : 1 + $urandom_range(31));
     random_write_entries();
     action = $urandom_range(3);
+    if (force_action >= 0) action = force_action;
     if (future) begin
       base_ns = gate_now_ns() + RandomAheadNs + $urandom_range(30000);
 
-      // room for a cancel or a replacement after CHANGE_TIME is read back
+      // Room for a cancel or a replacement after CHANGE_TIME is read back. A second CONFIG_CHANGE
+      // for the same base time also needs the compile bound and change margin after the read.
       if (action < 3) base_ns += 25000 + (random_list_running ? random_oper_cycle_ns + random_oper_ext_ns : 0);
+      if (action < 2) base_ns += RandomReadNs;
       if (random_list_running && random_oper_ext_ns > 1 && $urandom_range(2) == 0) begin
         base_ns = random_base_in_extension(base_ns);
         random_aimed_extension++;
@@ -435,9 +449,10 @@ task automatic test_gate_random();
     steady_end = start + longint'(1 + (quick ? 0 : $urandom_range(2))) * random_cycle_ns * 1000;
     if (steady_end > start + 150000000) steady_end = start + 150000000;
     count = stepping ? 1 + $urandom_range(1) : 0;
+    if (force_steps) count = 2;
     for (int k = 0; k < count; k++) begin
       random_wait_cycles($urandom_range(int'((steady_end - start) / ClockPs / (count + 1))));
-      random_step(change_ns);
+      random_step(change_ns, force_steps ? (k == 0 ? 1 : -1) : 0);
     end
     if ($urandom_range(3) == 0) begin
       random_wait_cycles(500 + $urandom_range(2000));

@@ -1,6 +1,5 @@
 // The random gate list test with steps while a change is pending, steps past the change time,
 // backward steps to before the change time of the running list and phases with preemption active.
-// Every phase steps, so no class is put in gated with CBS mode.
 task automatic test_gate_random_steps();
   random_wide = 1'b1;
   test_gate_random();
