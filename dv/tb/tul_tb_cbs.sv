@@ -5,6 +5,7 @@ module tul_tb_cbs
   import tul_tb_model_pkg::*;
   import tul_tb_gate_model_pkg::gm_open;
   import tul_tb_gate_model_pkg::follows_list;
+  import tul_tb_gate_model_pkg::cycle_at;
 (
   input  logic        clk_i,
   input  logic        rst_ni,
@@ -703,7 +704,7 @@ module tul_tb_cbs
       view |= {open, !open};
     end
     if (now_ps >= earliest) begin
-      tul_tb_gate_model_pkg::cycle_at(pending, now_ps);
+      cycle_at(pending, now_ps);
       entry = tul_tb_gate_model_pkg::entry_at(pending, now_ps - tul_tb_gate_model_pkg::found_start,
                                               tul_tb_gate_model_pkg::found_length);
       open = tul_tb_gate_model_pkg::list_ctrl[pending][entry][class_index];
