@@ -201,7 +201,8 @@ module tul_tb_cbs
   // that are each shorter than `need_bits`. It is below 0 when every window is that short, and 0
   // when none is or the gate never closes.
   function automatic real short_run(input int class_index, input int slot, input real need_bits);
-    real    window [$];
+    real    window [tul_tb_gate_model_pkg::GateListDepth];
+    int     windows;
     real    run;
     real    best;
     real    scale;
@@ -220,6 +221,7 @@ module tul_tb_cbs
     open_ps = 0;
     first_ps = 0;
     closed_seen = 1'b0;
+    windows = 0;
     for (int i = 0; i < length && acc < period; i++) begin
       stop = acc + tul_tb_gate_model_pkg::list_interval[slot][i];
       if (i == length - 1 || stop > period) stop = period;
@@ -227,7 +229,10 @@ module tul_tb_cbs
         open_ps += stop - acc;
       end else begin
         if (!closed_seen) first_ps = open_ps;
-        else if (open_ps > 0) window.push_back(real'(open_ps) * scale);
+        else if (open_ps > 0) begin
+          window[windows] = real'(open_ps) * scale;
+          windows++;
+        end
         closed_seen = 1'b1;
         open_ps = 0;
       end
@@ -236,16 +241,19 @@ module tul_tb_cbs
     if (!closed_seen) return 0.0;
 
     // the window open across the end of the cycle joins its continuation
-    if (open_ps + first_ps > 0) window.push_back(real'(open_ps + first_ps) * scale);
-    if (window.size() == 0) return 0.0;
+    if (open_ps + first_ps > 0) begin
+      window[windows] = real'(open_ps + first_ps) * scale;
+      windows++;
+    end
+    if (windows == 0) return 0.0;
     all_short = 1'b1;
-    foreach (window[i]) if (window[i] >= need_bits) all_short = 1'b0;
+    for (int i = 0; i < windows; i++) if (window[i] >= need_bits) all_short = 1'b0;
     if (all_short) return -1.0;
     best = 0.0;
-    for (int i = 0; i < window.size(); i++) begin
+    for (int i = 0; i < windows; i++) begin
       run = 0.0;
-      for (int k = 0; k < window.size() && window[(i + k) % window.size()] < need_bits; k++)
-        run += window[(i + k) % window.size()];
+      for (int k = 0; k < windows && window[(i + k) % windows] < need_bits; k++)
+        run += window[(i + k) % windows];
       if (run > best) best = run;
     end
     return best;
@@ -319,7 +327,7 @@ module tul_tb_cbs
         order[k - 1] = next;
       end
 
-    foreach (order[i]) begin
+    for (int i = 0; i < ClassCount; i++) begin
       cls = order[i];
       lo_bits[cls] = -(cut_bits + real'(LeadBits) * slope_fraction(cls));
       hi_bits[cls] = -1.0;
