@@ -407,6 +407,13 @@ change extends it is earlier, from the start of the last entry, whose own end is
 or from the cycle after the first time-left stage found an open gate that reaches the nominal end.
 Such a gate counts on the extension from the first instant that the executor handles in the swap
 state.
+
+The lock rises one cycle after the executor enters the last entry, and a cancel in that cycle or in
+the one before still reaches the change flow while the executor holds the end at the change time.
+The executor therefore hands the time-left stages the nominal end of the cycle as the end of the last
+entry, so its gates count on the extension only in the swap state, like every other gate that
+reaches the nominal end. The select is a register (``stretched_q``, set with the cycle length)
+rather than the length compare, to keep the first stage within two adder delays.
 ``LIST_LOCKED`` follows the swap state. The executor works four cycles ahead of the gate outputs, so
 the lock reads 1 two cycles before the first output whose instant lies past the lock point.
 
@@ -514,6 +521,9 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
    * - the same strobes before a cycle that the change extends, whose lock starts at an entry
        with a gate open to the nominal end (``+test=lock_edge_extension``, Verilator only)
      - the lock cycle, cancels before it taken without a broken time left
+   * - the same strobes where no gate is open across the start of the last entry of the extended
+       cycle, so the lock waits for that entry (``+test=lock_edge_last_entry``, Verilator only)
+     - the lock cycle, the last entry reported up to the nominal end until the change is final
    * - change time 1.6 ns from the sample instants on both sides, on a list of four entries and
        after two changes of the list of 1,024
      - the lock release cycle off the clock grid (the second case left out by ``+short``)

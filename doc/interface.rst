@@ -544,9 +544,10 @@ within ``OPER_CYCLE_EXT`` of that cycle's end. The new list starts its first cyc
 cycles after ``CHANGE_TIME`` is published, the time left of a class whose close falls at or after c
 is the time to c plus the time the class stays open in entry 0 of the new list. In a cycle that is
 extended to c the last entry runs until c, so a class that is open without a break to the nominal
-end of that cycle closes at or after c. Its time left counts on this from the third cycle after
-``LIST_LOCKED`` is set, and before that it ends at the nominal end, because the change can still be
-cancelled.
+end of that cycle closes at or after c. This includes a class that opens only in the last entry.
+Its time left counts on this from the third cycle after ``LIST_LOCKED`` is set. Before that it is
+the time left under the old list with the cycle ending at its nominal end, because the change can
+still be cancelled.
 
 The swap begins, and ``LIST_LOCKED`` reads 1, two cycles before the first cycle whose sample instant
 lies 16,800 ns or less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus

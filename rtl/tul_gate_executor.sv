@@ -95,6 +95,7 @@ module tul_gate_executor
   logic endless_q;  // no cycle boundary ahead (single entry, no list)
   rem_t pos_q;  // instant minus cycle start
   logic [IntervalWidth:0] cycle_len_q;
+  logic stretched_q;  // the cycle runs past its nominal end to the change
   rem_t rem_free_cycle_q;  // end of the current cycle without a cut or extension
   time_left_t longest_q[Classes];
 
@@ -358,6 +359,7 @@ module tul_gate_executor
       endless_q        <= 1'b1;
       pos_q            <= '0;
       cycle_len_q      <= '0;
+      stretched_q      <= 1'b0;
       rem_free_cycle_q <= '0;
       for (int c = 0; c < Classes; c++) begin
         longest_q[c] <= TimeLeftMax;
@@ -438,6 +440,7 @@ module tul_gate_executor
         rem_cycle_q     <= to_rem(list_cycle_q) - resync_pos_q - delta;
         pos_q           <= resync_pos_q + delta;
         cycle_len_q     <= {1'b0, list_cycle_q};
+        stretched_q     <= 1'b0;
         endless_q       <= list_single_q;
         next_valid_q    <= 1'b0;
       end
@@ -471,6 +474,7 @@ module tul_gate_executor
         rem_free_cycle_q <= rem_swap_cycle_q - delta;
         pos_q            <= delta - rem_change_q;
         cycle_len_q      <= {1'b0, pend_cycle_i};
+        stretched_q      <= 1'b0;
         endless_q        <= new_single;
         next_valid_q     <= 1'b0;
         late_swap_q      <= rem_change_q < 0;
@@ -479,6 +483,7 @@ module tul_gate_executor
       // CUT OR EXTENSION DROPPED BY A CANCEL
       if (unplanned && moved) begin
         cycle_len_q <= {1'b0, list_cycle_q};
+        stretched_q <= 1'b0;
         rem_cycle_q <= rem_free_cycle_q - delta;
         if (cur_cycle_end_q) begin
           cur_cycle_end_q <= cur_last_q;
@@ -500,6 +505,7 @@ module tul_gate_executor
         rem_free_cycle_q <= free_cycle_end;
         pos_q            <= delta - rem_cycle_now;
         cycle_len_q      <= use_cut ? plan_len_q : {1'b0, list_cycle_q};
+        stretched_q      <= use_cut && plan_len_q > {1'b0, list_cycle_q};
         next_valid_q     <= 1'b0;
       end
 
@@ -519,6 +525,7 @@ module tul_gate_executor
       // PLAN APPLIED TO THE CURRENT CYCLE
       if (plan_apply) begin
         cycle_len_q     <= cut_len_q;
+        stretched_q     <= cut_len_q > {1'b0, list_cycle_q};
         rem_cycle_q     <= rem_cut_cycle_q - delta;
         rem_end_q       <= rem_cut_end_q - delta;
         cur_cycle_end_q <= cut_cycle_end_q;
@@ -750,6 +757,13 @@ module tul_gate_executor
                               || (extended && (cur_cycle_end_q || reach)));
   assign swap_o = do_swap;
 
+  // The last entry of a stretched cycle is reported up to its nominal end until the change is
+  // final. The lock rises one cycle after that entry starts and a cancel can still land in that
+  // cycle, so an end at the change time would count on an extension that may be dropped.
+  rem_t rem_report_end;
+
+  assign rem_report_end = (stretched_q && cur_cycle_end_q) ? rem_free_cycle_q : rem_end_q;
+
   // TIME LEFT
   tul_gate_timeleft #(
       .Classes(Classes)
@@ -761,7 +775,7 @@ module tul_gate_executor
       .hold_i       (cur_hold_q && mode_q == ExRun),
       .closed_i     (mode_q == ExResync || lead_in_q || rearm_q),
       .keep_hold_i  (mode_q == ExResync),
-      .rem_end_i    (rem_end_q),
+      .rem_end_i    (rem_report_end),
       .endless_i    (endless_q),
       .rem_nominal_i(rem_free_cycle_q),
       .extended_i   (extended),
@@ -806,6 +820,7 @@ module tul_gate_executor
   `TUL_ASSERT(next_ready_in_time, do_next |-> next_valid_q, clk_i, rst_ni)
   `TUL_ASSERT(plan_ready_in_time, do_cycle |-> plan_ready_q, clk_i, rst_ni)
   `TUL_ASSERT(swap_only_when_armed, do_swap |-> armed_q, clk_i, rst_ni)
+  `TUL_ASSERT(stretched_follows_length, mode_q == ExRun |-> stretched_q == extended, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(change_missed,
                     track && armed_q && !swap_ok_i && rem_change_q <= delta && mode_q == ExRun,
                     clk_i, rst_ni)

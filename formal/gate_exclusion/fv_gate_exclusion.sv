@@ -313,7 +313,7 @@ module fv_gate_exclusion
 
   always_comb begin
     running_ok = list_a_ok && u_executor.cur_cycle_end_q == entry_now.last
-        && u_executor.cycle_len_q == (IntervalWidth + 1)'(cycle_a)
+        && u_executor.cycle_len_q == (IntervalWidth + 1)'(cycle_a) && !u_executor.stretched_q
         && u_executor.plan_ready_q && !u_executor.plan_cut_q;
     if (!u_executor.endless_q) begin
       running_ok = running_ok && u_executor.plan_current_q
@@ -371,12 +371,13 @@ module fv_gate_exclusion
         && u_executor.rem_swap_first_q == u_executor.rem_change_q + rem_t'(list_end[0][0]);
     if (u_executor.endless_q) begin
       armed_ok = armed_ok && u_executor.cur_cycle_end_q && !u_executor.plan_cut_q
-          && u_executor.cycle_len_q == (IntervalWidth + 1)'(cycle_a);
+          && u_executor.cycle_len_q == (IntervalWidth + 1)'(cycle_a) && !u_executor.stretched_q;
     end else begin
       armed_ok = armed_ok && position >= rem_t'(entry_now.start_offset)
           && u_executor.change_from_start_q == change_start
           && u_executor.cut_len_q == (IntervalWidth + 1)'(change_start)
           && u_executor.cycle_len_q == (IntervalWidth + 1)'(change_start)
+          && u_executor.stretched_q == (change_start > cycle_a)
           && u_executor.rem_cycle_q == u_executor.rem_change_q
           && u_executor.rem_free_cycle_q == cycle_a - position
           && u_executor.plan_cut_q && u_executor.plan_len_q == '0 && u_executor.plan_first_end_q
