@@ -312,8 +312,8 @@ module tb;
     stretched = cycle_end > nominal_end;
   endtask
 
-  // A gate open to the nominal end of a stretched cycle counts on the change from this many cycles
-  // after LIST_LOCKED is seen set, and on the nominal end before.
+  // A gate open to the nominal end of a stretched cycle, also in its last entry, counts on the
+  // change from this many cycles after LIST_LOCKED is seen set, and on the nominal end before.
   localparam int unsigned LockToFinal = 3;
   bit locked_hist[History];
   bit change_final;
@@ -357,6 +357,9 @@ module tb;
       // that uses the entry end of the uncut cycle.
       locate(0, m_base[0], t, 1'b0, uncut_index, uncut_end, uncut_nominal, uncut_stretched);
       if (uncut_index != index) uncut_end = entry_end;
+      // A cancel would end the last entry at the nominal end, so it runs to the change only once
+      // the change is final.
+      if (stretched && !change_final && entry_end > nominal_end) entry_end = nominal_end;
       for (int c = 0; c < Classes; c++) begin
         longint signed close_at;
         close_at = (m_eff[0] == 1) ? 64'sh7FFF_FFFF_FFFF_FFFF : entry_end + m_close[0][index][c];
@@ -1364,10 +1367,13 @@ module tb;
   // extension the list has a 20 us cycle (9, 8 and 3 us) and a 30 us extension, and a change 18 us
   // into a cycle extends the cycle before it. Classes 4 and 5 are open from entry 1 to the end of
   // that cycle, so a cancel is refused from the start of entry 1, 11 us before its nominal end.
-  task automatic install_boundary_list(input bit extension);
+  // With last_only set, entry 1 opens classes 4 and 5 and entry 2 opens classes 0, 1, 6 and 7, so
+  // no gate is open across the start of entry 2 and the lock waits for that last entry. Entry 0
+  // reopens classes 0 and 1 for 9 us and keeps 6 and 7 closed.
+  task automatic install_boundary_list(input bit extension, input bit last_only = 1'b0);
     set_entry(0, 8'h0F, 2'd0, extension ? 9000 : 19_000);
-    set_entry(1, 8'hF0, 2'd0, extension ? 8000 : 4000);
-    set_entry(2, 8'h3C, 2'd0, extension ? 3000 : 2000);
+    set_entry(1, last_only ? 8'h30 : 8'hF0, 2'd0, extension ? 8000 : 4000);
+    set_entry(2, last_only ? 8'hC3 : 8'h3C, 2'd0, extension ? 3000 : 2000);
     write_list(3);
     set_admin(3, extension ? 20_000 : 25_000, extension ? 30_000 : 3_000, now_instant() + 40_000);
     request_change(1'b0);
@@ -1582,7 +1588,8 @@ module tb;
   // STROBES AROUND THE START OF THE SWAP
   // The list locks two cycles after the executor instant first reaches the lock point (16,800 ns
   // before the change time), or three cycles after it reaches the first entry with a gate open to
-  // the end of a cycle that the change extends (entry 1 of the boundary list). A
+  // the end of a cycle that the change extends (entry 1 of the boundary list). Without such a gate
+  // it locks two cycles after the instant reaches the last entry (entry 2). A
   // register strobe in the last unlocked cycle W must cancel or replace the change, and one in W + 1
   // must leave it alone. The lock point is watched 8 cycles ahead, from inputs already driven.
   task automatic wait_lock_edge(input longint signed lock_point, output longint unsigned last_unlocked);
@@ -1590,7 +1597,8 @@ module tb;
     last_unlocked = cycle + 9;
   endtask
 
-  task automatic strobe_at_lock_edge(input bit extension, input bit request, input int offset);
+  task automatic strobe_at_lock_edge(input bit extension, input bit request, input int offset,
+                                    input bit last_only = 1'b0);
     longint signed boundary;
     longint signed target;
     longint signed lock_point;
@@ -1599,14 +1607,14 @@ module tb;
     bit locked;
     boundary = boundary_after(30_000);
     target = boundary + (extension ? 18_000 : 17_008);
-    lock_point = extension ? boundary - 11_000 : target - 16_800;
+    lock_point = !extension ? target - 16_800 : last_only ? boundary - 3_000 : boundary - 11_000;
     $display("  %s in cycle W %0d, change %0d ns after the boundary at %0d",
              request ? "CONFIG_CHANGE" : "admin write", offset, target - boundary, boundary);
     change_to_short_list(8'h55, 8'hAA, target);
     wait_lock_edge(lock_point, last_unlocked);
 
     // An entry with a gate open to the nominal end is found by the first time-left stage
-    if (extension) last_unlocked++;
+    if (extension && !last_only) last_unlocked++;
     strobe_cycle = longint'(last_unlocked) + longint'(offset);
 
     // A CONFIG_CHANGE that is taken replaces the change with one 8,000 ns later. The model keeps
@@ -1656,18 +1664,18 @@ module tb;
       if (locked) wait_change_done(2);
     end
     run_ns(4_000);
-    install_boundary_list(extension);
+    install_boundary_list(extension, last_only);
   endtask
 
-  task automatic test_lock_edge_strobes(input bit extension);
-    $display("test: register strobes from W - 2 to W + 1 in a cycle the change %s",
-             extension ? "extends" : "cuts");
-    install_boundary_list(extension);
+  task automatic test_lock_edge_strobes(input bit extension, input bit last_only = 1'b0);
+    $display("test: register strobes from W - 2 to W + 1 in a cycle the change %s%s",
+             extension ? "extends" : "cuts", last_only ? ", locked at its last entry" : "");
+    install_boundary_list(extension, last_only);
     for (int offset = -2; offset <= 1; offset++) begin
-      if (!short_run || offset >= 0) strobe_at_lock_edge(extension, 1'b0, offset);
+      if (!short_run || offset >= 0) strobe_at_lock_edge(extension, 1'b0, offset, last_only);
     end
-    strobe_at_lock_edge(extension, 1'b1, 0);
-    strobe_at_lock_edge(extension, 1'b1, 1);
+    strobe_at_lock_edge(extension, 1'b1, 0, last_only);
+    strobe_at_lock_edge(extension, 1'b1, 1, last_only);
   endtask
 
   // SECOND READING CASES
@@ -1792,6 +1800,14 @@ module tb;
       test_reset_state();
       test_single_entry();
       test_lock_edge_strobes(1'b1);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("ERROR %0d checks failed", errors);
+      $finish;
+    end
+    if ($test$plusargs("test=lock_edge_last_entry")) begin
+      test_reset_state();
+      test_single_entry();
+      test_lock_edge_strobes(1'b1, 1'b1);
       if (errors == 0) $display("TEST PASSED");
       else $display("ERROR %0d checks failed", errors);
       $finish;
