@@ -604,6 +604,16 @@ set back to strict before the final drain.
        STATUS, OPER_BASE_NSEC and the frame's opening show which list runs. Prints the first
        refused cycle of each kind.
      - List change
+   * - ``gate_lock_last_entry``
+     - A change 18 us after the end of a 20 us cycle stretches it, and only class 2 has gates,
+       open for 10 us in entry 1 and for 400 ns in the last entry. A 1,000-byte class 2 frame waits
+       for the last entry. An admin register write, and then CONFIG_CHANGE, has its access phase in
+       L - 4, L - 3 or L - 2, L being the first cycle whose sample instant lies in the last entry
+       (admin writes only on Icarus).
+     - A write in L - 4 or L - 3 is accepted and drops the extension, and the frame leaves at the
+       opening of entry 1 of the next cycle. A write in L - 2 is refused, and the frame leaves
+       exactly in L + 13. The gate model finds no byte on the wire while the gate is closed.
+     - List change
    * - ``gate_change_on_wire``
      - At 1 Gb/s a 1,500-byte class 0 frame starts, and a change to a list that closes class 0 is
        written right after, with its base time in the past.

@@ -150,6 +150,7 @@ endfunction
 `include "test_gate_random_steps.svh"
 `include "test_gate_step_range.svh"
 `include "test_gate_lock_edge_write.svh"
+`include "test_gate_lock_last_entry.svh"
 `include "test_gate_time_adjust.svh"
 
 // DISPATCH
@@ -229,6 +230,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_random_steps)
 `TUL_TEST_PROCESS(gate_step_range)
 `TUL_TEST_PROCESS(gate_lock_edge_write)
+`TUL_TEST_PROCESS(gate_lock_last_entry)
 `TUL_TEST_PROCESS(gate_time_adjust)
 
 task automatic run_test(input string name);
