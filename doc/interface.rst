@@ -554,9 +554,10 @@ lies 16,800 ns or less before the change time (the wire time of a 2,048-byte fra
 256 ns), because the executor decides it on its own instant, which runs two cycles ahead of the
 sample. In a
 cycle that the change extends it begins earlier, one cycle after the first sample instant in an
-entry with a gate that stays open to the nominal end of the cycle, and at the latest at the start of
-the last entry. From then on the change can no longer be cancelled, because a frame that was found to
-fit on the strength of the change could still be on the wire.
+entry with a gate that stays open to the nominal end of the cycle, and at the latest two cycles
+before the first cycle whose sample instant lies in the last entry. From then on the change can no
+longer be cancelled, because a frame that was found to fit on the strength of the change could
+still be on the wire.
 ``LIST_LOCKED`` stays set until the release cycle, and in that
 time the new operational list is copied back into the admin bank, so that the admin list reads back
 what software wrote. Let S be the first cycle whose sample instant is at or after the change time,
