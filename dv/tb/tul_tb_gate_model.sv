@@ -535,11 +535,28 @@ package tul_tb_gate_model_pkg;
     tb_note($sformatf("gate model: new list in force at %0d ns", now_ps / 1000));
   endfunction
 
-  // Outcome of a write to a locked address: 0 accepted, 1 refused, -1 not predictable
+  // Start of the cycle that a known pending change stretches, or NeverPs
+  function automatic longint stretch_start();
+    longint finish;
+    longint period;
+    longint start;
+    if (!list_valid[SlotOper] || !list_valid[SlotPending] || !pending_known) return NeverPs;
+    if (list_ext[SlotOper] == 0) return NeverPs;
+    finish = list_start[SlotPending];
+    period = list_cycle[SlotOper];
+    start  = list_base[SlotOper] +
+             floor_div(finish - period - list_ext[SlotOper] - list_base[SlotOper] + period - 1, period) * period;
+    if (start + period >= finish) return NeverPs;
+    return start;
+  endfunction
+
+  // Outcome of a write to a locked address: 0 accepted, 1 refused, -1 not predictable. In a
+  // stretched cycle the swap can begin at any entry with a gate open to its nominal end.
   function automatic int gm_locked_write(input longint now_ps);
     if (list_valid[SlotPending]) begin
       if (!pending_known && now_ps < earliest_change() - SwapMarginPs) return 0;
-      if (pending_known && now_ps < list_start[SlotPending] - SwapMarginPs) return 0;
+      if (pending_known && now_ps < list_start[SlotPending] - SwapMarginPs &&
+          now_ps < stretch_start() - LeadPs - 3 * ClockPs) return 0;
       return -1;
     end
     return lock_free ? 0 : -1;
