@@ -35,6 +35,7 @@ module tul_gate_change
     output logic swap_ok_o,  // swap has begun, no more cancels
     input logic exec_near_i,
     input logic exec_swap_i,
+    input logic exec_leap_i,  // the swap comes two cycles after its first new sample
     output logic install_o,  // pending list becomes operational
 
     // BANKS AND STATUS
@@ -316,7 +317,8 @@ module tul_gate_change
       // Copy-back and release count
       if (install) begin
         copied_q        <= 1'b0;
-        release_count_q <= disabled_swap_q ? release_cycles - 1'b1 : release_cycles;
+        release_count_q <= disabled_swap_q ? release_cycles - 1'b1
+                         : exec_leap_i ? release_cycles - ReleaseWidth'(2) : release_cycles;
       end else begin
         if (copy_done_i) begin
           copied_q <= 1'b1;

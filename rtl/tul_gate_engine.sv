@@ -126,6 +126,7 @@ module tul_gate_engine
   logic                          swap_ok;
   logic                          exec_near;
   logic                          exec_swap;
+  logic                          exec_leap;
   logic                          install;
   logic                          config_pending;
   logic                          change_done;
@@ -165,6 +166,7 @@ module tul_gate_engine
       .swap_ok_o          (swap_ok),
       .exec_near_i        (exec_near),
       .exec_swap_i        (exec_swap),
+      .exec_leap_i        (exec_leap),
       .install_o          (install),
       .oper_bank_o        (oper_bank),
       .list_locked_o      (list_locked),
@@ -231,6 +233,7 @@ module tul_gate_engine
       .install_i       (install),
       .near_o          (exec_near),
       .swap_o          (exec_swap),
+      .leap_o          (exec_leap),
       .req_o           (exec_req),
       .addr_o          (exec_addr),
       .rdata_i         (ram_rdata),

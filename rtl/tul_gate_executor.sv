@@ -31,6 +31,7 @@ module tul_gate_executor
     input  logic                          install_i,
     output logic                          near_o,
     output logic                          swap_o,
+    output logic                          leap_o,  // the swap is made by a step, two cycles late
 
     // LIST RAM, READ ONLY AND NEVER REFUSED
     output logic        req_o,
@@ -168,6 +169,31 @@ module tul_gate_executor
 
   assign resync_start = time_valid_i && list_valid_q && enabled_i
                      && (mode_q == ExOff || step_i || late_swap_q);
+
+  // STEP ACROSS THE CHANGE
+  // A step that lands less than ResyncAheadNs before a pending change time, or past it, swaps to
+  // the new list first and resyncs that list. A resync of the old list would place it past the
+  // change, and the arming would then walk its entries after the fact. The swap is made exactly
+  // two cycles after the step, one cycle after the lock request, so that the release count gives
+  // the same release cycle as a swap at the first sample instant after the step.
+  time_ns_t change_gap;
+  logic     leap_q;  // lock requested for a swap owed to a step
+  logic     leap_due_q;
+  logic     do_leap;
+
+  assign change_gap = pend_time_i - time_i;
+  assign do_leap = leap_due_q && swap_ok_i && enabled_i && time_valid_i && !step_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leap_q     <= 1'b0;
+      leap_due_q <= 1'b0;
+    end else begin
+      leap_q <= step_i && time_valid_i && enabled_i && pend_valid_i
+             && $signed(change_gap) <= $signed(TimeWidth'(ResyncAheadNs));
+      leap_due_q <= leap_q && !step_i;
+    end
+  end
 
   tul_gate_resync #(
       .AheadNs(ResyncAheadNs)
@@ -374,7 +400,9 @@ module tul_gate_executor
       fetch_q          <= '0;
     end else begin
       resync_load_q    <= 1'b0;
-      late_swap_q      <= 1'b0;
+      if (resync_start) begin
+        late_swap_q <= 1'b0;
+      end
 
       // Tracked times move with the instant
       rem_start_q      <= rem_start_q - delta;
@@ -388,7 +416,7 @@ module tul_gate_executor
         lead_in_q <= 1'b0;
       end
 
-      // List parameters taken over at an install that the executor does not run
+      // List parameters taken over at an install other than the swap at the change time
       if (install_i && !do_swap) begin
         list_valid_q     <= 1'b1;
         list_cycle_q     <= pend_cycle_i;
@@ -443,6 +471,11 @@ module tul_gate_executor
       end
       if (resync_load_q && mode_q == ExResync) begin
         rem_free_cycle_q <= to_rem(list_cycle_q) - resync_pos_q - delta;
+      end
+
+      // The install above takes the list parameters, and the resync follows in the next cycle.
+      if (do_leap) begin
+        late_swap_q <= 1'b1;
       end
 
       // SWAP TO THE NEW LIST AT THE CHANGE TIME
@@ -725,8 +758,13 @@ module tul_gate_executor
   // REARM AFTER A RESYNC
   // A step drops the arming of a pending change. The gates are held closed after the resync until
   // the change is armed and planned again, because a time left taken earlier would ignore it.
+  // Before the first list there is no resync, and the admin gates are held closed the same way.
   logic rearm_q;  // gates held closed
+  logic rearm_start;
   logic rearm_done;
+
+  assign rearm_start = resync_start
+                    || (step_i && time_valid_i && mode_q == ExNoList && pend_valid_i);
 
   assign rearm_done = !pend_valid_i || do_swap || (armed_q && (plan_current_q || endless_q))
                    || (arm_state_q == ArCheck && track && !distance_near && !distance_past);
@@ -734,7 +772,7 @@ module tul_gate_executor
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rearm_q <= 1'b0;
-    end else if (resync_start) begin
+    end else if (rearm_start) begin
       rearm_q <= 1'b1;
     end else if (rearm_done) begin
       rearm_q <= 1'b0;
@@ -746,9 +784,10 @@ module tul_gate_executor
   // change extends once an open gate counts on the extension or the last entry is running.
   logic reach;
 
-  assign near_o = armed_q && (rem_change_q <= rem_t'(LockAheadNs)
-                              || (extended && (cur_cycle_end_q || reach)));
-  assign swap_o = do_swap;
+  assign near_o = leap_q || (armed_q && (rem_change_q <= rem_t'(LockAheadNs)
+                                         || (extended && (cur_cycle_end_q || reach))));
+  assign swap_o = do_swap || do_leap;
+  assign leap_o = do_leap;
 
   // TIME LEFT
   tul_gate_timeleft #(
@@ -759,7 +798,7 @@ module tul_gate_executor
       .gates_i      (cur_gates_q),
       .close_i      (cur_close_q),
       .hold_i       (cur_hold_q && mode_q == ExRun),
-      .closed_i     (mode_q == ExResync || lead_in_q || rearm_q),
+      .closed_i     (mode_q == ExResync || lead_in_q || rearm_q || late_swap_q),
       .keep_hold_i  (mode_q == ExResync),
       .rem_end_i    (rem_end_q),
       .endless_i    (endless_q),
@@ -776,7 +815,8 @@ module tul_gate_executor
   );
 
   // LONGEST WINDOW
-  // Delayed like the time left, so that it switches with the gates of the new list.
+  // Delayed like the time left, so that it switches with the gates of the new list. A swap made by
+  // a step skips the delay, because it comes two cycles after the first sample of the new list.
   time_left_t longest_a_q[Classes];
   time_left_t longest_b_q[Classes];
 
@@ -790,6 +830,10 @@ module tul_gate_executor
       for (int c = 0; c < Classes; c++) begin
         longest_a_q[c] <= list_valid_q ? longest_q[c] : TimeLeftMax;
         longest_b_q[c] <= longest_a_q[c];
+        if (do_leap) begin
+          longest_a_q[c] <= pend_longest_i[c];
+          longest_b_q[c] <= pend_longest_i[c];
+        end
       end
     end
   end

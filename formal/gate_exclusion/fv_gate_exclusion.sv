@@ -261,6 +261,7 @@ module fv_gate_exclusion
       .install_i       (swap),
       .near_o          (near),
       .swap_o          (swap),
+      .leap_o          (),
       .req_o           (ram_req),
       .addr_o          (ram_addr),
       .rdata_i         (ram_rdata_q),
@@ -309,6 +310,7 @@ module fv_gate_exclusion
       && u_executor.cur_close_q == entry_now.close
       && u_executor.cur_end_q == entry_now.end_offset && u_executor.cur_last_q == entry_now.last
       && !u_executor.late_swap_q && !u_executor.resync_load_q
+      && !u_executor.leap_q && !u_executor.leap_due_q
       && u_executor.u_resync.state_q == '0 && !u_executor.u_resync.done_q;
 
   always_comb begin
