@@ -15,6 +15,7 @@ package tul_tb_gate_model_pkg;
   localparam int     DeferDepth      = 4096;
   localparam int     WalkLimit       = 8192;
   localparam longint StepCancelCycles = 26;  // planned starts cancelled after a step
+  localparam int     StepSwapCycles   = 16;  // from the step to the cycle after S
   localparam longint AdvanceLowFrac   = 209460;  // 1588 input changes, 2^-16 ns
   localparam longint AdvanceHighFrac  = 209971;
   localparam longint StepAboveFrac    = 734003;
@@ -51,6 +52,7 @@ package tul_tb_gate_model_pkg;
   longint      pending_write_cycle;
   longint      pending_max_frame;
   bit          lock_free;        // no change between its swap and the end of its copy-back
+  int          step_swap_left;   // cycles until a swap made by a step shows in STATUS
 
   // CONFIGURATION
   bit          gate_enabled;
@@ -107,6 +109,7 @@ package tul_tb_gate_model_pkg;
     admin_base_sec  = 0;
     pending_known   = 1'b0;
     lock_free       = 1'b1;
+    step_swap_left  = 0;
     gate_enabled    = 1'b0;
     admin_gates     = 8'hFF;
     early_gates     = 8'hFF;
@@ -537,6 +540,7 @@ package tul_tb_gate_model_pkg;
 
   // Outcome of a write to a locked address: 0 accepted, 1 refused, -1 not predictable
   function automatic int gm_locked_write(input longint now_ps);
+    if (step_swap_left != 0) return -1;
     if (list_valid[SlotPending]) begin
       if (!pending_known && now_ps < earliest_change() - SwapMarginPs) return 0;
       if (pending_known && now_ps < list_start[SlotPending] - SwapMarginPs) return 0;
@@ -547,6 +551,8 @@ package tul_tb_gate_model_pkg;
 
   // An accepted admin write or CONFIG_CHANGE at now_ps
   function automatic void gm_locked_accepted(input longint now_ps, input bit is_change);
+    if (step_swap_left != 0)
+      tb_error("gate model: a write before the swap that a step made is not modelled");
     lock_free = 1'b1;
     if (list_valid[SlotPending] && pending_known && now_ps >= list_start[SlotPending]) begin
       tb_error("gate model: a locked write was accepted after the change time");
@@ -559,7 +565,7 @@ package tul_tb_gate_model_pkg;
   // STATUS or IRQ_STATUS read: the copy-back is over once the change time has passed and the
   // lock reads clear
   function automatic void gm_lock_seen(input bit locked, input longint now_ps);
-    if (!locked && !lock_free && !list_valid[SlotPending]) lock_free = 1'b1;
+    if (!locked && !lock_free && !list_valid[SlotPending] && step_swap_left == 0) lock_free = 1'b1;
   endfunction
 
   // ADMIN WRITES
@@ -652,6 +658,11 @@ package tul_tb_gate_model_pkg;
         segment_count++;
       end
     end
+    // A step that lands past the change time puts the new list in force here, but the swap only
+    // begins by the first sample after the step, cycle s + 15, so STATUS is unknown until then.
+    if (step_swap_left != 0) step_swap_left--;
+    if (step && list_valid[SlotPending] && pending_known && now_ps >= list_start[SlotPending])
+      step_swap_left = StepSwapCycles;
     promote(now_ps);
     count_entries(now_ps);
   endfunction
