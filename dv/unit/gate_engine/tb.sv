@@ -1737,6 +1737,57 @@ module tb;
     run_ns(15_000);
   endtask
 
+  // STEPS ACROSS A PENDING CHANGE
+  // A step that lands less than 1,024 ns before the change time or past it swaps at once, and the
+  // release cycle counts from the first sample after the step. Steps before the swap has begun and
+  // after it, and steps within the swap or back out of it, which leave the swap at the change time.
+  task automatic step_across_change(input bit in_swap, input longint signed land_ns);
+    longint unsigned first_new;
+    int waited;
+    set_entry(0, 8'h5A, 2'd0, 2000);
+    set_entry(1, 8'hA5, 2'd1, 3000);
+    set_entry(2, 8'h0F, 2'd2, 1500);
+    write_list(3);
+    set_admin(3, 6500, 0, now_instant() + 60_000);
+    request_change(1'b0);
+    if (in_swap) begin
+      while (!gate_status.list_locked) @(negedge clk);
+      run_ns(2_000);
+    end
+    jump(m_change + land_ns - now_instant());
+    first_new = 0;
+    waited = 0;
+    while (!list_change_done) begin
+      @(posedge clk);
+      #1;
+      if (first_new == 0 && now_instant() >= m_change - (land_ns >= -1024 ? 1024 : 0))
+        first_new = cycle;
+      if (++waited > 200_000) begin
+        fail("step across a change: the copy-back never finished");
+        $fatal(1);
+      end
+    end
+    if (cycle != first_new + 4 * 3 + ReleaseSlack) begin
+      fail($sformatf("step to %0d ns from the change: lock released in cycle %0d, expected %0d",
+                     land_ns, cycle, first_new + 4 * 3 + ReleaseSlack));
+    end
+    @(negedge clk);
+    check_after_change(3);
+    run_ns(10_000);
+    loose_until = 0;
+  endtask
+
+  task automatic test_steps_across_change();
+    $display("test: time steps across a pending change");
+    step_across_change(1'b0, 2_000);
+    step_across_change(1'b0, 0);
+    step_across_change(1'b0, -700);
+    step_across_change(1'b1, 5_000);
+    step_across_change(1'b1, -900);
+    step_across_change(1'b1, -12_000);
+    step_across_change(1'b1, -30_000);
+  endtask
+
   task automatic test_reset_mid_schedule();
     $display("test: reset in the middle of a schedule");
     check_gates = 1'b0;
@@ -1825,6 +1876,7 @@ module tb;
     test_change_after_long_frame();
     test_hold_across_change_and_step();
     test_replace_after_step_back();
+    test_steps_across_change();
     if (!short_run) test_long_entries();
     test_steps_long_entries();
     if (!short_run) test_full_list();
