@@ -48,7 +48,6 @@ int unsigned random_modes [5];
 // WIDER STEPS, GATE_RANDOM_STEPS ONLY
 bit          random_wide;
 bit          random_preempt;
-bit          random_no_crossing;  // every pending step lands before the swap begins
 int unsigned random_pending_early;
 int unsigned random_pending_locked;
 int unsigned random_over_change;
@@ -227,7 +226,6 @@ task automatic random_pending_step(input longint change_ns);
   longint now_ns;
   longint from_ns;
   longint delta_ns;
-  longint room_ns;
   int     pick;
   bit     locked;
   swap_ns = change_ns - RandomLockNs;
@@ -244,21 +242,14 @@ task automatic random_pending_step(input longint change_ns);
 
   now_ns = gate_now_ns();
   pick = $urandom_range(3);
-  if (random_no_crossing && locked) begin
-    delta_ns = -(now_ns - swap_ns + 100 + $urandom_range(20000));
-    random_backward++;
-  end else if (pick == 0) begin
+  if (pick == 0) begin
     delta_ns = -(9 + $urandom_range(29991));
     random_backward++;
-  end else if (pick == 1 && change_ns - now_ns > 200 && !random_no_crossing) begin
+  end else if (pick == 1 && change_ns - now_ns > 200) begin
     delta_ns = 9 + $urandom_range(int'(change_ns - now_ns - 100 < 30000 ? change_ns - now_ns - 100 : 30000));
     random_forward++;
-  end else if (random_no_crossing) begin
-    room_ns = (locked ? change_ns : swap_ns) - now_ns - 100;
-    delta_ns = 9 + $urandom_range(int'(room_ns < 30000 ? room_ns : 30000));
-    random_forward++;
   end else begin
-    delta_ns = change_ns - now_ns + 1 + $urandom_range(5000);
+    delta_ns = change_ns - now_ns + $urandom_range(5000);
     random_over_change++;
     random_forward++;
   end
@@ -315,7 +306,6 @@ task automatic test_gate_random();
   logic [7:0] preemptable;
 
   if (!$value$plusargs("phases=%d", phases)) phases = 12;
-  random_no_crossing = $test$plusargs("no_crossing");
   long_phase = phases / 2;
   random_cycle_cap_ns = 60000;
 
@@ -483,7 +473,7 @@ task automatic test_gate_random();
     $display("MEASURED gate_random_steps: %0d phases with preemption active, %0d steps in them, %0d cuts",
              random_preempt_phases, random_preempt_steps, u_mac.cut_count);
     if (phases >= 8 && (random_pending_early == 0 || random_pending_locked == 0 ||
-                        (random_over_change == 0 && !random_no_crossing) ||
+                        random_over_change == 0 ||
                         random_before_list == 0 || random_preempt_steps == 0))
       tb_error("gate_random_steps: the seed left out a kind of step");
   end
