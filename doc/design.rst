@@ -450,9 +450,22 @@ A step drops the arming of a pending change, and the arming starts again only on
 placed the list. With a change pending, the executor keeps every gate closed after the resync until
 the change is armed again and the cycle has been planned with it, which takes about 15 cycles, so
 that no open gate reports a time left without the change. A change more than 2^34 ns away is armed
-only later, and the gates open as soon as the arming finds it that far. The hold ends before the instant
+only later, and the gates open as soon as the arming finds it that far. Before the first list is
+installed there is no resync, and the gates that show ``ADMIN_GATE_STATES`` are held closed after a
+step in the same way until the change is armed again. The hold ends before the instant
 1,024 ns after the step for which the resync placed the list (assertion ``rearm_before_target``),
 so the closure after a step keeps the 1.5 us bound.
+
+A step that lands less than 1,024 ns before the change time, or past it, would make the resync
+place the old list past the change. The executor therefore compares the change time with the new
+time in the cycle in which the full detector reports the step, requests the lock in the next cycle
+and makes the swap in the cycle after that, whether or not the lock had to be requested. The
+resync of the old list that the step started is then started again on the new bank. This swap
+comes exactly two cycles after the first sample of the new time, so the change flow starts the
+release count two cycles short and the longest window skips its two delay registers, which keeps
+R = S + 4 x L + 64 with S the first sample after the step. The gates are held closed in the cycle
+between the swap and the new resync, because the entry 0 values loaded by an ordinary swap are not
+there.
 
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
@@ -517,6 +530,11 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
    * - change time 1.6 ns from the sample instants on both sides, on a list of four entries and
        after two changes of the list of 1,024
      - the lock release cycle off the clock grid (the second case left out by ``+short``)
+   * - steps to 2 us past, exactly to and 700 ns before a change before its swap, and 5 us
+       past, 900 ns before, 12 us before and back to 30 us before it within the swap
+     - the swap at the step, the new list found at the new time, the release cycle from the first
+       sample after the step, and the old list up to the change after the two steps that land
+       earlier
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation

@@ -458,10 +458,18 @@ step until at most 1.5 us after it, and then follow the list from the new time. 
 every sample in which they are open again counts on a pending change. The hold state is taken from
 the entry found.
 
-A frame already on the wire finishes if it is express. The frame started in cycle s and an express
-frame on the wire are the only cases in which a byte can leave while its gate is closed. Each
-adjustment that arrives from cycle s to the end of such a frame can move its bytes by up to
-|d - 3.2 ns| past the close or ahead of the opening, which is at most 8 ns.
+A step voids two things that were decided on the time before it, and nothing else:
+
+- The time left of every sample before the first sample instant after the step. A gate that such
+  a sample reported open can close at that instant, whatever time left it reported.
+- The frames released on that time. Planned starts in cycles s + 1 to s + 26 are cancelled as
+  above, a frame already on the wire finishes if it is express, and a preemptable fragment on the
+  wire yields.
+
+The frame started in cycle s and an express frame on the wire are the only cases in which a byte
+can leave while its gate is closed. Each adjustment that arrives from cycle s to the end of such a
+frame can move its bytes by up to |d - 3.2 ns| past the close or ahead of the opening, which is at
+most 8 ns.
 
 Gate control list
 -----------------
@@ -568,6 +576,19 @@ and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is exactly R = S +
   register write whose access phase is in cycle R - 1 is refused, and one in cycle R is accepted.
 - A time step during the copy-back can delay the copy-back, because the list is then read to find
   the entry in force, and R then follows the end of the copy-back.
+
+A step while a change is pending keeps the change time, and the change takes effect at the first
+sample instant at or after it. No entry of either list is run after the fact:
+
+- A step that lands at or past the change time, or less than 1,024 ns before it, makes the swap at
+  once. The entry of the new list in force at the new time is found as after any step. S is then
+  the cycle of the first sample instant after the step, and R follows from it as above. The swap
+  begins by cycle S if it had not begun, so until then ``CONFIG_PENDING`` and ``LIST_LOCKED`` can
+  read as before the step, and a write that is taken before the swap begins cancels the change as
+  usual.
+- A step that lands earlier places the old list at the new time, and the old list runs up to the
+  change time with its last cycle cut or extended as usual. A swap that has begun is not undone by
+  such a step, so ``LIST_LOCKED`` stays set and the change can no longer be cancelled.
 
 While a change is pending and its swap has not begun, every accepted write to 0x0044 to 0x005C or
 to the admin list window cancels the change (``CONFIG_PENDING`` clears), also when it writes the

@@ -634,13 +634,12 @@ set back to strict before the final drain.
      - Gate control list, List change, Time of day
    * - ``gate_random_steps``
      - The phases of ``gate_random`` with steps in every phase. Once CHANGE_TIME is read back, one
-       step while the change is pending, before or after its swap begins, forward to before or
+       step while the change is pending, before or after its swap begins, forward to before, at or
        past the change time or backward by up to 30 us. Some backward steps of the steady run land
        up to two cycles (40 us at most) before the change time of the running list. Half the
        phases run with preemption active, random preemptable classes and a random
        ``ADD_FRAG_SIZE``, and no preemptable class is in CBS mode. No class is in gated with CBS
-       mode. With ``+no_crossing`` every step while a change is pending lands before its swap
-       begins.
+       mode.
      - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
        ``MEASURED gate_random_steps`` with the count of each kind of step.
      - Time of day, List change, Yield
@@ -934,10 +933,6 @@ Where the specification leaves a detail open, the monitors and tests take this r
   change time of the operational list. We take it that the operational list stays in force, with
   its cycles counted from its base time by whole cycle times in both directions, because the list
   before it is gone from the block. Only ``gate_random_steps`` makes such steps.
-- A step while a change is pending keeps the change time. The old list runs up to it with its last
-  cycle cut or extended by the change time as usual. A forward step past the change time puts the
-  new list in force at the stepped time, whether or not the swap had begun, and a backward step
-  after the swap has begun does not undo it, so the new list takes over at the change time.
 - The credit monitor sees a new list from the change time read back, and it does not model the
   closure of gated classes for up to 1.5 us after a step, whose length the specification leaves
   open. ``gate_random`` therefore puts no class in gated with CBS mode in a phase with a base time
