@@ -174,8 +174,8 @@ module tul_gate_executor
   // A step that lands less than ResyncAheadNs before a pending change time, or past it, swaps to
   // the new list first and resyncs that list. A resync of the old list would place it past the
   // change, and the arming would then walk its entries after the fact. The swap is made exactly
-  // two cycles after the step, one cycle after the lock request, so that the release count gives
-  // the same release cycle as a swap at the first sample instant after the step.
+  // two cycles after the step, one cycle after the lock request, which is two cycles after the
+  // first sample of the new time, and leap_o lets the release count make up for them.
   time_ns_t change_gap;
   logic     leap_q;  // lock requested for a swap owed to a step
   logic     leap_due_q;
