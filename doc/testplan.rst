@@ -648,12 +648,11 @@ set back to strict before the final drain.
      - Gate control list, List change, Time of day
    * - ``gate_random_steps``
      - The phases of ``gate_random`` with steps in every phase. Once CHANGE_TIME is read back, one
-       step while the change is pending, before or after its swap begins, forward to before or
+       step while the change is pending, before or after its swap begins, forward to before, at or
        past the change time or backward by up to 30 us. Some backward steps of the steady run land
        up to two cycles (40 us at most) before the change time of the running list. Half the
        phases run with preemption active, random preemptable classes and a random
-       ``ADD_FRAG_SIZE``, and the classes take every mode. With ``+no_crossing`` every step while a change is pending lands before its swap
-       begins.
+       ``ADD_FRAG_SIZE``, and the classes take every mode.
      - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
        ``MEASURED gate_random_steps`` with the count of each kind of step.
      - Time of day, List change, Yield

@@ -15,6 +15,7 @@ package tul_tb_gate_model_pkg;
   localparam int     DeferDepth      = 4096;
   localparam int     WalkLimit       = 8192;
   localparam longint StepCancelCycles = 26;  // planned starts cancelled after a step
+  localparam int     StepSwapCycles   = 16;  // from the step to the cycle after S
   localparam longint AdvanceLowFrac   = 209460;  // 1588 input changes, 2^-16 ns
   localparam longint AdvanceHighFrac  = 209971;
   localparam longint StepAboveFrac    = 734003;
@@ -54,6 +55,7 @@ package tul_tb_gate_model_pkg;
   // A test that writes around the earlier lock of a cycle that the pending change extends sets
   // where that lock may begin, because the model does not predict it.
   longint      early_lock_ps;
+  int          step_swap_left;   // cycles until a swap made by a step shows in STATUS
 
   // CONFIGURATION
   bit          gate_enabled;
@@ -111,6 +113,7 @@ package tul_tb_gate_model_pkg;
     pending_known   = 1'b0;
     lock_free       = 1'b1;
     early_lock_ps   = NeverPs;
+    step_swap_left  = 0;
     gate_enabled    = 1'b0;
     admin_gates     = 8'hFF;
     early_gates     = 8'hFF;
@@ -578,6 +581,7 @@ package tul_tb_gate_model_pkg;
   // Outcome of a write to a locked address: 0 accepted, 1 refused, -1 not predictable. In a
   // stretched cycle the swap can begin at any entry with a gate open to its nominal end.
   function automatic int gm_locked_write(input longint now_ps);
+    if (step_swap_left != 0) return -1;
     if (list_valid[SlotPending]) begin
       if (pending_known && now_ps >= early_lock_ps) return -1;
       if (!pending_known && now_ps < earliest_change() - SwapMarginPs) return 0;
@@ -590,6 +594,8 @@ package tul_tb_gate_model_pkg;
 
   // An accepted admin write or CONFIG_CHANGE at now_ps
   function automatic void gm_locked_accepted(input longint now_ps, input bit is_change);
+    if (step_swap_left != 0)
+      tb_error("gate model: a write before the swap that a step made is not modelled");
     lock_free = 1'b1;
     if (list_valid[SlotPending] && pending_known && now_ps >= list_start[SlotPending]) begin
       tb_error("gate model: a locked write was accepted after the change time");
@@ -602,7 +608,7 @@ package tul_tb_gate_model_pkg;
   // STATUS or IRQ_STATUS read: the copy-back is over once the change time has passed and the
   // lock reads clear
   function automatic void gm_lock_seen(input bit locked, input longint now_ps);
-    if (!locked && !lock_free && !list_valid[SlotPending]) lock_free = 1'b1;
+    if (!locked && !lock_free && !list_valid[SlotPending] && step_swap_left == 0) lock_free = 1'b1;
   endfunction
 
   // ADMIN WRITES
@@ -695,6 +701,11 @@ package tul_tb_gate_model_pkg;
         segment_count++;
       end
     end
+    // A step that lands past the change time puts the new list in force here, but the swap only
+    // begins by the first sample after the step, cycle s + 15, so STATUS is unknown until then.
+    if (step_swap_left != 0) step_swap_left--;
+    if (step && list_valid[SlotPending] && pending_known && now_ps >= list_start[SlotPending])
+      step_swap_left = StepSwapCycles;
     promote(now_ps);
     count_entries(now_ps);
   endfunction
