@@ -428,3 +428,154 @@ that found no fault is a review result and does not make the change verified.
        ``step_o`` every cycle against its own classification of each change. It passes on
        Verilator, and on a scratch copy without the adjustment it failed on ``step_o``. The probes
        above were not run again. A top-level test must be added.
+
+Review of the area revision
+---------------------------
+
+The area revision of the plan (time base, modular reduction, increments, debit, rows in flight and
+counters) was given with the requirements to one reviewer who had no part in it. A fifth case, a
+change time that falls inside a frame already released, is handled by the change margin of the
+lead plus the longest frame at 1 Gb/s, and ``gate_change_on_wire`` covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - A1
+     - A step back to (S - 1) + 0.9999999 s starts the seconds multiply on S - 1. The seconds read
+       S before it ends, the +10^9 is overwritten by the result, and the count stays 1 s low with
+       no step flagged. The partial product is also read while the multiply runs, so a swap can
+       fire early.
+     - high
+     - Fixed. The product carries the seconds it stands for, and each sample is compared with
+       those. A second that passes during the 48-cycle multiply is added when it ends. The time is
+       invalid while it runs, the gates of an installed list read closed, and the swap compare,
+       the change-time reduction and the CQF phase wait for a valid time.
+     - Gate engine unit testbench: steps of -1, -0.25, +1, +2 and +2.75 s landing 1 to 60 cycles
+       before a seconds rollover, with a change pending that must not swap during the sweep
+       (``make unit UNIT=gate_engine``). Top-level ``gate_step_seconds_rollover``.
+   * - A2
+     - A forward step of 2 s past a pending change 1 s ahead. The swap loads the new entry 0 at
+       the change time and walks about 8,000 past entries, showing past gate states for 80 to
+       250 us.
+     - medium
+     - Fixed. A step that lands at or past the change time, or less than 1,024 ns before it,
+       requests the lock one cycle after the step and swaps the cycle after. The new list is then
+       resynchronised from the step's time, and the gates stay closed between a late swap and its
+       resync. The release cycle keeps R = S + 4 x L + 64 with S the first sample after the step.
+     - Gate engine unit testbench, seven cases of steps across a pending change with the exact
+       release cycle. Top-level ``gate_step_past_change`` and ``gate_random_steps``.
+   * - A3
+     - With two rows a read channel, a reserved express frame waits behind a speculative prefetch
+       of the preemptable channel (10 Gb/s, 68-byte preemptable frames, fabric at line rate), and
+       its first row is granted 4 cycles before its first word against a lead that counts 2.
+     - medium
+     - Not applicable yet. The read channels still hold four rows and enqueue three row buffers,
+       so the fixed arbiter order and the present lead stand. The grant in order of need and the
+       recounted lead come with the smaller row buffers.
+     - None yet. ``preempt_express_blocking`` and ``gate_accuracy`` run at 10 Gb/s with enqueue
+       traffic on the present design.
+   * - A4
+     - A negative time to the entry's end, narrowed without a clamp, reads as the maximum in the
+       first cycle past the end, so a waiting frame starts as the gate closes.
+     - medium
+     - The present time-left stage works at full width and clamps a negative value to 0 before it
+       narrows. The narrow shared datapath of the revision is not built.
+     - ``open_has_time`` assertion in the time-left stage and the gate exclusion proof. The
+       assertion that an open gate never reports more than the true close is not written.
+
+Faults found in simulation
+--------------------------
+
+These cases came from the random gate tests, the new top-level tests and reasoning about the
+extended cycle. Each row names the run that showed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 27 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - F1
+     - ``gate_random_steps`` seed 11: a forward step of 16,544 ns lands 3.8 us past a change whose
+       swap had begun. The executor resynchronised the old list at the new time, found the change
+       past, swapped late and started a second resync. In the cycle between them the gates were
+       not held closed, so entry 0 of the new list was reported open with a time left and then
+       closed (GateExclusion).
+     - high
+     - Fixed by the swap-first rule of A2 and the closure between a late swap and its resync.
+     - ``gate_random_steps`` seed 11 on Icarus (two phases). On Verilator the seed now stops on
+       preemption drain timeouts (known issues), with no gate report.
+   * - F2
+     - ``gate_random_steps`` seed 3: a step with no list installed yet and a change pending
+       reported a time left without the pending change (TimeLeftSteady).
+     - medium
+     - Fixed. The admin gates are held closed after a step until the change is armed again.
+     - ``gate_random_steps`` seed 3 (run by hand, not in the regression).
+   * - F3
+     - A preemptable head frame that fits only windows under Set-And-Hold-MAC is never sent while
+       preemption is active and blocks its class. This was the cause of every drain timeout that
+       could be classified at seeds 2, 3, 4 and 11 of ``gate_random_steps`` with the former
+       ``+no_crossing`` option.
+     - high
+     - Fixed. The compiler records a released window per class (the longest time from the start
+       of an open entry with no hold in force to the class's next close), and selection and the
+       remainder discard use it for a preemptable class while preemption is active.
+     - ``gate_hold_only_window``, ``unit:tx_select``, ``unit:gate_engine``, ``unit:preempt``.
+   * - F4
+     - An express frame after the cut of a resumed fragment starts one cycle after the wire is
+       free (reported at 2.5 Gb/s, in fact at 10 Gb/s).
+     - low
+     - No block fault. The express frame may leave at the first cycle at or after its release
+       instant with the wire free, and at 10 Gb/s the release instant can fall a cycle after the
+       wire frees. The preemption monitor now accepts that instant.
+     - ``gate_random_steps`` seed 1, ``unit:preempt``.
+   * - F5
+     - ``gate_random`` seed 35: class 7 in gated with CBS mode under the 1,024-entry list reaches
+       7,741 bits against a hiCredit of 7,295. Its head waited through a run of windows too short
+       for it, while the bound allowed one frame time of waiting for a fit.
+     - medium
+     - The block is right and the bound was wrong. The specification's hiCredit of gated with CBS
+       now counts the longest run of windows of the class too short for a waiting head, and the
+       credit monitor checks exactly that bound.
+     - ``gate_random`` seeds 1 to 40.
+   * - F6
+     - In a cycle that a pending change extends, the lock at the last entry rises one cycle after
+       the executor enters it, and a cancel in that cycle or the one before is still taken. The
+       first samples of the entry already counted on the extension, so a frame selected on them
+       ran into the gate that the old list closes at the nominal end.
+     - high
+     - Fixed. The executor reports the last entry of a stretched cycle up to its nominal end until
+       the change is in the swap state.
+     - ``unit:gate_engine/lock_edge_last_entry``, ``gate_lock_last_entry``,
+       ``gate_cancel_lock_edge``.
+   * - F7
+     - A change armed within about two cycles of the nominal end of the cycle it extends can leave
+       a gate of the last entry shown open with a time left of 0 past that end until the change is
+       final. Found by reasoning.
+     - low
+     - Not fixed. A gate whose close has passed should read closed in the time-left stage.
+     - None yet.
+   * - F8
+     - ``gate_time_adjust`` seed 103: after the largest time adjustment the remainder of a cut
+       preemptable frame starts 29 cycles after the adjustment, where the specification gives 30.
+     - low
+     - Not fixed. The preemption controller alone gives the specified value in its unit
+       testbench, so the cycle is lost upstream of it, in the gate engine's step output or the
+       gate state after an adjustment.
+     - ``gate_time_adjust`` (known failing), ``unit:preempt``.
+   * - F9
+     - ``gate_random`` seeds 4, 21, 31 and 40: a lower class is sent ahead of a higher head that
+       the reference model holds eligible. Seed 12 drains with two frames left. These appeared
+       when the generator was changed to make every required event at every seed.
+     - open
+     - Not diagnosed.
+     - ``gate_random`` at those seeds (known failing).
