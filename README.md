@@ -41,12 +41,13 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
 - Gate control list of 1,024 entries after IEEE 802.1Q clause 8.6.9: admin and operational lists,
   compile, change time by modular reduction for base times any number of cycles in the past,
   cycle-time extension, cancel and replace of a pending change, copy-back with the list lock
-  released in a stated cycle, hold and release, and time steps. Selection applies the
+  released in a stated cycle, hold and release, and time steps (a step at or past the change time
+  of a pending change swaps first and resynchronises the new list). Selection applies the
   length-aware fit rule against the time left at the transmit instant, and drops and counts a
   head frame that fits no window of its class (`DROP_NOWINDOW`).
-- Credit-based shaper on every class with per-rate increments, so the slopes rescale with the link
-  rate, per-byte charging with fragment overhead, freeze while the gate is closed, and
-  saturation. Per-class modes (strict, CBS, CQF member, gated, gated with CBS) change at the
+- Credit-based shaper on every class with the increment of the current rate held per class, so
+  the slopes rescale with the link rate, one debit sequence for the fragment on the wire,
+  per-byte charging with fragment overhead, freeze while the gate is closed, and saturation. Per-class modes (strict, CBS, CQF member, gated, gated with CBS) change at the
   class's next frame boundary.
 - CQF on a configured queue pair, with the queue chosen at the first byte and `CQF_OVERRUN`
   counted.
@@ -54,8 +55,10 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
   legal boundary for an express frame, a hold or a step, with `ADD_FRAG_SIZE` 0 to 3, resume before
   any other preemptable frame, the frame and fragment counts on the sideband, status changes only
   on an idle class, discard of a remainder with no usable window (`DROP_REMAINDER`), and
-  `HOLD_ADVANCE`.
-- APB4 register file with the complete register map, PSLVERR rules, counters and the interrupt.
+  `HOLD_ADVANCE`. While preemption is active, a preemptable head frame that fits no window free of
+  Set-And-Hold-MAC is dropped and counted (`DROP_NOWINDOW`).
+- APB4 register file with the complete register map, PSLVERR rules, the interrupt, and exact
+  counters kept in one `fakeram7_256x32` with a small accumulator per counter.
 
 ## Running
 
@@ -271,53 +274,60 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `gate_random_steps` (Verilator, seed 11): in phase 1 (10 Gb/s, 19 entries, a 60,896 ns cycle
-  with an extension of 4,732 ns, a change pending) the GateExclusion assertion on the gate executor
-  stops the run at 809,041,600 ps, so a gate closed before a time left it reported had run out.
-  The phase makes random steps while the change is pending. This is not diagnosed. Before the
-  gates were held closed after a resync until the pending change is armed again, the same seed
-  ran into phase 2 and stopped on TimeLeftSteady, 113 cycles after a forward step of 16,544 ns
-  taken 12,735 ns before the change time, after the swap had begun, which landed 3,815 ns past
-  it. At other seeds the same held for every step we saw land less than 16,800 ns before the
-  change time of a pending change, and a step from before the swap to past the change time
-  (62,135 ns) left `CONFIG_PENDING` set and stopped on the executor's own `change_missed`
-  assertion. The change should take effect at the first sample instant at or after its change
-  time whatever the steps (test plan, Readings of the specification). Those seeds have not been
-  run again on the present design.
+- `gate_random_steps` (Verilator, seed 11): the drain times out twice with preemption active, in
+  phase 7 with a class 5 frame (preemptable, gated, its gate open) left for 400,000 cycles, and in
+  phase 9 with frames of the preemptable classes. Frames left over are then judged against the
+  next phase's gates. The gate checks and the exclusion assertions report nothing at this seed,
+  and the Icarus entry (two phases) passes. This is not diagnosed.
 - `gate_time_adjust` (Verilator, seed 103): the largest adjustment (734,003 in 2^-16 ns) arrives
-  100 cycles into a 1,500-byte preemptable frame. The frame is cut into 416 and 1,084 bytes, with
-  its last word 3 cycles after the adjustment, and the remainder starts 29 cycles after the
-  adjustment. Under the test plan's reading the remainder waits from two cycles after that word,
-  its planned start 17 cycles after the adjustment is cancelled, and it leaves 30 cycles after the
-  adjustment. Which of the two is right is not settled. Every window and rate offset case of the
-  test passes on Verilator, and the Icarus run (`+quick`, the 10 Gb/s window cases) passes.
+  100 cycles into a 1,500-byte preemptable frame. The frame is cut with its last word 3 cycles
+  after the adjustment, and the remainder starts 29 cycles after the adjustment, where the
+  specification (Yield and Resume, Time of day) gives 30. The preemption controller alone gives
+  the specified value in its unit testbench (`make unit UNIT=preempt`, step input held 14 cycles
+  mid-frame), so the cycle is lost before it, in the gate engine's step output or the gate state
+  after an adjustment. Not located.
+- `gate_random` at seeds 4, 21, 31 and 40 (not regression seeds): a lower class is sent ahead of
+  a higher head that the reference model holds eligible. In seed 4 the frame starts 30 cycles
+  after a forward step, and in seed 31 about 2,100 cycles after one. At seed 12 the drain ends
+  with 2 frames left. These appeared when the generator was changed to make every required event
+  at every seed, and none is diagnosed.
 
 Found by reasoning, with no test yet:
 
-- In a cycle that the change extends, the lock at the start of the last entry is set one cycle
-  after the executor enters that entry, and a cancel whose strobe reaches the change flow in that
-  cycle is still taken. The time left of the first two samples of the entry already counts on the
-  extension, so a frame selected on them can run past the nominal end of the cycle into a gate
-  that the old list closes there. The lock that starts at an earlier entry with a gate open to the
-  nominal end has no such window, because that gate counts on the extension only from the third
-  cycle after `LIST_LOCKED` is set (`unit:gate_engine/lock_edge_extension` passes on that case).
+- A change armed within about two cycles before the nominal end of the cycle it extends can leave
+  a gate of the last entry shown open with a time left of 0 past that end until the change is
+  final. No frame fits on it, but the `open_has_time` assertion of the time-left stage would stop
+  a Verilator run.
 
-We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, on the present
-design and testbench (`make test TEST=gate_random SEED=n SIM=verilator` runs one).
+We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, on the design and
+testbench before the last merge of the step, lock and preemption changes (`make test
+TEST=gate_random SEED=n SIM=verilator` runs one). The generator now makes every required event
+(a step of each direction, a cancel, a replacement, a past base time) at every seed, and every
+phase may put a class in any mode.
 
 | seeds | outcome |
 | --- | --- |
-| 1 to 8, 10 to 15, 18 to 22, 24 to 26, 28 to 30, 32 to 34, 36, 38, 40 | pass |
-| 9, 16, 17, 23, 27, 31, 37, 39 | the seed leaves out a step direction, a cancel, a replacement or a past base time, which the test requires of its own seed, and no other error |
-| 35 | the credit monitor reports class 7, in gated with CBS mode under the 1,024-entry list, at 7,741 bits against hiCredit 7,295 (not traced) |
+| 1 to 3, 5 to 11, 13 to 20, 22 to 30, 32 to 39 | pass |
+| 4, 21, 31, 40 | a lower class sent ahead of an eligible higher head (above) |
+| 12 | drain timeout with 2 frames left (above) |
 
-Before the time left in a cycle that a change extends reached the change time, and before the
-credit monitor took the wait for a fit into account, the same sweep also gave port idle reports
-with an eligible head (seeds 7, 11, 12, 16, 24, 32, 38) and hiCredit reports at seeds 11, 12, 14,
-25 and 26, which no longer appear.
+`gate_random_steps` on Verilator at seeds 1 to 20 on the present step handling, run from the
+build's binary with the test's own arguments: seed 3 passes. Seeds 1, 2, 4, 5, 7, 9, 11 and 13
+report only preemption errors (an express frame after a cut one cycle late, a preemptable
+fragment under or past a hold, a fragment after a cut that is not express) and drain timeouts.
+Seeds 5, 6, 7 and 17 make no replacement, and the test's own check of its stimulus fails for them.
+Seeds 6 and 15 time out in the drain, not classified. Seeds 8, 10, 12, 14, 16 and 18 to 20 have not
+been run since the step fix. None of these seeds shows a gate exclusion, time-left or gate status
+error.
 
 Targets and checks not met or not run:
 
+- The block has not been laid out whole. `make pnr` still lays it out unit by unit, and it has
+  been run to the end for the preemption controller, selection and gate time base only, on the
+  design before the changes of this release. The reductions below bring the shaper, register
+  file and time base down, but the read channel and enqueue row buffers, the executor's list
+  entries, the shared time-left datapath and the shared modular reducer of the area revision are
+  not built.
 - The upper credit bound (hiCredit) is not proved by induction. It is checked by BMC to depth 45
   only, for the highest CBS class at 10 Gb/s with f = 1/4, no preemption and the selection model
   given under Proofs. That depth reaches frames of up to about 90 bytes. Other rates, slopes,
@@ -330,68 +340,29 @@ Targets and checks not met or not run:
   left it checks at 16 ns, its scaled frame time. Its swap task starts from an armed change at
   most 24 ns ahead, in the cycle that the change ends, and assumes the planner's state there
   without a proof, because a run that asserts it did not finish the step where that state is
-  first reached within 10 minutes. The task reaches the wrap of the new list at step 18 but
-  checks the time left only up to its second entry boundary, because the step that would check
-  the wrap does not finish within the limit. It allows any time left up to the true close in a
-  cycle that the change extends, so it does not check that the time left there is not short.
-  The swap task passed in 347 s on the present executor, run alone (`make formal
-  PROOF=gate_exclusion_swap`). On the executor before the gates were held closed after a resync
-  until the change is armed again, it reached only step 10 of 21 in 15 minutes. The preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do not
-  reach the final fragment of a cut frame.
-- `make pnr` has been run to the end for the preemption controller, selection and gate time base,
-  which pass. One layout takes 50 to 90 minutes on a shared machine, so the other nine units and
-  gate engine parts have not been laid out, nor the macro placement of the buffer manager and the gate list
-  RAM.
-- `make gatesim` runs the netlist through reset and 100 cycles and through the short smoke test.
-  `smoke_all_classes` and every longer test have not been run on the netlist, because the netlist
-  runs about a hundred times slower than the RTL in Icarus.
-- The design has about 155,000 cells against 20,000 to 45,000 in the plan, most of them in the
-  gate engine (62,000), buffer manager (29,000), shaper (26,000) and register file (19,000).
+  first reached within 10 minutes. It also assumes that no swap owed to a step is pending in its
+  first state, and the stretched-cycle flag of the executor consistent with the cycle length. The
+  task reaches the wrap of the new list at step 18 but checks the time left only up to its second
+  entry boundary, because the step that would check the wrap does not finish within the limit. It
+  allows any time left up to the true close in a cycle that the change extends, so it does not
+  check that the time left there is not short. The harness ties the time base's valid flag to
+  reset, so the closure while the time base multiplies is not covered by the proof. The
+  preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do not reach the final
+  fragment of a cut frame.
+- `make gatesim` runs the netlist through reset and 100 cycles and through the short smoke test,
+  on a netlist from before the changes of this release. `smoke_all_classes` and every longer test
+  have not been run on the netlist, because the netlist runs about a hundred times slower than the
+  RTL in Icarus.
 - `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
-  about 140 minutes of simulation on this machine. `.ci/run` as a whole took the time given under
+  over two hours of simulation on this machine. `.ci/run` as a whole took the time given under
   Running.
 - The cover points are counted on Verilator only, because Icarus has no covergroups. A run that an
   assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it again
   and counts nothing from it.
-- `gate_random` makes no time step while a class is in gated with CBS mode, and has no class in
-  that mode when the base time lies in the past, because the credit monitor does not model the
-  closure of up to 1.5 us after a step and sees a new list only from the change time read back.
-  `gate_random_steps` steps in every phase and therefore has no class in that mode. It keeps
-  preemptable classes out of CBS mode, because the credit monitor counts the interference behind
-  hiCredit by class number, while an express class of any number goes ahead of a preemptable one.
-- `gate_random_steps` at seed 4 with an earlier `+no_crossing`, which only left out forward steps
-  across the swap start or the change time, found a hang. In phase 7 (1 Gb/s, a list of
-  23 entries with a 50,085 ns cycle, class 5 gated and the only preemptable class, preemption
-  active) a backward step of 26,717 ns lands 5,360 ns before the change time of the running list.
-  Class 5 is open and released for 5,820 ns in every cycle (entries 10 to 12), but its 319-byte
-  and 141-byte frames never leave, and the drain stops after 400,000 cycles. This holds under any
-  reading of the list in force, since the time reaches the change time again 5,360 ns later.
-- With `+no_crossing` while it still allowed backward steps into the swap, the drain also timed
-  out at seeds 3 and 11, with frames of class 2 and class 5 left for 400,000 cycles while
-  preemption was active. At seed 11 the 1,437-byte class 5 frame, preemptable and gated, left as
-  soon as preemption was switched off. We have not checked whether its list had a released window
-  long enough for it. A preemptable frame that only fits windows under a hold is never sent while
-  preemption is active, and no drop rule of the specification covers it, so the generator can
-  make such a case, and these two runs are not classified.
-- At seed 1 with that option the preemption monitor reports twice at
-  2.5 Gb/s that an express frame after the cut of a resumed fragment starts one cycle after the
-  wire is free (cycles 172914 and 179607). No step lies near either. We have not found whether the
-  block or the monitor's wire time is off by the cycle.
-- With `+no_crossing` as it now stands, seeds 1, 2, 4 and 11 of `gate_random_steps` ran to the end
-  on Verilator (50 to 102 s each). They made 17 backward steps to before the change time of the
-  running list, 40 steps while a change was pending and 64 steps with preemption active, and the
-  gate checks found nothing in 2,042 fragments, so the block keeps the running list after such a
-  backward step as we read the specification. Every seed still fails: the drain times out one to
-  three times per run with preemption active, and the frames left (of class 0, 3 or 5) leave once
-  preemption is switched off. The preemption monitor reports a preemptable start under a hold at
-  seeds 4 and 11 and the late express start above at seed 1. None of these is classified. The
-  yield reports two cycles after a step in these runs came from the monitor, which now takes a
-  step as seen one cycle after it arrives.
-- `gate_random_steps` stops at its first pending step that lands in the swap or past it, the
-  fault above, so at its regression seed it does not reach the backward steps to before the
-  change time of the running list or the steps with preemption active. With `+no_crossing` every
-  step while a change is pending lands before its swap begins, to probe beyond the fault. It is
-  not in the regression.
+- The enqueue still holds three row buffers and each read channel four rows. Two row buffers need
+  a stated rule that the data RAM takes a row write in the cycle it is offered, because the
+  enqueue unit testbench holds row writes for up to 2 cycles at random, and with two buffers a
+  full row followed by a one-word last row and the next frame would overflow them.
 
 Deviations and weaknesses:
 
@@ -436,11 +407,27 @@ Deviations and weaknesses:
 - The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
   The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
   heads at once.
-- The credit monitor checks hiCredit only under the interference that the specification assumes,
-  so it is left unchecked above a strict class that sends, after refused first words, after a
-  rate change under an unfinished charge, and after a gated with CBS head has waited on an idle
-  wire for longer than one frame time plus 26 cycles, until the credit is back to 0. The last case
-  arises in `gate_random` at seed 14, whose windows are all shorter than the class's head frame.
+- The credit monitor checks the specification's hiCredit, which for a gated with CBS class counts
+  the longest run of the class's windows that are too short for a waiting head. Under the
+  1,024-entry list of `gate_random` that bound is of the order of 10^5 bits, and a class whose
+  windows are all short has no bound. The monitor leaves hiCredit unchecked above a strict class
+  that sends, after refused first words, and after a rate change under an unfinished charge. For
+  517 cycles after a step, and while a list change may already be in force but its change time
+  has not been read back, it keeps the credit as a range, which closes only when the class goes
+  idle, so its checks are weaker there.
+- The credit monitor applies an `IDLE_SLOPE` write 9 cycles late at every rate, while the
+  specification applies it from the cycle after the access at 2.5, 5 and 10 Gb/s. The monitor's
+  allowance of 256 bits and 20 cycles hides the difference.
+- The preemption monitor accepts an express start after a cut anywhere from the free wire to 8
+  cycles after the cut's last word, the latest release instant the specification allows. At
+  10 Gb/s it therefore cannot catch a block that starts such a frame one cycle late.
+- The gate model does not follow a register write made in the 16 cycles after a step that puts a
+  pending list in force, and it reports such a write as not modelled. No test writes there.
+- A step that changes the seconds by other than +1 starts a 48-cycle multiply in the time base.
+  Gated classes then read closed for up to 157 ns longer than after other steps, ending within
+  1,181 ns of the step, inside the specification's 1.5 us.
+- `credit_bounds_cover` went past the 900 s limit of `make formal` once, when it ran last in a
+  batch on a machine at a load of 30 to 40. Run alone on the same machine it passed in 355 s.
 - The top-level gate model fails a frame whose FCS ends even 1 ps after its close, and the
   work-conservation monitor expects a frame that ends exactly on the close to be sent. The monitor
   still asks for the gate to have been open 3 cycles before the instant, and it does not judge a
@@ -449,11 +436,11 @@ Deviations and weaknesses:
   four rates against a picosecond reference.
 - The Murphi pipeline model has no gates, fit rule, shapers, lower-rate slot spacing, loss of
   verification or remainder discard (design notes, Protocol models).
-- Mutants: all 30 drawn rows that still build run in `make mutants`. m021, m025, m026 and m030 are
-  proved equivalent by the scripts in `mutants/equiv/`. m013 and m016 change reset values that are
-  never read before they are loaded and are waived as equivalent (`mutants/waivers.tsv`), because a
-  miter proof from reset did not finish reliably within the CI limit. m017's line is gone, and
-  m031 was drawn for the same unit.
+- Mutants: all drawn rows that still build run in `make mutants`. m025 and m026 are proved
+  equivalent by the scripts in `mutants/equiv/`. m013 and m016 change reset values that are never
+  read before they are loaded and are waived as equivalent (`mutants/waivers.tsv`), because a
+  miter proof from reset did not finish reliably within the CI limit. The lines of m017, m021 and
+  m030 are gone, and m031, m032 and m033 were drawn for their units.
 - Icarus runs shorter loads, because the full ones take well over ten minutes there:
   `random_traffic` (300 frames a phase), `preempt_random` (60 frames a rate), `cbs_bandwidth` and
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
@@ -466,7 +453,10 @@ Deviations and weaknesses:
   testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only,
   because the 1,024-entry changes before them take over 20 minutes on Icarus, and
   `gate_copyback_short_alone` runs the four-entry changes on both. `gate_lock_edge_write` places
-  the writes in W - 4 to W + 1 on Icarus, against W - 8 to W + 4.
+  the writes in W - 4 to W + 1 on Icarus, against W - 8 to W + 4. On Icarus `gate_step_past_change`
+  runs the step across the swap only, `gate_step_seconds_rollover` three of its eight steps,
+  `gate_cancel_lock_edge` the writes in E - 1 to E + 1, and `gate_lock_last_entry` the admin writes
+  without the `CONFIG_CHANGE` pass.
 - The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
   class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and the two
   buffer proofs share one bench. `duplicates` still pairs short stretches of the two unit
