@@ -102,7 +102,8 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +400 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +424 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 146,096 cells and 22,184 timing endpoints, synthesized netlist (not met) | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -147,51 +148,60 @@ reaches.
 copy under `build/syn`. Yosys with the slang frontend maps the full-size design onto ASAP7 RVT
 cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clock, setup at the
 slow corner (WC) and hold at the fast corner (BC). The seven units keep their own hierarchy so
-that cells can be counted per unit. The run takes about 9 minutes on an idle machine and took 28
-with a load of about 20 on the 8 cores. It fails on negative slack or on a report that is missing
-or cannot be parsed. The figures below, and the netlist that `make gatesim` runs, are from the
-design before the latest changes to `tul_gate_executor`, `tul_gate_timeleft` and
-`tul_shaper_credit`, which have not been synthesized yet.
+that cells can be counted per unit. The run takes about 9 minutes on an idle machine and took 35
+with a load of 15 to 35 on the 8 cores. It fails on negative slack or on a report that is missing
+or cannot be parsed.
+
+The figures below are from a run on the design with the shared debit sequence, the held
+increments, the counter RAM and the sequential seconds multiply, but before the lock-edge and
+step changes of `tul_gate_executor` and `tul_gate_change` and the released-window bypass of
+`tul_gate_output`, which have not been synthesized. The netlist that `make gatesim` runs is older
+still (below). The previous run, on the design before these changes, gave 155,164 cells, of which
+25,786 in the shaper and 19,072 in the register file.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 7,836 | |
-| buffer manager | 29,255 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 62,524 | 8 `fakeram7_256x256` |
-| shaper | 25,786 | |
-| selection | 5,186 | |
-| preemption controller | 5,500 | |
-| register file | 19,072 | |
+| enqueue | 8,043 | |
+| buffer manager | 29,560 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 65,997 | 8 `fakeram7_256x256` |
+| shaper | 17,338 | |
+| selection | 6,256 | |
+| preemption controller | 5,765 | |
+| register file | 13,132 | 1 `fakeram7_256x32` |
 | top level | 5 | |
-| total | 155,164 | 20 |
+| total | 146,096 | 21 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +400 ps | 0 of 24,734 |
-| hold | BC | +14 ps | 0 of 24,734 |
+| setup | WC | +424 ps | 0 of 22,184 |
+| hold | BC | +14 ps | 0 of 22,184 |
+
+The gate engine grew by about 3,500 cells with the released window of each class, which the
+compiler keeps per list bank, and the time base's saving did not make up for it. The elaborated
+flop counts (Yosys `stat` after `proc` and `flatten`) went from 2,320 to 931 in the shaper, from
+4,104 to 2,399 in the register file and from 2,060 to 1,422 in the time base.
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Buffer manager, 32 endpoints in the two read channels (FIFO count and pointers, frame records
-  and word index), worst +520 ps on a path from `tx_ready_i`, which the constraints let arrive at
-  half the period.
-- Register file, 54 endpoints, worst +784 ps from `paddr_i`.
-- Preemption controller, 16 endpoints, worst +819 ps from `tx_ready_i`.
-- Shaper, 35 endpoints, worst +988 ps from `mac_link_rate_i`.
-- One port path, `penable_i` to `pslverr_o`, with +400 ps.
+- Register file, 670 endpoints, worst +691 ps from `paddr_i`. Most of them lie behind the
+  counter RAM, whose address comes from the APB address in the setup cycle.
+- Buffer manager, 26 endpoints in the two read channels, worst +642 ps on a path from
+  `tx_ready_i`, which the constraints let arrive at half the period.
+- Preemption controller, 5 endpoints, worst +943 ps from `tx_ready_i`.
+- Gate engine, 1 endpoint, +987 ps from `ptp_sec_i` into the time base.
+- Two port paths, worst `penable_i` to `pslverr_o` with +424 ps.
 
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
 with +75 ps. The enqueue now registers the request and the abort, and no enqueue endpoint has
-less than 1 ns of slack (worst +1,382 ps, from the held-cell counts into the enqueue's row state).
-
+less than 1 ns of slack (worst +1,423 ps, from the held-cell counts into the enqueue's row state).
 
 ### Layout
 
-At about 155,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
+At about 146,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
 lays it out unit by unit in `build/pnr`, each unit as the top of its own run from the same
 `syn/config.mk` and `syn/constraints.sdc` (`TUL_UNIT` picks the top). The gate engine is over the
 limit on its own, and its six submodules are laid out apart: the executor with the resync and
