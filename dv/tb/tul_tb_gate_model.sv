@@ -384,9 +384,8 @@ package tul_tb_gate_model_pkg;
     end
   endfunction
 
-  // Longest open window of `cls` in the operational list, 0 if none, NeverPs if always open. With
-  // `released_only` an entry under Set-And-Hold-MAC breaks the window like a closed gate.
-  function automatic longint gm_longest_window(input int cls, input int slot, input bit released_only);
+  // Longest open window of `cls` in the operational list, 0 if none, NeverPs if always open
+  function automatic longint gm_longest_window(input int cls, input int slot);
     longint best;
     longint run;
     longint acc;
@@ -396,13 +395,12 @@ package tul_tb_gate_model_pkg;
     run  = 0;
     acc  = 0;
     wrapped = 1'b1;
-    if (released_only) find_holds(slot);
     for (int pass = 0; pass < 2; pass++) begin
       acc = 0;
       for (int i = 0; i < list_length[slot]; i++) begin
         stop = acc + list_interval[slot][i];
         if (i == list_length[slot] - 1 || stop > list_cycle[slot]) stop = list_cycle[slot];
-        if (list_ctrl[slot][i][cls] && !(released_only && entry_held[i])) run += stop - acc;
+        if (list_ctrl[slot][i][cls]) run += stop - acc;
         else begin
           wrapped = 1'b0;
           if (run > best) best = run;
@@ -417,6 +415,53 @@ package tul_tb_gate_model_pkg;
     return best;
   endfunction
 
+  // Longest time from the start of an open entry with no hold to the next close of `cls`. The
+  // close may lie in a held entry, because a hold that comes after the start only cuts the frame.
+  longint      entry_span [GateListDepth];
+  longint      span_to_close [GateListDepth];
+
+  function automatic longint gm_released_window(input int cls, input int slot);
+    int     count;
+    int     closed;
+    int     i;
+    longint acc;
+    longint stop;
+    longint best;
+    bit     any_free;
+
+    // entries in force and their lengths
+    find_holds(slot);
+    count  = 0;
+    acc    = 0;
+    closed = -1;
+    any_free = 1'b0;
+    for (int k = 0; k < list_length[slot]; k++) begin
+      stop = acc + list_interval[slot][k];
+      if (k == list_length[slot] - 1 || stop > list_cycle[slot]) stop = list_cycle[slot];
+      entry_span[k] = stop - acc;
+      if (!list_ctrl[slot][k][cls]) closed = k;
+      else if (!entry_held[k]) any_free = 1'b1;
+      count++;
+      acc = stop;
+      if (acc >= list_cycle[slot]) break;
+    end
+    if (!any_free) return 0;
+    if (closed < 0) return NeverPs;
+
+    // run to the close, backwards from a closed entry so that it wraps once
+    best = 0;
+    span_to_close[closed] = 0;
+    for (int step = 1; step < count; step++) begin
+      i = (closed - step + count) % count;
+      if (!list_ctrl[slot][i][cls]) span_to_close[i] = 0;
+      else begin
+        span_to_close[i] = entry_span[i] + span_to_close[(i + 1) % count];
+        if (!entry_held[i] && span_to_close[i] > best) best = span_to_close[i];
+      end
+    end
+    return best;
+  endfunction
+
   // Head frame of `length` fabric bytes that the longest window of its class cannot hold. A
   // preemptable class while preemption is active counts only the windows free of a hold.
   function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate,
@@ -424,7 +469,7 @@ package tul_tb_gate_model_pkg;
     longint window;
     longint byte_ps;
     if (!follows_list(cls) || !list_valid[SlotOper]) return 1'b0;
-    window = gm_longest_window(cls, SlotOper, released_only);
+    window = released_only ? gm_released_window(cls, SlotOper) : gm_longest_window(cls, SlotOper);
     if (window == NeverPs) return 1'b0;
     byte_ps = ClockPs * 10 / longint'(wire_units_per_cycle(rate));
     return window < longint'(8 + length + FcsBytes) * byte_ps;
