@@ -535,8 +535,9 @@ under Eligibility, is dropped from the head of its queue and counted, so that on
 blocks its class.
 
 The hold state is a property of each entry, carried cyclically from the last hold or release entry
-of the list (released if the list has neither). It is loaded at every entry start, at a list change
-and after a time step, and cleared when the list is disabled.
+that runs in a cycle (released if there is none). Entries after the one that reaches the cycle time
+never run, so their operations have no effect on the hold. The hold state is loaded at every entry
+start, at a list change and after a time step, and cleared when the list is disabled.
 
 List change
 ~~~~~~~~~~~

@@ -369,17 +369,22 @@ package tul_tb_gate_model_pkg;
     return NeverPs;
   endfunction
 
-  // Hold state of every entry, carried cyclically from the last hold or release entry
+  // Hold state of every entry, carried cyclically from the last hold or release entry. Entries
+  // after the one that reaches the cycle time never run, so they carry nothing.
   bit          entry_held [GateListDepth];
 
   function automatic void find_holds(input int slot);
-    bit state;
+    bit     state;
+    longint acc;
     state = 1'b0;
     for (int pass = 0; pass < 2; pass++) begin
+      acc = 0;
       for (int i = 0; i < list_length[slot]; i++) begin
         if (list_ctrl[slot][i][9:8] == 2'd1) state = 1'b1;
         if (list_ctrl[slot][i][9:8] == 2'd2) state = 1'b0;
         if (pass == 1) entry_held[i] = state;
+        acc += list_interval[slot][i];
+        if (acc >= list_cycle[slot]) break;
       end
     end
   endfunction

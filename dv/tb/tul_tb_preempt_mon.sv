@@ -143,7 +143,8 @@ module tul_tb_preempt_mon
 
   // LIST MODEL
   function automatic void promote_pending();
-    bit state;
+    bit     state;
+    longint acc;
     oper_valid    = 1'b1;
     oper_base_ps  = pending_time_ps;
     oper_cycle_ps = pending_cycle_ps;
@@ -151,13 +152,17 @@ module tul_tb_preempt_mon
     oper_length   = pending_length;
     for (int i = 0; i < pending_length; i++) oper_interval[i] = pending_interval[i];
 
-    // Hold carried cyclically from the last hold or release entry, released if there is none
+    // Hold carried cyclically from the last hold or release entry that runs, released if there
+    // is none. Entries after the one that reaches the cycle time never run.
     state = 1'b0;
     for (int pass = 0; pass < 2; pass++) begin
+      acc = 0;
       for (int i = 0; i < pending_length; i++) begin
         if (pending_ctrl[i][9:8] == 2'd1) state = 1'b1;
         if (pending_ctrl[i][9:8] == 2'd2) state = 1'b0;
         if (pass == 1) oper_hold[i] = state;
+        acc += pending_interval[i];
+        if (acc >= pending_cycle_ps) break;
       end
     end
     pending_valid = 1'b0;
