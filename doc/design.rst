@@ -471,10 +471,12 @@ The released window is the same maximum taken only over entries with no hold, be
 frame can start only there while its close may lie in a held entry. The compiler keeps one value per
 list bank, written when a compile ends, and selects it with the operational bank. The bank flips at
 the install in the same edge as the executor takes the pending longest window, and the output stage
-delays the released window by the executor's two stages, so both switch with the gates. Neither
-the change logic nor the executor carries it. A bit per bank records whether any entry has no hold,
-and a class that is not gated reads a released window of 0 from it while the list is enabled. The remainder discard uses the same window as the
-head drop.
+delays the released window by the executor's two stages, so both switch with the gates. A swap made
+by a step loads the executor's longest window past those stages, so in the cycle after it the output
+stage takes the new bank directly and fills its two stages with it. Neither the change logic nor the
+executor carries it. A bit per bank records whether any entry has no hold, and a class that is not
+gated reads a released window of 0 from it while the list is enabled. The remainder discard uses the
+same window as the head drop.
 
 The executor keeps every time relative to the current instant and moves it by the delta each cycle,
 so a boundary is crossed when a remaining time drops to the delta or below. A planner computes the

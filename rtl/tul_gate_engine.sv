@@ -298,6 +298,7 @@ module tul_gate_engine
       .longest_i     (exec_longest),
       .released_i    (compile_released),
       .hold_free_i   (hold_free),
+      .leap_i        (exec_leap),
       .frac_tenths_i (frac_delay_q[FracDelay-1]),
       .hold_i        (exec_hold),
       .step_i        (time_change),

@@ -16,6 +16,7 @@ module tul_gate_output
     input time_left_t                 longest_i    [   Classes],
     input time_left_t                 released_i   [NumClasses],
     input logic                       hold_free_i,
+    input logic                       leap_i,
     input frac_tenths_t               frac_tenths_i,
     input logic                       hold_i,
     input logic                       step_i,
@@ -30,14 +31,20 @@ module tul_gate_output
 
   // RELEASED WINDOW
   // The compiler switches it with the bank at the install, two cycles before the executor's
-  // longest window reaches this stage, so it is delayed to match.
+  // longest window reaches this stage, so it is delayed to match. A swap made by a step loads the
+  // longest window without that delay, so the cycle after it takes the new bank directly and
+  // refills the delay line with it.
   localparam int unsigned ReleasedDelay = 2;
 
   time_left_t released_delay_q[ReleasedDelay][Classes];
   logic [ReleasedDelay-1:0] hold_free_q;
+  logic leap_q;
+  time_left_t released_now[Classes];
+  logic hold_free_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      leap_q      <= 1'b0;
       hold_free_q <= '1;
       for (int i = 0; i < ReleasedDelay; i++) begin
         for (int c = 0; c < Classes; c++) begin
@@ -45,21 +52,28 @@ module tul_gate_output
         end
       end
     end else begin
-      hold_free_q <= {hold_free_q[ReleasedDelay-2:0], hold_free_i};
+      leap_q <= leap_i;
+      hold_free_q <= leap_q ? {ReleasedDelay{hold_free_i}} :
+          {hold_free_q[ReleasedDelay-2:0], hold_free_i};
       for (int c = 0; c < Classes; c++) begin
         released_delay_q[0][c] <= released_i[c];
         for (int i = 1; i < ReleasedDelay; i++) begin
-          released_delay_q[i][c] <= released_delay_q[i-1][c];
+          released_delay_q[i][c] <= leap_q ? released_i[c] : released_delay_q[i-1][c];
         end
       end
     end
   end
 
+  for (genvar c = 0; c < Classes; c++) begin : g_released
+    assign released_now[c] = leap_q ? released_i[c] : released_delay_q[ReleasedDelay-1][c];
+  end
+  assign hold_free_now = leap_q ? hold_free_i : hold_free_q[ReleasedDelay-1];
+
   // The hold also applies to a preemptable class that is not gated, which therefore has no
   // released window under a list that holds in every entry.
   time_left_t ungated_released;
 
-  assign ungated_released = (gate_enabled_i && !hold_free_q[ReleasedDelay-1]) ? '0 : TimeLeftMax;
+  assign ungated_released = (gate_enabled_i && !hold_free_now) ? '0 : TimeLeftMax;
 
   // PER CLASS
   gate_info_t               info_q[Classes];
@@ -88,7 +102,7 @@ module tul_gate_output
       info_d.open        = !gated[c] || open_i[c];
       info_d.time_left   = !gated[c] ? TimeLeftMax : open_i[c] ? time_left_i[c] : '0;
       info_d.longest     = !gated[c] ? TimeLeftMax : longest_i[c];
-      info_d.released    = !gated[c] ? ungated_released : released_delay_q[ReleasedDelay-1][c];
+      info_d.released    = !gated[c] ? ungated_released : released_now[c];
       info_d.frac_tenths = (gated[c] && open_i[c]) ? frac_tenths_i : '0;
       info_d.tenths_left = !gated[c] ? TenthsLeftMax : open_i[c] ? tenths_open : '0;
     end
