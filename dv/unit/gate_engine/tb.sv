@@ -621,10 +621,14 @@ module tb;
   end
 
   // SWAP INSTANT
-  // A list swaps on a valid time at or past its change time, never on a sample of a multiply.
+  // A list swaps on a valid time at or past its change time, never on a sample of a multiply. A
+  // swap owed to a step may come up to 1,024 ns before the change time, because the resync that
+  // follows keeps the gates closed until then.
   always @(posedge clk) begin
     if (rst_n && u_dut.exec_swap
-        && (!u_dut.time_valid || u_dut.time_ns < u_dut.pend_time)) begin
+        && (!u_dut.time_valid || (u_dut.time_ns < u_dut.pend_time
+                                  && !(u_dut.exec_leap
+                                       && u_dut.pend_time - u_dut.time_ns < 64'd1024)))) begin
       fail($sformatf("swap at instant %0d (valid %0b) before the change time %0d",
                      u_dut.time_ns, u_dut.time_valid, u_dut.pend_time));
     end
