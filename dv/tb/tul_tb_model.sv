@@ -202,10 +202,23 @@ package tul_tb_model_pkg;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
     if (class_mode[cls][4] && preempt_en && mac_verified_now && hold_possible) return 1'b0;
+    if (start_maybe_cancelled(sample)) return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
     if (!gate_certainly_open(cls, sample, fr_len[frame])) return 1'b0;
     if (cbs_model_active && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;
     return longint'(fr_tlast_cycle[frame]) + StoreLatencyMax <= sample && head_since[cls] <= sample;
+  endfunction
+
+  // A planned start that a step or an adjustment cancelled keeps its class reserved until the retry
+  // samples it, CancelRestartCycles - TxLeadCycles cycles after the cancelled start. The testbench
+  // does not see planned starts, so every sample from which such a start could still hold its class
+  // is left unjudged.
+  function automatic bit start_maybe_cancelled(input longint sample);
+    for (longint start = sample - (CancelRestartCycles - TxLeadCycles) + 1;
+         start <= sample + TxLeadCycles; start++) begin
+      if (gm_start_cancelled(start)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // The gate was open GateSettleCycles before the sample instant and the frame fits by the exact
