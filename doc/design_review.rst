@@ -574,8 +574,40 @@ extended cycle. Each row names the run that showed it.
      - ``gate_time_adjust`` (known failing), ``unit:preempt``.
    * - F9
      - ``gate_random`` seeds 4, 21, 31 and 40: a lower class is sent ahead of a higher head that
-       the reference model holds eligible. Seed 12 drains with two frames left. These appeared
-       when the generator was changed to make every required event at every seed.
+       the reference model holds eligible. These appeared when the generator was changed to make
+       every required event at every seed.
+     - low
+     - No block fault. A step had cancelled a planned start that still held its class (seeds 4
+       and 21), or the model judged the fit at the link rate of a later cycle (31, 40). The model
+       leaves such samples unjudged.
+     - ``gate_random`` at those seeds.
+   * - F10
+     - ``gate_random`` seeds 12 and 21: the drain times out with 2 and 9 frames left, both at
+       1 Gb/s.
      - open
-     - Not diagnosed.
+     - Not traced.
      - ``gate_random`` at those seeds (known failing).
+   * - F11
+     - ``gate_random_steps`` seed 11: for two cycles after a swap made by a step, the released
+       window of a class exceeded its longest window (``released_within_longest``), because the
+       executor loads the longest window without its delay on such a swap and the output stage
+       still delayed the released window.
+     - medium
+     - Fixed. The output stage takes the released window and the hold-free bit of the new bank
+       directly for the two cycles after such a swap.
+     - ``gate_step_past_change``, ``gate_random_steps`` seed 11 (runs past the point).
+   * - F12
+     - ``gate_random_steps`` seed 11: preemption is turned on while a list whose every entry holds
+       is in force. The released window of a preemptable class that is not gated is then 0, and
+       the block drops its heads, while the Eligibility rule says a class that is not gated is
+       never dropped.
+     - medium
+     - Open. The specification must settle which rule holds, and the test and model follow it.
+     - ``gate_random_steps`` seed 11 (known failing).
+   * - F13
+     - The gate model and the preemption monitor carried the hold from list entries past the cut
+       at the cycle time, which never run, and the model's released window stopped at the first
+       held entry.
+     - low
+     - Testbench fixed. The specification now says that only entries that run carry the hold.
+     - ``gate_random_steps`` seed 11, phases 0 to 5.

@@ -203,6 +203,9 @@ package tul_tb_model_pkg;
     if (uncovered_feature(cls) != "") return 1'b0;
     if (class_mode[cls][4] && preempt_en && mac_verified_now && hold_possible) return 1'b0;
     if (start_maybe_cancelled(sample)) return 1'b0;
+    // The fit is judged at the present link rate, so a sample near or before a rate change is not
+    // judged.
+    if (mac_last_rate_change > sample - CancelRestartCycles) return 1'b0;
     frame = queue_slot[cls][queue_head[cls]];
     if (!gate_certainly_open(cls, sample, fr_len[frame])) return 1'b0;
     if (cbs_model_active && !cbs_allows(cls, sample + TxLeadCycles)) return 1'b0;

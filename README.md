@@ -284,11 +284,14 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `gate_random_steps` (Verilator, seed 11): the drain times out twice with preemption active, in
-  phase 7 with a class 5 frame (preemptable, gated, its gate open) left for 400,000 cycles, and in
-  phase 9 with frames of the preemptable classes. Frames left over are then judged against the
-  next phase's gates. The gate checks and the exclusion assertions report nothing at this seed,
-  and the Icarus entry (two phases) passes. This is not diagnosed.
+- `gate_random_steps` (Verilator, seed 11): phases 0 to 5 are clean, and the run stops in the
+  seventh phase, which turns preemption on while the previous list, whose every entry holds, is in
+  force. From then on no preemptable fragment leaves, and frames of classes 2 and 5 (CBS,
+  preemptable, not gated) stay queued until the drain times out. The specification gives a class
+  that is not gated a released window of 0 under such a list (Gate state and time left), so the
+  block drops such heads, while its Eligibility section says that a class that is not gated is
+  never dropped, and the reference model follows that. The specification must settle which holds,
+  and the test must then avoid or expect the case. The Icarus entry (two phases) passes.
 - `gate_time_adjust` (Verilator, seed 103): the largest adjustment (734,003 in 2^-16 ns) arrives
   100 cycles into a 1,500-byte preemptable frame. The frame is cut with its last word 3 cycles
   after the adjustment, and the remainder starts 29 cycles after the adjustment, where the
@@ -296,11 +299,9 @@ or one seed of it as `name@seed`):
   the specified value in its unit testbench (`make unit UNIT=preempt`, step input held 14 cycles
   mid-frame), so the cycle is lost before it, in the gate engine's step output or the gate state
   after an adjustment. Not located.
-- `gate_random` at seeds 4, 21, 31 and 40 (not regression seeds): a lower class is sent ahead of
-  a higher head that the reference model holds eligible. In seed 4 the frame starts 30 cycles
-  after a forward step, and in seed 31 about 2,100 cycles after one. At seed 12 the drain ends
-  with 2 frames left. These appeared when the generator was changed to make every required event
-  at every seed, and none is diagnosed.
+- `gate_random` at seeds 12 and 21 (not regression seeds): the drain times out, at seed 12 in
+  phase 5 (1 Gb/s, 18 entries, base time in the past) with 2 frames left and at seed 21 in phase 4
+  (1 Gb/s, 7 entries, base time ahead) with 9 frames left. Neither is traced.
 
 Found by reasoning, with no test yet:
 
@@ -309,20 +310,20 @@ Found by reasoning, with no test yet:
   final. No frame fits on it, but the `open_has_time` assertion of the time-left stage would stop
   a Verilator run.
 
-We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options, on the design and
-testbench before the last merge of the step, lock and preemption changes (`make test
-TEST=gate_random SEED=n SIM=verilator` runs one). The generator now makes every required event
-(a step of each direction, a cancel, a replacement, a past base time) at every seed, and every
-phase may put a class in any mode.
+We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options (`make test
+TEST=gate_random SEED=n SIM=verilator` runs one). The generator now makes every required event (a
+step of each direction, a cancel, a replacement, a past base time) at every seed, and every phase
+may put a class in any mode.
 
 | seeds | outcome |
 | --- | --- |
-| 1 to 3, 5 to 11, 13 to 20, 22 to 30, 32 to 39 | pass |
-| 4, 21, 31, 40 | a lower class sent ahead of an eligible higher head (above) |
-| 12 | drain timeout with 2 frames left (above) |
+| 1 to 3, 5 to 11, 13 to 20, 22 to 30, 32 to 39 | pass, before the step, lock and preemption changes were merged |
+| 4, 31, 40 | a lower class sent ahead of a higher head that the reference model held eligible. The block was right each time: a step had cancelled a planned start that still held its class (seed 4), or the fit was judged at the rate of a later cycle (31, 40). The model now leaves such samples unjudged |
+| 12, 21 | drain timeout (above) |
 
-`gate_random_steps` on Verilator at seeds 1 to 20 on the present step handling, run from the
-build's binary with the test's own arguments: seed 3 passes. Seeds 1, 2, 4, 5, 7, 9, 11 and 13
+`gate_random_steps` on Verilator at seeds 1 to 20 on the present step handling, before the
+released-window fix of the gate output and the hold and released-window fixes of the gate model,
+run from the build's binary with the test's own arguments: seed 3 passes. Seeds 1, 2, 4, 5, 7, 9, 11 and 13
 report only preemption errors (an express frame after a cut one cycle late, a preemptable
 fragment under or past a hold, a fragment after a cut that is not express) and drain timeouts.
 Seeds 5, 6, 7 and 17 make no replacement, and the test's own check of its stimulus fails for them.
@@ -436,6 +437,10 @@ Deviations and weaknesses:
 - A step that changes the seconds by other than +1 starts a 48-cycle multiply in the time base.
   Gated classes then read closed for up to 157 ns longer than after other steps, ending within
   1,181 ns of the step, inside the specification's 1.5 us.
+- The specification does not say which hold applies during the resync of up to 1.5 us after a
+  step. The block keeps the hold of the entry in force before the step, and the preemption
+  monitor, which judges the new time, reports a preemptable start under a hold there
+  (`gate_random_steps` seed 4, not in the regression).
 - `credit_bounds_cover` went past the 900 s limit of `make formal` once, when it ran last in a
   batch on a machine at a load of 30 to 40. Run alone on the same machine it passed in 355 s.
 - The top-level gate model fails a frame whose FCS ends even 1 ps after its close, and the
