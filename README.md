@@ -94,7 +94,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | 64-byte line rate at 10 Gb/s | one frame every 21 cycles | 1,200 frames, every gap 21 cycles | `make test TEST=line_rate_64` |
 | gate accuracy | first word within 2 cycles of the opening | 0 cycles worst over 40 openings at the four rates, with enqueue traffic | `make test TEST=gate_accuracy` |
 | express blocking | bound plus one gap | equal to the bound at all four rates and `ADD_FRAG_SIZE` 0 to 3 (35 to 837 cycles), at most 689 of 837 behind cuttable frames | `make test TEST=preempt_express_blocking` |
-| CBS bandwidth | idleSlope within 0.1% over 10,000 frames | +0.0051%, -0.0072% and -0.0068% for slopes 0.25, 0.15 and 0.10 with two strict classes below | `make test TEST=cbs_bandwidth` |
+| CBS bandwidth | idleSlope within 0.1% over 10,000 frames | +0.0007%, -0.0035% and -0.0027% for slopes 0.25, 0.15 and 0.10 with two strict classes below, and +0.0012%, +0.0019% and +0.0007% with preemption and cuts (`TEST=cbs_bandwidth_preempt`) | `make test TEST=cbs_bandwidth` |
 | CBS bandwidth after a rate change | the slope's fraction of the new rate | within 0.0012% at every rate for slopes 0.3 and 0.95 | `make test TEST=cbs_rate_negative_credit`, `TEST=cbs_rate_large_slope` |
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
