@@ -696,8 +696,10 @@ module tb;
 
   // The remainder's gate stays closed and its class's longest window shrinks. A window that just
   // holds a 60-byte fragment keeps it, one nanosecond less discards it, and another preemptable
-  // class sends afterwards with the next frame count.
-  task automatic discard_case();
+  // class sends afterwards with the next frame count. With held_only the open window stays long and
+  // only the released window shrinks, because a remainder starts only where no hold is in force
+  // while preemption is active.
+  task automatic discard_case(input bit held_only);
     int p;
     int e;
     int other;
@@ -708,44 +710,24 @@ module tb;
     e = push(6, 60);
     while (!remainder_valid) idle(1);
     gate_open[2] = 1'b0;
-    longest[2] = TimeLeftWidth'(58);
+    if (!held_only) longest[2] = TimeLeftWidth'(58);
     released[2] = TimeLeftWidth'(58);
     idle(300);
-    if (!remainder_valid) fail("remainder discarded although a 60-byte fragment fits");
-    longest[2] = TimeLeftWidth'(57);
+    if (!remainder_valid) fail("remainder discarded although a window holds a 60-byte fragment");
+    if (!held_only) longest[2] = TimeLeftWidth'(57);
     released[2] = TimeLeftWidth'(57);
     idle(10);
     if (remainder_valid) fail("remainder kept with no usable window");
     if (!frame_discarded[p]) fail("channel not told to discard the remainder");
-    other = push(3, 100);
-    drain();
-    expect_eq(frags_of(other), 1, "frame after the discard");
+    if (held_only) begin
+      drain();
+    end else begin
+      other = push(3, 100);
+      drain();
+      expect_eq(frags_of(other), 1, "frame after the discard");
+    end
     gate_open[2] = 1'b1;
     longest[2] = TimeLeftFull;
-    released[2] = TimeLeftFull;
-  endtask
-
-  // The same with the open window kept long and only the released window shrinking, because a
-  // remainder starts only where no hold is in force while preemption is active.
-  task automatic discard_released_case();
-    int p;
-    int e;
-    rate = 2'd3;
-    idle(3);
-    p = push(2, 1000);
-    idle(Lead + 20);
-    e = push(6, 60);
-    while (!remainder_valid) idle(1);
-    gate_open[2] = 1'b0;
-    released[2] = TimeLeftWidth'(58);
-    idle(300);
-    if (!remainder_valid) fail("remainder discarded although a released window holds 60 bytes");
-    released[2] = TimeLeftWidth'(57);
-    idle(10);
-    if (remainder_valid) fail("remainder kept with only held windows long enough");
-    if (!frame_discarded[p]) fail("channel not told to discard the remainder of a held window");
-    drain();
-    gate_open[2] = 1'b1;
     released[2] = TimeLeftFull;
   endtask
 
@@ -938,8 +920,8 @@ module tb;
     pending_change_case(2, 0);
     after_remainder_case(3);
     after_remainder_case(0);
-    discard_case();
-    discard_released_case();
+    discard_case(1'b0);
+    discard_case(1'b1);
     step_resume_case();
     close_cut_case();
     reset_case();
