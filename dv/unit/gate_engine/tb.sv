@@ -1998,19 +1998,12 @@ module tb;
     // the admin strobes around the lock and the change off the grid after the list of 1,024.
     short_run = $test$plusargs("short");
 
-    // The strobes before an extended cycle run alone, as a known failing case
-    if ($test$plusargs("test=lock_edge_extension")) begin
+    // The lock-edge strobes of an extended cycle run alone
+    if ($test$plusargs("test=lock_edge_extension") || $test$plusargs("test=lock_edge_last_entry"))
+    begin
       test_reset_state();
       test_single_entry();
-      test_lock_edge_strobes(1'b1);
-      if (errors == 0) $display("TEST PASSED");
-      else $display("ERROR %0d checks failed", errors);
-      $finish;
-    end
-    if ($test$plusargs("test=lock_edge_last_entry")) begin
-      test_reset_state();
-      test_single_entry();
-      test_lock_edge_strobes(1'b1, 1'b1);
+      test_lock_edge_strobes(1'b1, $test$plusargs("test=lock_edge_last_entry"));
       if (errors == 0) $display("TEST PASSED");
       else $display("ERROR %0d checks failed", errors);
       $finish;
