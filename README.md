@@ -470,7 +470,7 @@ Deviations and weaknesses:
   `gate_copyback_short_alone` runs the four-entry changes on both. `gate_lock_edge_write` places
   the writes in W - 4 to W + 1 on Icarus, against W - 8 to W + 4. On Icarus `gate_step_past_change`
   runs the step across the swap only, `gate_step_seconds_rollover` three of its eight steps,
-  `gate_cancel_lock_edge` the writes in E - 1 to E + 1, and `gate_lock_last_entry` the admin writes
+  `gate_cancel_lock_edge` the writes in E - 4 to E - 1, and `gate_lock_last_entry` the admin writes
   without the `CONFIG_CHANGE` pass.
 - The preemption and transmit path unit testbenches share their DUT wiring, rate tables, clock,
   class queues and run control (`dv/unit/tx_core.svh` and `dv/unit/tx_rules.svh`), and the two
