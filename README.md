@@ -77,8 +77,10 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
 `make mutants` and `make formal`. The design builds and tests from this repository alone. On a clean
-clone with an empty HOME, on this 8-core machine, `.ci/run` took 38 minutes, of which `make formal`
-took about 9.
+clone with an empty HOME, on this 8-core machine, `.ci/run` took 38 minutes on the design before
+the changes of this release, of which `make formal` took about 9. On the present design a run
+on a loaded machine had spent over 30 minutes in `make test` alone, and it was not timed to the
+end.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
