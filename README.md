@@ -454,7 +454,9 @@ Deviations and weaknesses:
 - The Murphi pipeline model has no gates, fit rule, shapers, lower-rate slot spacing, loss of
   verification or remainder discard (design notes, Protocol models).
 - Mutants: all drawn rows that still build run in `make mutants`. m025 and m026 are proved
-  equivalent by the scripts in `mutants/equiv/`. m013 and m016 change reset values that are never
+  equivalent by the scripts in `mutants/equiv/`. m033 changes a reset value of the time base that
+  is never read, because the flag it feeds is registered only once `started_q` is set, and its
+  script in `mutants/equiv/` had not finished its first run when this was written. m013 and m016 change reset values that are never
   read before they are loaded and are waived as equivalent (`mutants/waivers.tsv`), because a
   miter proof from reset did not finish reliably within the CI limit. The lines of m017, m021 and
   m030 are gone, and m031, m032 and m033 were drawn for their units.
