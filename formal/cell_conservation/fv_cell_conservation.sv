@@ -8,19 +8,9 @@ module fv_cell_conservation
 );
 
   `include "tul_assert.svh"
+  `include "fv_buf_harness.svh"
 
-  localparam int unsigned Classes = 4;
   localparam int unsigned SumWidth = CellCountWidth + 2;
-
-  logic rst_n;
-
-  fv_buf_env #(
-      .Classes(Classes)
-  ) u_env (
-      .clk_i   (clk_i),
-      .choice_i(choice_i),
-      .rst_no  (rst_n)
-  );
 
   // REFERENCE COUNTS
   // Cells per class from the port traffic alone: one per request, all of a frame at its abort, its

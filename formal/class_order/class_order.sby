@@ -19,6 +19,7 @@ setundef -undriven -anyseq
 
 [files]
 ../../rtl/tul_assert.svh
+../cell_conservation/fv_buf_harness.svh
 ../../rtl/tul_pkg.sv
 ../../rtl/tul_buf_pkg.sv
 ../../rtl/tul_ram_sp.sv

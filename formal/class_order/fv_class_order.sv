@@ -9,18 +9,7 @@ module fv_class_order
 );
 
   `include "tul_assert.svh"
-
-  localparam int unsigned Classes = 4;
-
-  logic rst_n;
-
-  fv_buf_env #(
-      .Classes(Classes)
-  ) u_env (
-      .clk_i   (clk_i),
-      .choice_i(choice_i),
-      .rst_no  (rst_n)
-  );
+  `include "fv_buf_harness.svh"
 
   // ORDER
   logic  [Classes-1:0] popped;
