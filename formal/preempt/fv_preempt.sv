@@ -17,7 +17,11 @@ module fv_preempt
     input time_left_t               time_left_i     [Classes],
     input time_left_t               longest_i       [Classes],
     input cand_t                    express_free_i,
-    input cand_t                    preempt_free_i
+    input cand_t                    preempt_free_i,
+    input head_info_t               head_free_i     [Classes],
+    input logic       [Classes-1:0] shaper_eligible_i,
+    input frac_tenths_t             frac_tenths_i   [Classes],
+    input tenths_left_t             tenths_left_i   [Classes]
 );
 
   `include "tul_assert.svh"
@@ -52,10 +56,12 @@ module fv_preempt
   // status change is refused until its class is idle and is not part of these properties.
   logic [        1:0] add_frag_size_q;
   logic [Classes-1:0] preemptable_q;
+  link_rate_e         held_rate_q;
 
   always_ff @(posedge clk_i) begin
     add_frag_size_q <= add_frag_size_q;
     preemptable_q   <= preemptable_q;
+    held_rate_q     <= held_rate_q;
   end
 
   global_cfg_t global_cfg;
@@ -74,6 +80,8 @@ module fv_preempt
       gate_info[c].time_left   = time_left_i[c];
       gate_info[c].longest     = longest_i[c];
       gate_info[c].released    = longest_i[c];  // the free hold input may still be low anywhere
+      gate_info[c].frac_tenths = frac_tenths_i[c];
+      gate_info[c].tenths_left = tenths_left_i[c];
     end
   end
 
@@ -111,23 +119,69 @@ module fv_preempt
   assign sample_active    = active_history_q[1];
   assign sample_remainder = remainder_history_q[1];
   assign sample_class     = remainder_class_q[1];
-  assign express_cand     = express_free_i;
-  assign preempt_cand     = preempt_free_i;
+
+`ifdef SELECT
+  // SELECTION
+  // Head frames, gates and shaper eligibility are free, so every sequence of heads that the buffer
+  // manager could show is presented. The reserved frame is the candidate, as in the channel model.
+  logic [Classes-1:0] head_drop;
+  drop_event_t        head_drop_event;
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      if (rst_n && head_free_i[c].valid) begin
+        `TUL_ASSUME(head_free_i[c].length >= len_t'(MinFabricBytes) &&
+                    head_free_i[c].length <= len_t'(MaxData))
+      end
+    end
+  end
+
+  tul_tx_select #(
+      .Classes(Classes)
+  ) u_select (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .head_i           (head_free_i),
+      .gate_info_i      (gate_info),
+      .shaper_eligible_i(shaper_eligible_i),
+      .class_cfg_i      (class_cfg),
+      .link_rate_i      (link_rate_i),
+      .hold_i           (hold_i),
+      .preempt_active_i (preempt_active),
+      .class_busy_i     (class_busy),
+      .remainder_valid_i(remainder_valid),
+      .remainder_class_i(remainder_class),
+      .express_cand_o   (express_cand),
+      .preempt_cand_o   (preempt_cand),
+      .head_drop_o      (head_drop),
+      .head_drop_event_o(head_drop_event)
+  );
+`else
+  assign express_cand = express_free_i;
+  assign preempt_cand = preempt_free_i;
+`endif
+
+  // The selector rules are proved of real selection and assumed of the stand-in
+`ifdef SELECT
+`define FV_SELECT_RULE(cond) `TUL_PROVE(cond)
+`else
+`define FV_SELECT_RULE(cond) `TUL_ASSUME(cond)
+`endif
 
   always_comb begin
     if (rst_n && express_cand.valid) begin
-      `TUL_ASSUME(express_cand.tclass < class_t'(Classes))
-      `TUL_ASSUME(
+      `FV_SELECT_RULE(express_cand.tclass < class_t'(Classes))
+      `FV_SELECT_RULE(
           express_cand.length >= len_t'(MinFabricBytes) && express_cand.length <= len_t'(MaxData))
-      `TUL_ASSUME(!(sample_active && preemptable_q[express_cand.tclass[1:0]]))
-      `TUL_ASSUME(!(sample_remainder && express_cand.tclass == sample_class))
+      `FV_SELECT_RULE(!(sample_active && preemptable_q[express_cand.tclass[1:0]]))
+      `FV_SELECT_RULE(!(sample_remainder && express_cand.tclass == sample_class))
     end
     if (rst_n && preempt_cand.valid) begin
-      `TUL_ASSUME(preempt_cand.tclass < class_t'(Classes))
-      `TUL_ASSUME(
+      `FV_SELECT_RULE(preempt_cand.tclass < class_t'(Classes))
+      `FV_SELECT_RULE(
           preempt_cand.length >= len_t'(MinFabricBytes) && preempt_cand.length <= len_t'(MaxData))
-      `TUL_ASSUME(sample_active && preemptable_q[preempt_cand.tclass[1:0]])
-      `TUL_ASSUME(!(sample_remainder && preempt_cand.tclass == sample_class))
+      `FV_SELECT_RULE(sample_active && preemptable_q[preempt_cand.tclass[1:0]])
+      `FV_SELECT_RULE(!(sample_remainder && preempt_cand.tclass == sample_class))
     end
   end
 
@@ -320,6 +374,26 @@ module fv_preempt
 `ifdef FIXED_10G
     `TUL_ASSUME(link_rate_i == Rate10G)
 `endif
+`ifdef LINK_RATE
+    `TUL_ASSUME(link_rate_i == link_rate_e'(`LINK_RATE))
+`endif
+`ifdef HELD_RATE
+    `TUL_ASSUME(link_rate_i == held_rate_q)
+`endif
+`ifdef COVER_FINAL
+    // One preemptable class and one express class on an open, ready link, so that the solver
+    // spends its depth on the wire time of the cut frame
+    `TUL_ASSUME(tx_ready_i && mac_verified_i && preempt_enable_i && !hold_i && !step_i)
+    `TUL_ASSUME(add_frag_size_q == '0 && preemptable_q == 4'b0001)
+    `TUL_ASSUME(gate_open_i == '1 && shaper_eligible_i == '1)
+    for (int c = 0; c < Classes; c++) begin
+      `TUL_ASSUME(time_left_i[c] == '1 && longest_i[c] == '1 && frac_tenths_i[c] == '0)
+      `TUL_ASSUME(tenths_left_i[c] == TenthsLeftMax)
+      `TUL_ASSUME(head_free_i[c].valid == (c == 0) || c == Classes - 1)
+    end
+    `TUL_ASSUME(head_free_i[0].length >= len_t'(124) && head_free_i[0].length <= len_t'(200))
+    `TUL_ASSUME(head_free_i[Classes-1].length == len_t'(MinFabricBytes))
+`endif
 `ifdef NO_REACTIVATION
     `TUL_ASSUME(!(stopped_q && preempt_enable_i && mac_verified_i))
 `endif
@@ -393,12 +467,19 @@ module fv_preempt
   // REACHABILITY
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
-      cover (transfer && tx_last && !tx_final && !tx_express);
       cover (transfer && tx_last && tx_final && !tx_start && !tx_express);
+`ifndef COVER_FINAL
+      cover (transfer && tx_last && !tx_final && !tx_express);
       cover (u_check.armed_q && transfer && tx_last);
       cover (tx_discard.valid);
+`endif
     end
   end
+
+`ifdef SELECT
+  logic unused_select;
+  assign unused_select = ^{head_drop, head_drop_event, express_free_i, preempt_free_i};
+`endif
 
   logic unused;
   assign unused = ^{chan_done, class_busy, tx_frame_cnt, tx_frag_cnt, frag_start, frag_cut,

@@ -1,7 +1,10 @@
 # Preemption proofs
 
-The harness `fv_preempt.sv` places `tul_preempt_ctrl` at four classes between free candidates and
-a model of the two read channels, and checks the transmit port with `tul_tb_preempt_sva`. The same
+The harness `fv_preempt.sv` places `tul_preempt_ctrl` at four classes between the candidates of
+selection and a model of the two read channels, and checks the transmit port with
+`tul_tb_preempt_sva`. The fragment size and express progress proofs and the cover task run the
+real selection (`tul_tx_select`) on free head frames, gates and shaper eligibility. The order proof
+still uses free candidates in its place. The same
 checker is bound into every `tul_preempt_ctrl` of the Verilator builds, where its properties run as
 concurrent assertions. In the proofs every channel word carries its class, its index in the frame
 and the frame length, so the checks read them at the port rather than inside the controller.
@@ -28,42 +31,60 @@ a failure within the depth.
 
 - Reset is held for two cycles. Every other input is free in every cycle unless listed here.
 - The encoder holds `tx_ready_i` high in every slot of a fragment after its first word.
-- Candidates stand for both selectors and may carry any class and any length from 60 to 2,044
-  bytes. While preemption was active at the sample, a preemptable class comes only as a
-  preemptable candidate and any other class only as an express candidate. A class with a
-  preempted frame at the sample is offered by neither.
+- With real selection, every class may show a head frame of any length from 60 to 2,044 bytes in
+  any cycle, and its gate state, time left, longest window and shaper eligibility are free. The
+  frame reserved on a channel is the candidate that the controller took, so the head may change
+  under a candidate in ways the buffer manager never shows. This only adds traces.
+- The selector rules below are asserted of real selection in its two proofs, and assumed of the
+  free candidates in the order proof. While preemption was active at the sample, a preemptable
+  class comes only as a preemptable candidate and any other class only as an express candidate. A
+  class with a preempted frame at the sample is offered by neither.
 - addFragSize and the `PREEMPTABLE` bits are picked by the solver and then held. A status change
   is therefore not covered.
-- The link rate is fixed at 10 Gb/s in all three proofs. At the lower rates a minimum fragment
-  takes 30 to 150 cycles, which the depths below do not reach.
+- In the fragment size and express progress proofs the link rate is picked by the solver and then
+  held, so one task covers all four rates. The order proof runs at 10 Gb/s only. A rate change is
+  not covered.
 - A channel presents the words of a reserved frame from the cycle after its reservation pulse.
   The slower delivery that the buffer manager may take is not covered.
 
 ## Results
 
-All runs use `abc bmc3`. They were run one at a time (`make formal FORMAL_JOBS=1 PROOF=...`)
-on a shared 8-core machine.
+The proofs use `abc bmc3` and the cover task uses `smtbmc yices`. Each was run with
+`make formal PROOF=... FORMAL_JOBS=1`, at most two at once, on the shared 8-core machine at a load
+of 20 to 40. Time is wall-clock time of the whole task.
 
-| proof | task | depth | result | time |
-| --- | --- | ---: | --- | ---: |
-| `preempt_fragment_size` | | 50 | pass | 1 min 54 s |
-| `preempt_express_progress` | | 50 | pass | 3 min 8 s |
-| `preempt_order` | `steady` | 38 | pass | 1 min 50 s |
-| `preempt_order` | `toggle` | 40 | pass | 3 min 6 s |
+| proof | task | selection | rate | depth | result | time |
+| --- | --- | --- | --- | ---: | --- | ---: |
+| `preempt_fragment_size` | | real | any, held | 50 | pass | 3 min 35 s |
+| `preempt_express_progress` | | real | any, held | 50 | pass | 4 min 12 s |
+| `preempt_cover` | | real | 10 Gb/s | 82 | pass, reached at step 79 | 5 min 51 s |
+| `preempt_order` | `steady` | free candidates | 10 Gb/s | 38 | pass | 2 min 56 s |
+| `preempt_order` | `toggle` | free candidates | 10 Gb/s | 40 | pass | 5 min 25 s |
 
-Earlier runs of the same proofs took 6 to 8 minutes with 15 to 20 processes competing for the 8
-cores, so the time depends mostly on the load.
+The proofs are bounded and cover only the first frames after reset. Selection adds its two
+registered stages in front of the candidates, so every event comes about two steps later than with
+free candidates, and at 10 Gb/s a depth of 50 still covers the first cut and a yield armed on the
+first preemptable fragment.
+At the lower rates a fragment of 60 bytes takes 30 (5 Gb/s) to 150 cycles (1 Gb/s), so the same
+depth reaches only the first words of the first frame there, and neither a cut nor the end of a
+yield is checked at 1, 2.5 or 5 Gb/s.
 
-The proofs are bounded and cover only the first frames after reset. The earliest preemptable first
-word is presented at step 15 and the earliest cut fragment ends at step 29, so a depth of 50 covers
-the first cut and a yield armed on the first preemptable fragment. By the pipeline count the final
-fragment of a cut frame ends at step 57 at the earliest, so `FinalFragmentMinimum` is checked in
-simulation only. The order proof at depth 38 covers frames that start while the first remainder
-waits, but no continuation fragment. An unbounded `abc pdr` run on an earlier version of this
-harness, with selection in place of the free candidates, gave no result in about 12 minutes, and
-k-induction was not tried.
+The cover task shows that the final fragment of a cut frame reaches the port at step 79 at
+10 Gb/s. It steers the traffic (one preemptable class with frames of 124 to 200 bytes, one express
+class with 60-byte frames, addFragSize 0, open gates, a ready link) and skips the checks of the
+first 76 steps, because a run that checked every step had reached only step 74 after 6 minutes.
+The step was found first by `abc bmc3` on the negated cover. The size and progress proofs at
+depth 50 stop before it, so `FinalFragmentMinimum` is still checked in simulation only. From the
+wire times above the same event would come near step 150 at 5 Gb/s and near step 600 at 1 Gb/s.
+No task was run at those depths, so the cover stands for 10 Gb/s only.
 
-Each proof was shown to fail on a copy of the RTL with one line changed:
+The order proof at depth 38 covers frames that start while the first remainder waits, but no
+continuation fragment. An unbounded `abc pdr` run on an earlier version of this harness, with
+selection in place of the free candidates, gave no result in about 12 minutes, and k-induction
+was not tried.
+
+Each proof was shown to fail on a copy of the RTL with one line changed. These runs used free
+candidates at 10 Gb/s for all three proofs, and they have not been repeated with selection:
 
 | fault | proof | fails at |
 | --- | --- | ---: |
