@@ -34,7 +34,7 @@ help:
 	@echo "make formal          every task of formal/*/*.sby, FORMAL_JOBS at once, FORMAL_TIMEOUT seconds each (PROOF=a,b)"
 	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 9 minutes)"
 	@echo "make gatesim         Icarus runs of make synth's netlist from X: reset and GATESIM_CYCLES=$(GATESIM_CYCLES), then TEST=smoke unless given"
-	@echo "make pnr             OpenROAD flow layout of every unit in build/pnr, smallest first (hours), UNIT=name for one"
+	@echo "make pnr             OpenROAD flow layout of the whole block in build/pnr, extracted and timed (hours)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
@@ -152,39 +152,23 @@ synth:
 	scripts/synth_report.py --reports $(SYN_REPORTS) --results $(SYN_RESULTS) | tee $(SYN_DIR)/summary.txt
 
 # LAYOUT
-# Each unit, and each part of the gate engine, is laid out as its own top from the same config and
-# SDC, because the full design is far over what the flow routes whole. Smallest first.
+# The whole block is laid out in one run of the stock flow from the same config and SDC as make
+# synth, and the routed design is then extracted and timed at both corners.
 PNR_DIR     := build/pnr
 PNR_CORES   ?= 3
-PNR_UNITS   := preempt_ctrl tx_select enqueue regfile shaper_bank gate_output gate_timebase \
-  gate_change gate_compiler gate_ram_arb buffer_mgr gate_executor
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/$(PNR_DIR)/$(UNIT)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT) \
-  TUL_UNIT=$(UNIT) TUL_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
+  DESIGN_CONFIG=$(CURDIR)/$(PNR_DIR)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-unit
+.PHONY: pnr
 pnr:
-ifeq ($(UNIT),)
-	@failed=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=1; \
-	done; \
-	scripts/pnr_report.py --pnr $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt; \
-	exit $$failed
-else
-	$(MAKE) --no-print-directory pnr-unit
-	scripts/pnr_report.py --pnr $(PNR_DIR) $(UNIT)
-endif
-
-pnr-unit:
-	@test -n "$(filter $(UNIT),$(PNR_UNITS))" || { echo "pnr: UNIT is one of $(PNR_UNITS)"; exit 2; }
-	rm -rf $(PNR_DIR)/$(UNIT)
-	mkdir -p $(PNR_DIR)/$(UNIT)
-	cp syn/config.mk syn/constraints.sdc $(PNR_DIR)/$(UNIT)/
-	@echo "pnr: $(UNIT) started $$(date +%T), log in $(PNR_DIR)/$(UNIT)/flow.log"
-	$(PNR_FLOW) route > $(PNR_DIR)/$(UNIT)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$(UNIT)/flow.log; exit 1; }
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	cp syn/config.mk syn/constraints.sdc $(PNR_DIR)/
+	@echo "pnr: started $$(date +%T), log in $(PNR_DIR)/flow.log"
+	$(PNR_FLOW) route > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
-	  > $(PNR_DIR)/$(UNIT)/report.log 2>&1 || { tail -30 $(PNR_DIR)/$(UNIT)/report.log; exit 1; }
-	@echo "pnr: $(UNIT) finished $$(date +%T)"
+	  > $(PNR_DIR)/report.log 2>&1 || { tail -30 $(PNR_DIR)/report.log; exit 1; }
+	scripts/pnr_report.py --pnr $(PNR_DIR) | tee $(PNR_DIR)/summary.txt
 
 # GATE LEVEL
 # The synthesized netlist of make synth replaces the RTL under the top-level testbench. Icarus

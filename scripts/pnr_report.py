@@ -52,53 +52,40 @@ def step_minutes(log_dir):
     return steps
 
 
-def unit_result(pnr_dir, unit):
-    design = f"tul_{unit}"
-    base = pnr_dir / unit
-    if not base.is_dir():
-        raise ReportError(f"{base}: not run")
-    values = read_summary(base / "reports" / "asap7" / design / "base" / "pnr_summary.txt")
+def layout_result(pnr_dir):
+    design = "tul_sched_top"
+    values = read_summary(pnr_dir / "reports" / "asap7" / design / "base" / "pnr_summary.txt")
     if values["design"] != design:
-        raise ReportError(f"{base}: summary of {values['design']}, expected {design}")
-    log_dir = base / "logs" / "asap7" / design / "base"
+        raise ReportError(f"{pnr_dir}: summary of {values['design']}, expected {design}")
+    log_dir = pnr_dir / "logs" / "asap7" / design / "base"
     values["drc"] = route_violations(log_dir / "5_2_route.log")
     values["steps"] = step_minutes(log_dir)
     return values
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Summarise the layouts of make pnr per unit.")
+    parser = argparse.ArgumentParser(description="Summarise the layout of make pnr.")
     parser.add_argument("--pnr", required=True, type=Path, help="make pnr work folder")
-    parser.add_argument("--steps", action="store_true", help="print the run time of every flow step")
-    parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    print(f"{'unit':14} {'cells':>7} {'macros':>6} {'area um2':>9} {'unrouted':>8} {'drc':>5} "
-          f"{'setup WC ps':>11} {'fail':>5} {'hold BC ps':>10} {'fail':>5} {'min':>5}  result")
-    failed = False
-    for unit in args.units:
-        try:
-            item = unit_result(args.pnr, unit)
-        except ReportError as error:
-            print(f"{unit:14} {error}")
-            failed = True
-            continue
-        passed = (int(item["unrouted"]) == 0 and item["drc"] == 0
-                  and float(item["setup_wc_worst_ps"]) >= 0
-                  and float(item["hold_bc_worst_ps"]) >= 0)
-        failed = failed or not passed
-        print(f"{unit:14} {item['cells']:>7} {item['macros']:>6} {float(item['area_um2']):9.0f} "
-              f"{item['unrouted']:>8} {item['drc']:5} {float(item['setup_wc_worst_ps']):11.1f} "
-              f"{item['setup_wc_failing']:>5} {float(item['hold_bc_worst_ps']):10.1f} "
-              f"{item['hold_bc_failing']:>5} {sum(item['steps'].values()):5.0f}  {'pass' if passed else 'FAIL'}")
-        if args.steps:
-            for step, minutes in item["steps"].items():
-                print(f"{'':14} {step:32} {minutes:6.1f} min")
-        if float(item["setup_wc_worst_ps"]) < 0:
-            print(f"{'':14} setup {item['setup_wc_start']} -> {item['setup_wc_end']}")
-        if float(item["hold_bc_worst_ps"]) < 0:
-            print(f"{'':14} hold {item['hold_bc_start']} -> {item['hold_bc_end']}")
-    return 1 if failed else 0
+    try:
+        item = layout_result(args.pnr)
+    except ReportError as error:
+        print(f"pnr: {error}")
+        return 1
+    passed = (int(item["unrouted"]) == 0 and item["drc"] == 0
+              and float(item["setup_wc_worst_ps"]) >= 0
+              and float(item["hold_bc_worst_ps"]) >= 0)
+    print(f"cells {item['cells']}, macros {item['macros']}, area {float(item['area_um2']):.0f} um2")
+    print(f"unrouted nets {item['unrouted']}, router DRC violations {item['drc']}")
+    print(f"setup at WC {float(item['setup_wc_worst_ps']):.1f} ps, {item['setup_wc_failing']} of "
+          f"{item['setup_wc_endpoints']} endpoints failing, {item['setup_wc_start']} -> {item['setup_wc_end']}")
+    print(f"hold at BC {float(item['hold_bc_worst_ps']):.1f} ps, {item['hold_bc_failing']} of "
+          f"{item['hold_bc_endpoints']} endpoints failing, {item['hold_bc_start']} -> {item['hold_bc_end']}")
+    for step, minutes in item["steps"].items():
+        print(f"  {step:32} {minutes:6.1f} min")
+    print(f"pnr: {'pass' if passed else 'FAIL'}")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

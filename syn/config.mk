@@ -1,13 +1,8 @@
-# TUL_UNIT picks one unit or gate engine part as the top for make pnr, and is empty for the
-# full design of make synth.
-TUL_UNIT ?=
-
 export PLATFORM    = asap7
-export DESIGN_NAME = $(if $(TUL_UNIT),tul_$(TUL_UNIT),tul_sched_top)
+export DESIGN_NAME = tul_sched_top
 
 # SOURCES
-# make synth runs this file from a copy in build/syn, two levels below the repository, and
-# make pnr passes TUL_ROOT.
+# make synth and make pnr run this file from a copy two levels below the repository.
 TUL_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
 # The fakeram7 simulation models are left out, so the macros come from their Liberty views.
@@ -37,30 +32,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # parameters after its instance path, hence the long names.
 TUL_UNITS = enqueue buffer_mgr gate_engine shaper_bank tx_select preempt_ctrl regfile
 
-# A gate engine part laid out alone gets the parameters that tul_gate_engine passes to it: the
-# time base lead of TxLeadCycles plus the engine latency, and the cycles the output stage holds a
-# step. They are copied from tul_gate_engine and must follow it.
-TUL_PARAMS_gate_timebase = LeadCycles 27
-TUL_PARAMS_gate_output   = StepCycles 15
-
-export VERILOG_TOP_PARAMS      = $(TUL_PARAMS_$(TUL_UNIT))
 export SYNTH_ARGS              = -noabc
 export ADDER_MAP_FILE          =
-ifeq ($(TUL_UNIT),)
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 export SYNTH_KEEP_MODULES      = $(foreach unit,$(TUL_UNITS),tul_$(unit)$$tul_sched_top.u_$(unit))
-else
-export SYNTH_HIERARCHICAL      = 0
-endif
 
 # FLOORPLAN
-# A unit laid out alone has a pin on every net it shares with the others, and a small unit with
-# wide ports is pin-limited at 40%, so its core is made sparser until the edge holds the pins.
-TUL_UTILIZATION_preempt_ctrl = 25
-TUL_UTILIZATION_tx_select    = 25
-TUL_UTILIZATION_enqueue      = 30
-TUL_UTILIZATION_gate_output  = 5
-
-export CORE_UTILIZATION = $(or $(TUL_UTILIZATION_$(TUL_UNIT)),40)
+# The 21 macros are placed by the flow's macro placer with the halo above.
+export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55

@@ -1,7 +1,3 @@
-# The same file constrains the full design (make synth) and any unit or gate engine part laid
-# out as its own top (make pnr), so ports are found by name and missing ones are skipped.
-set top_level [expr {[current_design] eq "tul_sched_top"}]
-
 # CLOCK
 set clk_period 3200
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
@@ -13,8 +9,8 @@ foreach port [all_inputs] {
     lappend data_in $port
   }
 }
-set apb_in    [get_ports -quiet {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
-set ready_in  [get_ports -quiet tx_ready_i]
+set apb_in    [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
+set ready_in  [get_ports tx_ready_i]
 set reset_in  [get_ports rst_ni]
 set data_out  [all_outputs]
 
@@ -30,19 +26,13 @@ set_input_delay -clock clk_i -min $input_min $data_in
 
 # The APB bridge decodes psel and steers the transfer fields in the same cycle, and the merge
 # encoder derives tx_ready_i from its own FIFO level, so both arrive later than a flop output.
-# A unit that receives them straight from the top-level ports gets the same budget.
 set late_in [concat $apb_in $ready_in]
-if {[llength $late_in] > 0} {
-  set_input_delay -clock clk_i -max [expr {0.50 * $clk_period}] $late_in
-  set_input_delay -clock clk_i -min $input_min $late_in
-}
+set_input_delay -clock clk_i -max [expr {0.50 * $clk_period}] $late_in
+set_input_delay -clock clk_i -min $input_min $late_in
 
 # OUTPUT DELAYS
 # Every output is captured by a partner flop on clk_i. The maximum is its setup plus the route,
 # budgeted at 30% of the period. The minimum is minus a hold time of 20 ps with no route.
-# Between two units the 30% budgets assume that each side keeps its logic near the flops, so a
-# path that crosses units through logic on both sides is timed whole only on the full netlist of
-# make synth.
 set output_max [expr {0.30 * $clk_period}]
 set output_min -20
 
@@ -50,10 +40,7 @@ set_output_delay -clock clk_i -max $output_max $data_out
 set_output_delay -clock clk_i -min $output_min $data_out
 
 # RESET
-# At the top level rst_ni only clears the two synchronizer flops, whose first stage may go
-# metastable on release by design, so its recovery and removal checks are not wanted. In a unit
-# rst_ni is the synchronizer output, a flop on clk_i that releases synchronously, so it keeps
-# the input delays above and every flop of the unit is checked for recovery and removal.
-if {$top_level} {
-  set_false_path -from $reset_in
-}
+# rst_ni only clears the two synchronizer flops, whose first stage may go metastable on release
+# by design, so its recovery and removal checks are not wanted. The synchronizer output is a flop
+# on clk_i, and every flop behind it is checked for recovery and removal after placement.
+set_false_path -from $reset_in
