@@ -354,17 +354,22 @@ A head frame that no window of its class can hold is dropped, so that it does no
 behind it. At the selection sample of cycle t, the head frame of class c with D fabric bytes is
 dropped when all of these hold:
 
-- (8 + D + 4) byte times at the link rate of cycle t are longer than the longest open window of
-  class c in the operational list, as the gate engine reports it for that sample (in ns, saturated
-  at 2^18 - 1). For a preemptable class while preemption is active the released window is used
-  instead, because such a frame can only start where no hold is in force,
+- (8 + D + 4) byte times at the link rate of cycle t are longer than the window of class c, as
+  the gate engine reports it for that sample (in ns, saturated at 2^18 - 1),
 - the frame is not eligible at t, was not eligible at the sample of cycle t - 1, and was not the
   candidate chosen from the sample of cycle t - 2,
 - its class has no reserved frame and had no start or cancelled start in the three cycles before t.
 
-Classes without gating, and every class while the gate list is disabled, see a saturated window and
-never drop. At most one frame is dropped per cycle, the highest class first, and the others follow
-in later samples. The drop is reported in cycle t + 1 with reason ``DropNoWindow`` and counted
+The window is the longest window of the class (see Gate state and time left), which is saturated
+for a class that is not gated. While preemption is active a preemptable class is judged on its
+released window instead, whether it is gated or not, because such a frame can only start where no
+hold is in force. A preemptable head frame that is longer than its released window is dropped and
+counted like any frame that fits no window, so no head frame waits forever. This includes a class
+that is not gated under a list whose every entry is under a hold. While the gate list is disabled
+every window is saturated and nothing is dropped.
+
+At most one frame is dropped per cycle, the highest class first, and the others follow in later
+samples. The drop is reported in cycle t + 1 with reason ``DropNoWindow`` and counted
 against class c. The requests that can meet a head drop are settled as follows:
 
 - A reservation never takes a frame that is being dropped. A frame in the two selection stages or
@@ -456,8 +461,13 @@ follow the adjusted time. The hold state follows in the same way.
 A step makes the block find the entry in force at the new time (the cycle start follows from the
 base time by whole cycle times). Gated classes read closed from the first sample instant after the
 step until at most 1.5 us after it, and then follow the list from the new time. The time left of
-every sample in which they are open again counts on a pending change. The hold state is taken from
-the entry found.
+every sample in which they are open again counts on a pending change.
+
+The hold state does not follow the new time during this resync. From the first sample instant
+after the step it stays as it was in the last sample before the step, for every class, gated or
+not. The hold of the entry found comes into force in the first sample in which the gated classes
+follow the list again. A step that arrives during the resync of an earlier step keeps the hold
+state of before the earlier step.
 
 A step voids two things that were decided on the time before it, and nothing else:
 
@@ -526,8 +536,10 @@ longest window:
        window. The close may fall in a held entry. It is 0 when the class is open only in held
        entries, ``TimeLeftMax`` for a class that is never closed and open in some entry without
        a hold, and otherwise saturated and switched like the longest window. A class that is not
-       gated still sees the hold, so while the list is enabled its released window is 0 when
-       every entry of the operational list is under a hold.
+       gated counts as open in every entry and still sees the hold, so while the list is enabled
+       its released window is 0 when every entry of the operational list is under a hold, and
+       ``TimeLeftMax`` otherwise. It is ``TimeLeftMax`` while the list is disabled and before the
+       first list is installed.
 
 The fit rule of selection and the cut before a close use the exact time left. A head frame that
 cannot fit the longest or the released window of its class at the current link rate, as given
@@ -537,7 +549,8 @@ blocks its class.
 The hold state is a property of each entry, carried cyclically from the last hold or release entry
 that runs in a cycle (released if there is none). Entries after the one that reaches the cycle time
 never run, so their operations have no effect on the hold. The hold state is loaded at every entry
-start, at a list change and after a time step, and cleared when the list is disabled.
+start, at a list change and at the end of the resync after a time step (see Time of day), and
+cleared when the list is disabled.
 
 List change
 ~~~~~~~~~~~
