@@ -643,7 +643,8 @@ set back to strict before the final drain.
        The last three phases make up a cancel, a replacement, a past base time and a step in each
        direction that the seed has not produced by then.
      - Change times, the operational registers and one operational entry after each change,
-       STATUS after a cancel, CHANGE_ERRORS, DROP_NOWINDOW 0, and the monitors on every frame.
+       STATUS after a cancel, CHANGE_ERRORS, DROP_NOWINDOW equal to the heads the reference
+       model dropped, and the monitors on every frame.
        Prints ``MEASURED gate_random`` with the entries run, changes, cancels, steps and frames.
      - Gate control list, List change, Time of day
    * - ``gate_random_steps``
@@ -652,7 +653,9 @@ set back to strict before the final drain.
        past the change time or backward by up to 30 us. Some backward steps of the steady run land
        up to two cycles (40 us at most) before the change time of the running list. Half the
        phases run with preemption active, random preemptable classes and a random
-       ``ADD_FRAG_SIZE``, and the classes take every mode.
+       ``ADD_FRAG_SIZE``, and the classes take every mode. Preemption is turned on under the list
+       of the phase before, which may hold in every entry or leave a short released window, so
+       preemptable heads, gated or not, are dropped until the change.
      - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
        ``MEASURED gate_random_steps`` with the count of each kind of step.
      - Time of day, List change, Yield
@@ -1022,6 +1025,18 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - The reference model drops a head frame that fits no window as soon as it is at the head. The
   exact cycle of the drop is not compared, only the fate, the counter and the cells after a quiet
   time.
+- The block judges a head on the window of the list in force at the sample instant, 12 cycles
+  ahead of the model's swap, and drops it a few cycles after it is stored. Where the list in force
+  and the pending one disagree about a head, the model leaves the verdict open from 100 cycles
+  before the change time, from CONFIG_CHANGE until CHANGE_TIME is read back, and for 116 cycles
+  after a swap made by a step. An open head is taken as dropped when a later frame of its class
+  leaves, or when the new list has run for four of its longest cycles plus 100 us without sending
+  it. It is not judged by the idle-port check while it is open. The count of DROP_NOWINDOW still
+  has to match.
+- During the resync after a step the preemption monitor takes the hold state of the last sample
+  before the step, and from the first sample fed by the new time up to 480 cycles later it
+  judges the hold only where that state and the hold of the new time agree, because the end of
+  the resync is only bounded. The samples still fed by the time before the step are not judged.
 - The old list is cut or stretched by the change time alone, whichever cycle the CONFIG_CHANGE fell
   in. The directed tests write the change well before the cycle that ends at the change time.
 - The specification does not say what happens when the change time is only computed after the

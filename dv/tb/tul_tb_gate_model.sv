@@ -21,6 +21,13 @@ package tul_tb_gate_model_pkg;
   localparam longint StepAboveFrac    = 734003;
   localparam longint FracPerSec       = 64'd1000000000 * 65536;
 
+  // HEAD DROP VERDICTS
+  localparam int     VerdictKeep = 0;
+  localparam int     VerdictDrop = 1;
+  localparam int     VerdictOpen = 2;
+  localparam longint DoubtPs     = 100 * ClockPs;
+  localparam longint DoubtCycles = StepSwapCycles + 100;
+
   // Lists: the one before the last change, the operational one and the pending one
   localparam int SlotPrevious = 0;
   localparam int SlotOper     = 1;
@@ -100,6 +107,12 @@ package tul_tb_gate_model_pkg;
   int unsigned either_reading;   // fragments kept only by the cut reading of a late extension
   bit          cut_reading;  // the cycle that contains the change time is cut, none is extended
   longint      entry_end_ps;     // end of the entry in force, 0 to look it up again
+  longint      promoted_cycle;   // cycle of the last swap
+  longint      tick_cycle;
+
+  // Heads the reference model took as dropped after leaving the verdict open, for the port monitor
+  int          resolved_class [$];
+  logic [31:0] resolved_tag   [$];
 
   // RESET
   function automatic void gm_reset();
@@ -136,6 +149,10 @@ package tul_tb_gate_model_pkg;
     either_reading    = 0;
     cut_reading       = 1'b0;
     entry_end_ps      = 0;
+    promoted_cycle    = -1000000;
+    tick_cycle        = 0;
+    resolved_class.delete();
+    resolved_tag.delete();
     gm_reset();
   endfunction
 
@@ -434,7 +451,7 @@ package tul_tb_gate_model_pkg;
     longint best;
     bit     any_free;
 
-    // entries in force and their lengths
+    // entries in force and their lengths, every gate open for a class that is not gated
     find_holds(slot);
     count  = 0;
     acc    = 0;
@@ -444,7 +461,7 @@ package tul_tb_gate_model_pkg;
       stop = acc + list_interval[slot][k];
       if (k == list_length[slot] - 1 || stop > list_cycle[slot]) stop = list_cycle[slot];
       entry_span[k] = stop - acc;
-      if (!list_ctrl[slot][k][cls]) closed = k;
+      if (!open_in_entry(cls, slot, k)) closed = k;
       else if (!entry_held[k]) any_free = 1'b1;
       count++;
       acc = stop;
@@ -458,7 +475,7 @@ package tul_tb_gate_model_pkg;
     span_to_close[closed] = 0;
     for (int step = 1; step < count; step++) begin
       i = (closed - step + count) % count;
-      if (!list_ctrl[slot][i][cls]) span_to_close[i] = 0;
+      if (!open_in_entry(cls, slot, i)) span_to_close[i] = 0;
       else begin
         span_to_close[i] = entry_span[i] + span_to_close[(i + 1) % count];
         if (!entry_held[i] && span_to_close[i] > best) best = span_to_close[i];
@@ -467,17 +484,55 @@ package tul_tb_gate_model_pkg;
     return best;
   endfunction
 
-  // Head frame of `length` fabric bytes that the longest window of its class cannot hold. A
-  // preemptable class while preemption is active counts only the windows free of a hold.
-  function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate,
-                                       input bit released_only);
+  function automatic bit open_in_entry(input int cls, input int slot, input int entry);
+    return !follows_list(cls) || list_ctrl[slot][entry][cls];
+  endfunction
+
+  // Head frame of `length` fabric bytes that no window of its class in `slot` can hold. A
+  // preemptable class while preemption is active is judged on its released window, also when it
+  // is not gated, and a class that is not gated otherwise has a saturated window.
+  function automatic bit unfit_in(input int slot, input int cls, input int length,
+                                  input logic [1:0] rate, input bit released_only);
     longint window;
     longint byte_ps;
-    if (!follows_list(cls) || !list_valid[SlotOper]) return 1'b0;
-    window = released_only ? gm_released_window(cls, SlotOper) : gm_longest_window(cls, SlotOper);
+    if (!gate_enabled || slot < 0 || !list_valid[slot]) return 1'b0;
+    if (released_only) window = gm_released_window(cls, slot);
+    else if (!follows_list(cls)) return 1'b0;
+    else window = gm_longest_window(cls, slot);
     if (window == NeverPs) return 1'b0;
     byte_ps = ClockPs * 10 / longint'(wire_units_per_cycle(rate));
     return window < longint'(8 + length + FcsBytes) * byte_ps;
+  endfunction
+
+  function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate,
+                                       input bit released_only);
+    return unfit_in(SlotOper, cls, length, rate, released_only);
+  endfunction
+
+  // HEAD DROP VERDICT
+  // The block takes the window of the list in force at the sample instant, a lead ahead of the
+  // port, and drops a few cycles after the head is stored, while this model swaps at the port
+  // instant. Near a change whose lists disagree, before CHANGE_TIME is read back, and just after a
+  // swap made by a step, the verdict is left open and the model learns it from what leaves.
+
+  function automatic int gm_drop_verdict(input int cls, input int length, input logic [1:0] rate,
+                                         input bit released_only, input longint now_ps);
+    bit unfit;
+    unfit = unfit_in(SlotOper, cls, length, rate, released_only);
+    if (list_valid[SlotPending] && (!pending_known || list_start[SlotPending] - now_ps <= DoubtPs) &&
+        unfit != unfit_in(SlotPending, cls, length, rate, released_only)) return VerdictOpen;
+    if (list_valid[SlotPrevious] && tick_cycle - promoted_cycle <= DoubtCycles &&
+        unfit != unfit_in(SlotPrevious, cls, length, rate, released_only)) return VerdictOpen;
+    return unfit ? VerdictDrop : VerdictKeep;
+  endfunction
+
+  // A head left open is taken as dropped once the list that holds it has run this long
+  function automatic longint gm_doubt_limit_cycles();
+    return (4 * longest_cycle() + 64'd100000000) / ClockPs;
+  endfunction
+
+  function automatic longint gm_promoted_cycle();
+    return promoted_cycle;
   endfunction
 
   // ENTRY COUNT
@@ -610,6 +665,7 @@ package tul_tb_gate_model_pkg;
     early_lock_ps = NeverPs;
     lock_free = 1'b0;
     entry_end_ps = 0;
+    promoted_cycle = tick_cycle;
     tb_note($sformatf("gate model: new list in force at %0d ns", now_ps / 1000));
   endfunction
 
@@ -672,12 +728,12 @@ package tul_tb_gate_model_pkg;
       return;
     end
     if (addr >= 16'h0100 && addr < 16'h0300 && addr[5:0] == 6'h00) begin
-      class_mode[int'(addr[9:6]) - 4] = int'(data[2:0]);
+        class_mode[int'(addr[9:6]) - 4] = int'(data[2:0]);
       return;
     end
     case (addr)
       16'h0040: begin
-        if (data[0] && !gate_enabled && !list_valid[SlotOper]) early_gates = admin_gates;
+            if (data[0] && !gate_enabled && !list_valid[SlotOper]) early_gates = admin_gates;
         gate_enabled = data[0];
       end
       16'h0044: admin_gates = data[7:0];
@@ -699,6 +755,7 @@ package tul_tb_gate_model_pkg;
     longint expected;
     bit     step;
     bit     adjustment;
+    tick_cycle = now_cycle;
 
     // change classes
     step = change < 0 || change > StepAboveFrac;

@@ -39,6 +39,7 @@ package tul_tb_model_pkg;
 
   // COUNTERS
   logic [31:0] counters [CntKinds][ClassCount];
+  logic [31:0] nowindow_drops [ClassCount];
   logic [31:0] orphan_words;
 
   // FRAME TABLE
@@ -52,6 +53,8 @@ package tul_tb_model_pkg;
   int              fr_fate        [MaxFrames];
   int              fr_cells       [MaxFrames];
   int              tag_frame      [MaxFrames];  // frame index + 1 by tag, 0 when unknown
+  bit              fr_open        [MaxFrames];  // head drop verdict left open
+  longint          fr_open_cycle  [MaxFrames];
 
   // CLASS QUEUES
   int          queue_slot  [ClassCount][QueueDepth];
@@ -111,6 +114,7 @@ package tul_tb_model_pkg;
       queue_count[c] = 0;
       held[c]        = 0;
       for (int k = 0; k < CntKinds; k++) counters[k][c] = '0;
+      nowindow_drops[c] = '0;
     end
     if (in_frame && fr_fate[cur_frame] == FatePending) fr_fate[cur_frame] = FateFlushed;
     in_frame     = 1'b0;
@@ -128,6 +132,7 @@ package tul_tb_model_pkg;
     for (int f = 0; f < MaxFrames; f++) begin
       tag_frame[f] = 0;
       fr_fate[f]   = FateUnknown;
+      fr_open[f]   = 1'b0;
     end
     for (int c = 0; c < ClassCount; c++) begin
       queue_count[c] = 0;
@@ -201,6 +206,7 @@ package tul_tb_model_pkg;
     int frame;
     if (queue_count[cls] == 0) return 1'b0;
     if (uncovered_feature(cls) != "") return 1'b0;
+    if (fr_open[queue_at(cls, 0)]) return 1'b0;
     if (class_mode[cls][4] && preempt_en && mac_verified_now && hold_possible) return 1'b0;
     if (start_maybe_cancelled(sample)) return 1'b0;
     // The fit is judged at the present link rate, so a sample near or before a rate change is not
@@ -251,18 +257,68 @@ package tul_tb_model_pkg;
     return close == NeverPs || close >= instant + need;
   endfunction
 
-  // A head frame that no window of its class can hold at the current rate leaves the queue
-  function automatic void drop_unfit_head(input int cls);
+  // HEAD DROP
+  function automatic bit judged_on_release(input int cls);
+    return class_mode[cls][4] && preempt_en && mac_verified_now;
+  endfunction
+
+  function automatic int head_verdict(input int cls, input int position);
+    return gm_drop_verdict(cls, fr_len[queue_at(cls, position)], mac_rate_now,
+                           judged_on_release(cls), gm_time_at(longint'(tb_now())));
+  endfunction
+
+  function automatic void take_unfit_head(input int cls);
     int frame;
-    if (queue_count[cls] == 0 ||
-        !gm_head_unfit(cls, fr_len[queue_at(cls, 0)], mac_rate_now,
-                       class_mode[cls][4] && preempt_en && mac_verified_now)) return;
     frame = queue_at(cls, 0);
     queue_remove(cls, 0);
     fr_fate[frame] = FateDropUnfit;
-    tb_note($sformatf("head tag 0x%08h of class %0d fits no window", fr_tag[frame], cls));
+    nowindow_drops[cls]++;
     return_cells(frame);
     last_activity = tb_now();
+    if (fr_open[frame]) begin
+      resolved_class.push_back(cls);
+      resolved_tag.push_back(fr_tag[frame]);
+    end
+    tb_note($sformatf("head tag 0x%08h of class %0d fits no window", fr_tag[frame], cls));
+  endfunction
+
+  // A head frame that no window of its class can hold at the current rate leaves the queue. A
+  // head whose verdict was left open stays until a later frame of its class leaves, or until the
+  // list has run long enough to have sent it.
+  function automatic void drop_unfit_head(input int cls);
+    int     frame;
+    int     verdict;
+    longint since;
+    if (queue_count[cls] == 0) return;
+    frame = queue_at(cls, 0);
+    verdict = head_verdict(cls, 0);
+    if (verdict == VerdictDrop) begin
+      take_unfit_head(cls);
+      return;
+    end
+    if (verdict == VerdictOpen && !fr_open[frame]) begin
+      fr_open[frame] = 1'b1;
+      fr_open_cycle[frame] = longint'(tb_now());
+      tb_note($sformatf("head tag 0x%08h of class %0d may be dropped", fr_tag[frame], cls));
+    end
+    if (!fr_open[frame]) return;
+
+    // frames behind an open head that the block may drop in turn
+    for (int k = 1; k < queue_count[cls]; k++) begin
+      if (fr_open[queue_at(cls, k)]) continue;
+      if (head_verdict(cls, k) == VerdictKeep) break;
+      fr_open[queue_at(cls, k)] = 1'b1;
+      fr_open_cycle[queue_at(cls, k)] = longint'(tb_now());
+    end
+
+    since = fr_open_cycle[frame] > gm_promoted_cycle() ? fr_open_cycle[frame] : gm_promoted_cycle();
+    if (!gm_pending() && longint'(tb_now()) > since + gm_doubt_limit_cycles()) take_unfit_head(cls);
+  endfunction
+
+  // Frames ahead of `position` that the block may have dropped
+  function automatic bit open_ahead(input int cls, input int position);
+    for (int k = 0; k < position; k++) if (!fr_open[queue_at(cls, k)]) return 1'b0;
+    return 1'b1;
   endfunction
 
   // CLASS QUEUES
@@ -323,6 +379,7 @@ package tul_tb_model_pkg;
     fr_tlast_cycle[frame] = 0;
     fr_fate[frame]        = FatePending;
     fr_cells[frame]       = 0;
+    fr_open[frame]        = 1'b0;
     in_frame      = 1'b1;
     cur_frame     = frame;
     cur_words     = 0;

@@ -145,6 +145,10 @@ module tul_tb_monitors (
   int stored_length [NumClasses][RingDepth];
   int stored_cells [NumClasses][RingDepth];
   longint stored_tlast [NumClasses][RingDepth];
+  bit     stored_open [NumClasses][RingDepth];  // head drop verdict left open
+  int          verdict;
+  int          resolved_index;
+  logic [31:0] resolved;
   int stored_head [NumClasses];
   int stored_count [NumClasses];
   int stored_waiting;                       // stored frames whose first word has not left
@@ -455,6 +459,7 @@ module tul_tb_monitors (
     stored_length[rx_class][slot] = length;
     stored_cells[rx_class][slot] = rx_cells;
     stored_tlast[rx_class][slot] = cycle;
+    stored_open[rx_class][slot] = 1'b0;
     stored_count[rx_class]++;
     stored_waiting++;
   endtask
@@ -531,7 +536,11 @@ module tul_tb_monitors (
       if (found_class < 0)
         report($sformatf("frame %08h left but was never stored, was dropped or left before",
                          word0));
-      else
+      else if (stored_open[found_class][stored_head[found_class]]) begin
+        // the block dropped the heads whose verdict was left open
+        for (int k = 0; k < found_depth; k++) drop_head(found_class);
+        found_depth = 0;
+      end else
         report($sformatf("frame %08h of class %0d left out of order (%0d older frames waiting)",
                          word0, found_class, found_depth));
     end
@@ -560,6 +569,7 @@ module tul_tb_monitors (
       stored_length[found_class][to] = stored_length[found_class][from];
       stored_cells[found_class][to] = stored_cells[found_class][from];
       stored_tlast[found_class][to] = stored_tlast[found_class][from];
+      stored_open[found_class][to] = stored_open[found_class][from];
     end
     stored_head[found_class] = (stored_head[found_class] + 1) % RingDepth;
     stored_count[found_class]--;
@@ -916,6 +926,13 @@ module tul_tb_monitors (
   endtask
 
   // HEAD DROP
+  function automatic void drop_head(input int class_index);
+    returned[class_index] += stored_cells[class_index][stored_head[class_index]];
+    stored_head[class_index] = (stored_head[class_index] + 1) % RingDepth;
+    stored_count[class_index]--;
+    stored_waiting--;
+  endfunction
+
   // Takes a stored frame out of its ring when a test knows the block drops it at the head of its
   // queue, and returns its cells.
   task automatic forget_stored(input int class_index, input logic [31:0] word0);
@@ -936,6 +953,7 @@ module tul_tb_monitors (
       stored_length[class_index][to] = stored_length[class_index][from];
       stored_cells[class_index][to] = stored_cells[class_index][from];
       stored_tlast[class_index][to] = stored_tlast[class_index][from];
+      stored_open[class_index][to] = stored_open[class_index][from];
     end
     stored_head[class_index] = (stored_head[class_index] + 1) % RingDepth;
     stored_count[class_index]--;
@@ -1055,14 +1073,19 @@ module tul_tb_monitors (
 
       // head frames that no window of their class can hold are dropped
       for (int c = 0; c < NumClasses; c++) begin
-        if (stored_count[c] > 0 &&
-            gm_head_unfit(c, stored_length[c][stored_head[c]], mac_link_rate_i,
-                          class_preemptable[c] && preempt_enable && mac_verified_i)) begin
-          returned[c] += stored_cells[c][stored_head[c]];
-          stored_head[c] = (stored_head[c] + 1) % RingDepth;
-          stored_count[c]--;
-          stored_waiting--;
-        end
+        if (stored_count[c] == 0) continue;
+        verdict = gm_drop_verdict(c, stored_length[c][stored_head[c]], mac_link_rate_i,
+                                  class_preemptable[c] && preempt_enable && mac_verified_i,
+                                  gm_time_at(cycle));
+        if (verdict == VerdictDrop) drop_head(c);
+        else if (verdict == VerdictOpen) stored_open[c][stored_head[c]] = 1'b1;
+      end
+      while (resolved_tag.size() > 0) begin
+        resolved = resolved_tag.pop_front();
+        resolved_index = resolved_class.pop_front();
+        if (stored_count[resolved_index] > 0 &&
+            stored_word0[resolved_index][stored_head[resolved_index]] == resolved)
+          drop_head(resolved_index);
       end
 
       // returns become visible from the next cycle on

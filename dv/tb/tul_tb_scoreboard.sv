@@ -80,7 +80,10 @@ package tul_tb_scoreboard_pkg;
           end
         end
       end
-      if (cls >= 0) begin
+      if (cls >= 0 && open_ahead(cls, position)) begin
+        for (int k = 0; k < position; k++) take_unfit_head(cls);
+        position = 0;
+      end else if (cls >= 0) begin
         tb_error($sformatf("frame %s left ahead of %s in its class",
                            frame_name(queue_at(cls, position)),
                            frame_name(queue_at(cls, 0))));

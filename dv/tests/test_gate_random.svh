@@ -1,7 +1,8 @@
 // Random lists, changes, cancels, replacements and time steps under random traffic on every class.
 // Every list has one entry that opens all classes for longer than the largest frame needs at
-// 1 Gb/s, with no hold in force while preemption is active. No frame is then without a window, so
-// no head drop can race a list change.
+// 1 Gb/s, with no hold in force while preemption is active. Preemption is turned on under the list
+// of the phase before, whose holds can leave a preemptable class a released window too short for
+// its frames, or none, so those heads are dropped until the change.
 localparam int     RandomLongest    = 1500;
 localparam int     RandomListDepth  = 1024;
 localparam longint RandomAheadNs    = 90000;  // compile bound plus change margin, rounded up
@@ -470,10 +471,11 @@ task automatic test_gate_random();
   end
 
   // RESULTS
-  // every frame had a window, and a change counts as an error only for a past base time under a
-  // running list
+  // heads dropped only where the model found no window, and a change counts as an error only for a
+  // past base time under a running list
   for (int c = 0; c < ClassCount; c++)
-    expect_read(class_register(c, RegDropNowindow), 32'd0, $sformatf("DROP_NOWINDOW of class %0d", c));
+    expect_read(class_register(c, RegDropNowindow), nowindow_drops[c],
+                $sformatf("DROP_NOWINDOW of class %0d", c));
   expect_read(RegChangeErrors, 32'(random_change_errors), "CHANGE_ERRORS");
   $display("MEASURED gate_random: %0d phases, %0d entries run, %0d changes (%0d with a past base time, %0d aimed into an extension), %0d cancels, %0d replacements",
            phases, tul_tb_gate_model_pkg::entries_run, random_changes, random_past,
