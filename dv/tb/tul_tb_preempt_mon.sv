@@ -42,6 +42,8 @@ module tul_tb_preempt_mon
   localparam longint StableCycles  = 2 * TxLeadCycles + 4;
   localparam longint RefusalShadow = TxLeadCycles + CancelRestartCycles;
   localparam longint YieldCycles   = 2;     // yield decision to the earliest last word
+  localparam longint SamplePipe    = 15;    // inputs of cycle t - 15 feed the sample of cycle t
+  localparam longint ResyncCycles  = 480;   // 1.5 us
 
   // CHECK COUNTS
   int unsigned errors;
@@ -90,6 +92,7 @@ module tul_tb_preempt_mon
   bit          active_previous;
   longint      last_refusal;
   longint      last_step;
+  int          held_before;      // hold state kept through the resync of the last step
 
   // TRANSMIT STATE
   bit          in_fragment;
@@ -209,6 +212,30 @@ module tul_tb_preempt_mon
     return -1;
   endfunction
 
+  // Hold state in the sample of cycle `sample`, whose instant is t_ps. Through the resync after a
+  // step the hold stays as it was before the step, and the hold of the entry found takes over when
+  // the gated classes follow the list again, at an instant only bounded by 1.5 us. A sample still
+  // fed by the time before the step is not judged.
+  function automatic int hold_in_sample(input longint sample, input longint t_ps);
+    int state;
+    state = hold_at(t_ps);
+    if (sample < last_step || sample > last_step + SamplePipe + ResyncCycles) return state;
+    if (sample < last_step + SamplePipe) return -1;
+    return state == held_before ? state : -1;
+  endfunction
+
+  // Hold state of the last samples fed by the time before a step that arrives in this cycle
+  function automatic int hold_before_step();
+    int latest;
+    int earliest;
+    latest   = hold_at(instant_ps(cycle - 1) + (TxLeadCycles + SamplePipe) * ClockPs);
+    earliest = hold_at(instant_ps(cycle - 1) + TxLeadCycles * ClockPs);
+    if (latest != earliest) return -1;
+    // a step inside the resync of the one before keeps the hold of before that step
+    if (cycle <= last_step + SamplePipe + ResyncCycles && held_before != latest) return -1;
+    return latest;
+  endfunction
+
   // EXPRESS ELIGIBILITY
   // Class `cls` is express with a head frame that was certainly eligible in the sample of cycle
   // `sample`: the status and the configuration settled, the gate always open, and the head
@@ -297,7 +324,8 @@ module tul_tb_preempt_mon
   // cycle at - 2 on the sample two cycles before that, and the hold is seen a lead ahead.
   function automatic string yield_reason(input longint at);
     int cls;
-    if (hold_at(instant_ps(at - YieldCycles) + TxLeadCycles * ClockPs) == 1) return "a hold";
+    if (hold_in_sample(at - YieldCycles, instant_ps(at - YieldCycles) + TxLeadCycles * ClockPs) == 1)
+      return "a hold";
     // a step is registered at the end of the cycle it arrives in, so it is seen one cycle later
     if (last_step >= fragment_start && last_step + 1 <= at - YieldCycles)
       return $sformatf("a time step at %0d", last_step);
@@ -315,7 +343,7 @@ module tul_tb_preempt_mon
     start_checks++;
 
     // No start under a hold
-    hold = hold_at(selection_instant_ps(cycle));
+    hold = hold_in_sample(cycle - TxLeadCycles, selection_instant_ps(cycle));
     if (hold >= 0) hold_blocked++;
     if (hold == 1) report($sformatf("preemptable fragment at %0d starts while a hold is in force",
                                     cycle));
@@ -420,7 +448,8 @@ module tul_tb_preempt_mon
   function automatic bit hold_ahead(input longint at);
     longint reach;
     reach = TxLeadCycles + wire_cycles(first_fragment_min(), 2'(fragment_rate));
-    for (longint k = 0; k <= reach; k++) if (hold_at(instant_ps(at) + k * ClockPs) != 0) return 1'b1;
+    for (longint k = 0; k <= reach; k++)
+      if (hold_in_sample(at - TxLeadCycles + k, instant_ps(at) + k * ClockPs) != 0) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -460,6 +489,7 @@ module tul_tb_preempt_mon
     active_previous = 1'b0;
     last_refusal = -1000;
     last_step    = -1000;
+    held_before  = 0;
     for (int i = 0; i < HistoryDepth; i++) ptp_history[i] = 0;
     for (int i = 0; i < ListDepth; i++) begin
       admin_ctrl[i]     = '0;
@@ -474,8 +504,10 @@ module tul_tb_preempt_mon
     cycle = longint'(tb_now());
     ptp_history[int'(cycle % HistoryDepth)] = ptp_to_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i);
     if (cycle > 1 && (instant_ps(cycle) < instant_ps(cycle - 1) ||
-                      instant_ps(cycle) - instant_ps(cycle - 1) > ClockPs + StepThresholdPs))
+                      instant_ps(cycle) - instant_ps(cycle - 1) > ClockPs + StepThresholdPs)) begin
+      held_before = rst_ni ? hold_before_step() : -1;
       last_step = cycle;
+    end
     active = preempt_enable && mac_verified_i && rst_ni;
     if (active && !active_previous) active_since = cycle;
     active_previous = active;
@@ -484,9 +516,9 @@ module tul_tb_preempt_mon
       reset_state();
       hold_possible = 1'b0;
     end else begin
-      hold_possible = hold_at(instant_ps(cycle)) != 0 ||
-                      hold_at(instant_ps(cycle) - TxLeadCycles * ClockPs) != 0 ||
-                      hold_at(instant_ps(cycle) + TxLeadCycles * ClockPs) != 0;
+      hold_possible = hold_in_sample(cycle - TxLeadCycles, instant_ps(cycle)) != 0 ||
+                      hold_in_sample(cycle - 2 * TxLeadCycles, instant_ps(cycle) - TxLeadCycles * ClockPs) != 0 ||
+                      hold_in_sample(cycle, instant_ps(cycle) + TxLeadCycles * ClockPs) != 0;
       if (psel_i && penable_i && pready_o && !pslverr_o) apb_done();
       if (in_fragment) begin
         if (tx_valid_o) fragment_word();
