@@ -224,14 +224,16 @@ task automatic adjust_preempt(input longint frac);
   adjust_change_at(change_cycle, frac);
   gate_wait_cycle(change_cycle + 1);
   adjust_expect_arrival(change_cycle, frac, last_change, "preemptable frame on the wire");
-  wait_cycles(2000);
+  gate_wait_cycle(change_cycle + 2000);
 
   head_bytes = 4 * int'(change_cycle + 3 - port + 1);
   expect_sizes("preemptable frame on the wire", tag, from,
                $sformatf("%0d %0d", head_bytes, Length - head_bytes));
   index = fragment_index(tag, 1, from);
   if (index >= 0) begin
-    // the encoder log counts cycles from the testbench clock
+    // The encoder log counts cycles from the testbench clock. The offset to the monitor's count
+    // is read 1 ps after the edge, because at the edge itself the monitor may not have counted it
+    // yet, which on Verilator put the remainder one cycle early.
     remainder = frag_port(index) + longint'(u_monitors.cycle) - longint'(tb_now());
     $display("MEASURED gate_time_adjust: preemptable frame, change %0d/65536 ns %0d cycles into the frame, fragments %s, remainder %0d cycles after the change",
              frac, change_cycle - port, fragment_sizes(tag, from), remainder - change_cycle);
