@@ -731,7 +731,7 @@ module tb;
     released[2] = TimeLeftFull;
   endtask
 
-  // A time change held on step_i for 14 cycles, as the gate engine gives it, cuts the fragment on
+  // A time change held on step_i for 16 cycles, as the gate engine gives it, cuts the fragment on
   // the wire. The remainder's first planned start, 14 cycles after the last word, falls in the
   // cancelled starts, so the remainder is sampled again the cycle after and leaves 13 cycles later.
   task automatic step_resume_case();
@@ -744,7 +744,7 @@ module tb;
     while (!in_frag) idle(1);
     idle(100);
     step = 1'b1;
-    idle(14);
+    idle(16);
     step = 1'b0;
     drain();
     expect_eq(frags_of(p), 2, "fragments after a time change");
