@@ -647,7 +647,8 @@ holds while preemption is active:
 - an express frame was eligible in the selection sample of cycle c - 2,
 - a hold is in force at the transmit instant of cycle c (the hold input is seen 12 cycles ahead of
   its instant, like the gates),
-- a time step or adjustment was seen in cycle c or earlier during the fragment.
+- a time step or adjustment arrived (see Time of day) in cycle c - 1 or earlier during the
+  fragment.
 
 The fragment then ends with the first word presented in cycle c + 2 or later at which a cut is
 legal, counted from the first cycle c in which the condition held. If there is no such word the
