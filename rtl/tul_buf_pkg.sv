@@ -9,6 +9,8 @@ package tul_buf_pkg;
 
   typedef logic [FrameCellsWidth-1:0] frame_cells_t;
   typedef logic [FrameRowsWidth-1:0] frame_rows_t;
+  typedef logic [RowInCellWidth-1:0] row_in_cell_t;
+  typedef logic [WordInRowWidth-1:0] word_in_row_t;
 
   // A chain of cells handed back to the free pool
   typedef struct packed {
@@ -27,6 +29,13 @@ package tul_buf_pkg;
     logic                    valid;
     logic [RowAddrWidth-1:0] addr;
   } row_req_t;
+
+  // Urgency of a channel's row read, lowest first
+  typedef enum logic [1:0] {
+    NeedPrefetch = 2'd0,  // later row of a reserved frame
+    NeedFirst    = 2'd1,  // first row of a reserved frame
+    NeedRefill   = 2'd2   // row of a started frame
+  } read_need_e;
 
   // Frame handed from the enqueue side to its class queue
   typedef struct packed {

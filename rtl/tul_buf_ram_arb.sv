@@ -1,4 +1,4 @@
-// Data memory of the buffer manager and its fixed-order port arbiter.
+// Data memory of the buffer manager and its port arbiter.
 module tul_buf_ram_arb
   import tul_pkg::*;
   import tul_buf_pkg::*;
@@ -11,22 +11,28 @@ module tul_buf_ram_arb
     output logic    row_wr_ready_o,
 
     // CHANNEL READS
-    input  row_req_t read_req_i  [2],
-    input  logic     read_first_i,     // channel that goes ahead of the other
-    output logic     read_gnt_o  [2],
-    output row_t     read_rdata_o
+    input  row_req_t   read_req_i  [2],
+    input  read_need_e read_need_i [2],
+    output logic       read_gnt_o  [2],
+    output row_t       read_rdata_o
 );
 
   `include "tul_assert.svh"
 
-row_req_t [1:0] read_req;
+  // Longest wait of a first row, counted in the design notes
+  localparam int unsigned FirstWaitMax = 4;
+  localparam int unsigned WaitWidth = 3;
+
+  row_req_t [1:0] read_req;
+  logic read_first;
   logic ready_q;
   logic write;
   logic [1:0] gnt;
   logic ram_req;
   logic [RowAddrWidth-1:0] ram_addr;
 
-  // Enqueue writes always win, so ready only drops in reset.
+  // The enqueue has no room to hold a row, so a write is taken in the cycle it is offered and
+  // ready only drops in reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
@@ -42,14 +48,20 @@ row_req_t [1:0] read_req;
   assign read_req[1] = read_req_i[1];
 
   // READ ORDER
+  // Refill of a started frame, then the first row of a reserved frame, then the later rows of a
+  // reserved frame. The express channel wins a tie.
   always_comb begin
+    read_first = ChanExpress;
+    if (!read_req[ChanExpress].valid) begin
+      read_first = ChanPreemptable;
+    end else if (read_req[ChanPreemptable].valid &&
+                 read_need_i[ChanPreemptable] > read_need_i[ChanExpress]) begin
+      read_first = ChanPreemptable;
+    end
+
     gnt = '0;
-    if (!write) begin
-      if (read_req[read_first_i].valid) begin
-        gnt[read_first_i] = 1'b1;
-      end else if (read_req[!read_first_i].valid) begin
-        gnt[!read_first_i] = 1'b1;
-      end
+    if (!write && read_req[read_first].valid) begin
+      gnt[read_first] = 1'b1;
     end
   end
 
@@ -81,6 +93,22 @@ row_req_t [1:0] read_req;
   `TUL_ASSERT_NEVER(DoubleGrant, gnt == 2'b11, clk_i, rst_ni)
   `TUL_ASSERT(WriteKnown, row_wr_i.valid |-> !$isunknown({row_wr_i.cell_id, row_wr_i.row}), clk_i,
               rst_ni)
-  `TUL_ASSERT(WriteHeld, row_wr_i.valid && !row_wr_ready_o |=> row_wr_i.valid, clk_i, rst_ni)
+  `TUL_ASSERT(WriteTaken, row_wr_i.valid |-> row_wr_ready_o, clk_i, rst_ni)
+
+  logic [WaitWidth-1:0] first_wait_q[2];
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_first_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_wait_q[ch] <= '0;
+      end else if (read_req[ch].valid && read_need_i[ch] == NeedFirst && !gnt[ch]) begin
+        first_wait_q[ch] <= first_wait_q[ch] + 1'b1;
+      end else begin
+        first_wait_q[ch] <= '0;
+      end
+    end
+
+    `TUL_ASSERT(FirstWait, first_wait_q[ch] <= WaitWidth'(FirstWaitMax), clk_i, rst_ni)
+  end
 
 endmodule

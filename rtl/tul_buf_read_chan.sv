@@ -16,8 +16,7 @@ module tul_buf_read_chan
     input  logic          done_i,
     input  logic          discard_i,         // drop the started frame unsent
     output class_t        start_class_o,
-    output logic          on_wire_o,
-    output logic          opening_o,
+    output read_need_e    need_o,
     output chain_t        return_o,
     output class_t        return_class_o,
 
@@ -40,8 +39,8 @@ module tul_buf_read_chan
   `include "tul_assert.svh"
 
   localparam int unsigned Slots = 2;
-  localparam int unsigned FifoRows = 4;
-  localparam int unsigned FifoPtrWidth = 2;
+  localparam int unsigned FifoRows = 2;
+  localparam int unsigned FifoPtrWidth = 1;
   localparam int unsigned IdWidth = 2;
 
   typedef logic [IdWidth-1:0] frame_id_t;
@@ -177,8 +176,17 @@ module tul_buf_read_chan
       ((fifo_count_q + (FifoPtrWidth + 1)'(row_busy_q)) < (FifoPtrWidth + 1)'(FifoRows));
 
   assign row_req_o.valid = row_want;
-  assign on_wire_o = row_want && target.started;
-  assign opening_o = row_want && !target.started && (target.fetch_rows == '0);
+
+  // READ NEED
+  always_comb begin
+    if (target.started) begin
+      need_o = NeedRefill;
+    end else if (target.fetch_rows == '0) begin
+      need_o = NeedFirst;
+    end else begin
+      need_o = NeedPrefetch;
+    end
+  end
   assign row_req_o.addr = {row_cell, target.fetch_rows[RowInCellWidth-1:0]};
 
   always_comb begin

@@ -134,15 +134,13 @@ module tul_buffer_mgr
   cell_t reserve_cell[2];
   cell_t reserve_last[2];
   len_t reserve_length[2];
-  logic chan_on_wire[2];
-  logic chan_opening[2];
+  read_need_e read_need[2];
   chain_t chan_return[2];
   chain_t [1:0] done_return;
   class_t chan_return_class[2];
   row_req_t read_req[2];
   logic read_gnt[2];
   row_t read_rdata;
-  logic read_first;
 
   // OPEN FRAMES
   // A commit closes the oldest open frame and an abort the newest one opened before this cycle.
@@ -490,8 +488,7 @@ module tul_buffer_mgr
         .done_i          (chan_done_i[ch]),
         .discard_i       (chan_discard_i[ch]),
         .start_class_o   (start_class[ch]),
-        .on_wire_o       (chan_on_wire[ch]),
-        .opening_o       (chan_opening[ch]),
+        .need_o          (read_need[ch]),
         .return_o        (chan_return[ch]),
         .return_class_o  (chan_return_class[ch]),
         .row_req_o       (read_req[ch]),
@@ -506,25 +503,13 @@ module tul_buffer_mgr
     );
   end
 
-  // A read for a started frame goes first, the express one when both channels have one. Otherwise
-  // a read that opens a reserved frame goes first, so that its first word stays within bound.
-  always_comb begin
-    if (chan_on_wire[ChanExpress] != chan_on_wire[ChanPreemptable]) begin
-      read_first = chan_on_wire[ChanPreemptable];
-    end else if (chan_on_wire[ChanExpress]) begin
-      read_first = ChanExpress;
-    end else begin
-      read_first = !chan_opening[ChanExpress] && chan_opening[ChanPreemptable];
-    end
-  end
-
   tul_buf_ram_arb u_ram_arb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .row_wr_i      (row_wr_i),
       .row_wr_ready_o(row_wr_ready_o),
       .read_req_i    (read_req),
-      .read_first_i  (read_first),
+      .read_need_i   (read_need),
       .read_gnt_o    (read_gnt),
       .read_rdata_o  (read_rdata)
   );

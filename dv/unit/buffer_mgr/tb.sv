@@ -103,6 +103,7 @@ module tb;
   localparam int PhaseDrain = 8;
   localparam int PhaseRefill = 9;
   localparam int PhaseFinal = 10;
+  localparam int PhaseLead = 11;
   localparam int OverflowFrames = 64;
   localparam int RuntFrames = 3000;
   localparam int CrossingPairs = 12;
@@ -111,6 +112,9 @@ module tb;
   localparam int CrossingSentClass = 4;
   localparam int CrossingDroppedClass = 7;
   localparam int CommitDelayMax = 2;
+  localparam int LeadFrames = 400;
+  localparam int LeadLength = 68;  // 17 words, the last row holds one
+  localparam int LeadPeriod = 23;  // wire cycles of a 68-byte frame at 10 Gb/s
   localparam int OpenMax = 2;
 
   // RUN STATE
@@ -192,6 +196,7 @@ module tb;
   int channel_last_pop[2][2];
   int channel_first_valid[2][2];
   int channel_prev_last[2];
+  int channel_planned[2][2];  // cycle of the first pop on the shared wire, -1 while not planned
   int channel_mode[2];  // 0 full rate, 1 random, 2 held
   int channel_hold[2];
   bit class_reserved[Classes];
@@ -208,6 +213,12 @@ module tb;
   int crossing_sent;
   int settle;
   bit channel_discarding[2];
+  int lead_wire_free;
+  bit lead_taken;
+  int lead_frames;
+  int lead_express;
+  int lead_behind;  // express reservations with a preemptable frame reserved and waiting
+  int lead_margin;  // fewest cycles from a first word to its planned pop
 
   // HEAD DROPS
   bit drop_waiting[Classes];
@@ -380,6 +391,8 @@ module tb;
       length = $urandom_range(1, 4);
     end else if (phase == PhaseLine) begin
       length = 60;
+    end else if (phase == PhaseLead) begin
+      length = LeadLength;
     end else if (kind < 8) begin
       length = $urandom_range(1, 59);
     end else if (kind < 30) begin
@@ -441,6 +454,7 @@ module tb;
       PhaseOverflow: frames_target = OverflowFrames;
       PhaseRunts: frames_target = RuntFrames;
       PhaseLine: frames_target = LineRateFrames;
+      PhaseLead: frames_target = LeadFrames;
       PhaseCrossing: frames_target = CrossingFrames;
       PhaseRandom: frames_target = random_frames;
       default: frames_target = 0;
@@ -500,6 +514,7 @@ module tb;
         end
         fabric_idle = (phase == PhaseRandom && $urandom_range(0, 3) == 0) ? $urandom_range(0, 40) :
             0;
+        if (phase == PhaseLead) fabric_idle = LeadPeriod - fabric_words;
       end
     end
   endtask
@@ -610,6 +625,7 @@ module tb;
       channel_first_pop[ch][j] = channel_first_pop[ch][j+1];
       channel_last_pop[ch][j] = channel_last_pop[ch][j+1];
       channel_first_valid[ch][j] = channel_first_valid[ch][j+1];
+      channel_planned[ch][j] = channel_planned[ch][j+1];
     end
     channel_count[ch]--;
   endtask
@@ -696,8 +712,22 @@ module tb;
       end
     end
 
+    // Wire slot in the lead phase. The express channel takes the slot whenever it has a frame, so
+    // a preemptable frame reserved early waits behind it with its rows prefetched.
+    if (phase == PhaseLead && !lead_taken && cycle + ChanLatencyMax >= lead_wire_free) begin
+      k = pending_slot(ch);
+      if (k >= 0 && channel_planned[ch][k] < 0) begin
+        channel_planned[ch][k] = cycle + ChanLatencyMax;
+        lead_wire_free = cycle + ChanLatencyMax + LeadPeriod;
+        lead_taken = 1'b1;
+        lead_frames++;
+      end
+    end
+
     // New reservation
-    if (pending_slot(ch) < 0 && channel_count[ch] < 2 && $urandom_range(0, 3) != 0) begin
+    if (pending_slot(ch) < 0 && channel_count[ch] < 2 && $urandom_range(0, 3) != 0 &&
+        (phase != PhaseLead || ch == int'(ChanPreemptable) ||
+         (!lead_taken && cycle + ChanLatencyMax >= lead_wire_free))) begin
       int start;
       bit reserved_now;
       reserved_now = 1'b0;
@@ -720,6 +750,18 @@ module tb;
           channel_first_pop[ch][k] = -1;
           channel_last_pop[ch][k] = -1;
           channel_first_valid[ch][k] = -1;
+          channel_planned[ch][k] = -1;
+          if (phase == PhaseLead && !lead_taken && cycle + ChanLatencyMax >= lead_wire_free) begin
+            channel_planned[ch][k] = cycle + ChanLatencyMax;
+            lead_wire_free = cycle + ChanLatencyMax + LeadPeriod;
+            lead_taken = 1'b1;
+            lead_frames++;
+            if (ch == int'(ChanExpress)) begin
+              lead_express++;
+              k = pending_slot(int'(ChanPreemptable));
+              if (k >= 0 && channel_planned[ChanPreemptable][k] < 0) lead_behind++;
+            end
+          end
           channel_count[ch]++;
         end
       end
@@ -756,7 +798,19 @@ module tb;
                cycle - channel_reserved_at[ch][k]
                ));
         end
-        if (phase == PhaseLine) begin
+        if (phase == PhaseLead && channel_planned[ch][k] >= 0 &&
+            cycle >= channel_planned[ch][k]) begin
+          if (!chan_word_valid[ch]) begin
+            fail($sformatf("channel %0d: first word of frame %0d not valid at its planned start",
+                           ch, seq));
+          end
+          if (channel_planned[ch][k] - channel_first_valid[ch][k] < lead_margin) begin
+            lead_margin = channel_planned[ch][k] - channel_first_valid[ch][k];
+          end
+        end
+        if (phase == PhaseLead) begin
+          ready = channel_planned[ch][k] >= 0 && cycle >= channel_planned[ch][k];
+        end else if (phase == PhaseLine) begin
           ready = (cycle >= channel_reserved_at[ch][k] + ChanLatencyMax) &&
               (line_first_pop < 0 || cycle >= line_first_pop + LineRateCycles);
         end else begin
@@ -1025,6 +1079,12 @@ module tb;
     line_first_pop = -1;
     line_worst_gap = 0;
     line_frames = 0;
+    lead_wire_free = 0;
+    lead_taken = 1'b0;
+    lead_frames = 0;
+    lead_express = 0;
+    lead_behind = 0;
+    lead_margin = ChanLatencyMax;
     for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) owner[buffer_cell] = -1;
     for (int c = 0; c < Classes; c++) begin
       model_held[c] = 0;
@@ -1076,6 +1136,7 @@ module tb;
       drive_fabric();
       drive_abort();
       if (abort_wr - abort_rd > 1) fail("two aborts waiting");
+      lead_taken = 1'b0;
       drive_channel(int'(ChanExpress));
       drive_channel(int'(ChanPreemptable));
       check_head_drops();
@@ -1109,6 +1170,11 @@ module tb;
         phase = PhaseLine;
         fabric_frames = 0;
       end else if (phase == PhaseLine && fabric_frames == LineRateFrames && !fabric_active &&
+                   idle_and_empty()) begin
+        phase = PhaseLead;
+        fabric_frames = 0;
+        lead_wire_free = 0;
+      end else if (phase == PhaseLead && fabric_frames == LeadFrames && !fabric_active &&
                    idle_and_empty()) begin
         phase = PhaseCrossing;
         fabric_frames = 0;
@@ -1226,6 +1292,11 @@ module tb;
         worst_wait_enqueue, worst_wait[0], worst_wait[1]);
     $display("line rate: %0d frames, worst first-word spacing %0d cycles", line_frames,
              line_worst_gap);
+    $display("lead: %0d frames, %0d express (%0d behind a reserved preemptable), margin %0d cycles",
+             lead_frames, lead_express, lead_behind, lead_margin);
+    if (lead_frames < LeadFrames || lead_behind == 0) begin
+      fail("lead phase did not send every frame or never reserved express behind preemptable");
+    end
     $display(
         "scenarios: cancel %0d, abort %0d (multi-cell %0d, with a request in the same cycle %0d)",
         seen_cancel, seen_abort, seen_abort_multi, seen_abort_with_alloc);
