@@ -38,18 +38,9 @@ module tul_enqueue
   localparam int unsigned CellWordBits = $clog2(CellBytes / WordBytes);
   localparam int unsigned KeepCountWidth = $clog2(KeepWidth + 1);
   localparam int unsigned ShortfallWidth = CellCountWidth + $clog2(Classes);
-  localparam int unsigned RowBuffers = 3;
-  localparam int unsigned RingWidth = 2;
-  localparam int unsigned AllocSlots = 8;
-  localparam int unsigned AllocSlotWidth = $clog2(AllocSlots);
-  localparam int unsigned CellSlots = 4;
-  localparam int unsigned CellSlotWidth = $clog2(CellSlots);
 
   typedef logic [WordCountWidth-1:0] word_count_t;
   typedef logic [FrameBytesWidth-1:0] frame_bytes_t;
-  typedef logic [RingWidth-1:0] ring_index_t;
-  typedef logic [AllocSlotWidth-1:0] alloc_slot_t;
-  typedef logic [CellSlotWidth-1:0] cell_slot_t;
 
   typedef struct packed {
     logic                      valid;       // word of a frame
@@ -67,13 +58,6 @@ module tul_enqueue
     len_t                      length;      // bytes up to and including this word
     logic [DataWidth-1:0]      data;
   } word_t;
-
-  typedef struct packed {
-    logic                      new_cell;
-    logic [RowInCellWidth-1:0] row;
-    logic                      last;
-    len_t                      length;
-  } row_meta_t;
 
   // Classes beyond a reduced Classes parameter fold onto the highest one.
   function automatic class_t class_index(class_t tclass);
@@ -101,19 +85,6 @@ module tul_enqueue
       end
     end
     return open;
-  endfunction
-
-  function automatic ring_index_t ring_next(ring_index_t index);
-    return (int'(index) == RowBuffers - 1) ? '0 : index + 1'b1;
-  endfunction
-
-  function automatic ring_index_t ring_back(ring_index_t index, int unsigned amount);
-    int unsigned position;
-    position = int'(index) + RowBuffers - amount;
-    if (position >= RowBuffers) begin
-      position -= RowBuffers;
-    end
-    return ring_index_t'(position);
   endfunction
 
   // STAGE 0: FABRIC WORD
@@ -438,262 +409,34 @@ module tul_enqueue
 
   assign drop_event_o = drop_q;
 
-  // ALLOC RESPONSE TRACKING
-  // Responses come back in request order. Those of a frame that was aborted meanwhile are
-  // dropped here because the buffer manager has already returned their cells.
-  logic        [  AllocSlots-1:0] track_cur_q;
-  logic        [  AllocSlots-1:0] track_dead_q;
-  alloc_slot_t                    track_head_q;
-  alloc_slot_t                    track_tail_q;
-  logic        [AllocSlotWidth:0] track_count_q;
-  logic                           rsp_cur;
-  logic                           rsp_keep;
-  logic                           rsp_push_cur;
-
-  assign rsp_cur = track_cur_q[track_head_q];
-  assign rsp_keep = alloc_rsp_i.valid && !track_dead_q[track_head_q] && !(rsp_cur && abort);
-  assign rsp_push_cur = rsp_cur && !frame_start;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_cur_q   <= '0;
-      track_dead_q  <= '0;
-      track_head_q  <= '0;
-      track_tail_q  <= '0;
-      track_count_q <= '0;
-    end else begin
-      if (abort) begin
-        track_dead_q <= track_dead_q | track_cur_q;
-      end
-      if (abort || frame_start) begin
-        track_cur_q <= '0;
-      end
-      if (alloc) begin
-        track_cur_q[track_tail_q]  <= 1'b1;
-        track_dead_q[track_tail_q] <= 1'b0;
-        track_tail_q               <= track_tail_q + 1'b1;
-      end
-      if (alloc_rsp_i.valid) begin
-        track_head_q <= track_head_q + 1'b1;
-      end
-      track_count_q <= track_count_q + (AllocSlotWidth + 1)'(alloc) -
-          (AllocSlotWidth + 1)'(alloc_rsp_i.valid);
-    end
-  end
-
-  // CELLS WAITING FOR THEIR FIRST ROW
-  cell_t                       cell_q                                                 [CellSlots];
-  logic        [CellSlots-1:0] cell_valid_q;
-  logic        [CellSlots-1:0] cell_cur_q;
-  cell_slot_t                  cell_head_q;
-  cell_slot_t                  cell_tail_q;
-  cell_t                       write_cell_q;  // cell of the rows after a cell's first
-  logic                        cell_pop;
-  int unsigned                 cell_cur_count;
-  logic                        cell_all_cur;
-  cell_slot_t                  cell_tail_kept;
-
-  always_comb begin
-    cell_cur_count = 0;
-    for (int i = 0; i < CellSlots; i++) begin
-      cell_cur_count += int'(cell_valid_q[i] && cell_cur_q[i]);
-    end
-  end
-
-  assign cell_all_cur   = (cell_valid_q & ~cell_cur_q) == '0;
-  assign cell_tail_kept = abort ? cell_tail_q - cell_slot_t'(cell_cur_count) : cell_tail_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cell_valid_q <= '0;
-      cell_cur_q   <= '0;
-      cell_head_q  <= '0;
-      cell_tail_q  <= '0;
-      write_cell_q <= '0;
-    end else begin
-      if (cell_pop) begin
-        cell_valid_q[cell_head_q] <= 1'b0;
-        cell_head_q               <= cell_head_q + 1'b1;
-        write_cell_q              <= cell_q[cell_head_q];
-      end
-
-      // The aborted frame owns the newest entries
-      if (abort) begin
-        for (int i = 0; i < CellSlots; i++) begin
-          if (cell_cur_q[i]) begin
-            cell_valid_q[i] <= 1'b0;
-          end
-        end
-        if (cell_all_cur) begin
-          cell_head_q <= cell_tail_kept;
-        end
-      end
-      if (abort || frame_start) begin
-        cell_cur_q <= '0;
-      end
-
-      if (rsp_keep) begin
-        cell_valid_q[cell_tail_kept] <= 1'b1;
-        cell_cur_q[cell_tail_kept]   <= rsp_push_cur;
-      end
-      cell_tail_q <= cell_tail_kept + cell_slot_t'(rsp_keep);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_keep) begin
-      cell_q[cell_tail_kept] <= alloc_rsp_i.cell_id;
-    end
-  end
-
-  // ROW BUFFERS
-  // One row of the ring gathers words while up to two full rows wait for a cell or for the RAM.
-  // A frame ending with a one-word row right after a full row needs all three.
-  row_t row_data_q[RowBuffers];
-  row_meta_t row_meta_q[RowBuffers];
-  row_meta_t gather_meta;
-  logic [RowBuffers-1:0] row_full_q;
-  logic [RowBuffers-1:0] row_cur_q;  // row of the frame now at the decision stage
-  ring_index_t ring_head_q;
-  ring_index_t ring_tail_q;
-  row_meta_t head_meta;
-  logic head_cell_ready;
-  logic row_accept;
-  int unsigned row_cur_count;
-  int unsigned row_full_count;
-  logic row_all_cur;
-  ring_index_t ring_tail_kept;
-  ring_index_t gather_index;
-
-  always_comb begin
-    row_cur_count  = 0;
-    row_full_count = 0;
-    for (int i = 0; i < RowBuffers; i++) begin
-      row_cur_count += int'(row_full_q[i] && row_cur_q[i]);
-      row_full_count += int'(row_full_q[i]);
-    end
-  end
-
-  assign row_all_cur = row_cur_count == row_full_count;
-  assign ring_tail_kept = abort ? ring_back(ring_tail_q, row_cur_count) : ring_tail_q;
-
-  // Only the abort by a start word can meet a stored word, so the data path avoids the grant.
-  assign gather_index = old_abort ? ring_back(ring_tail_q, row_cur_count) : ring_tail_q;
-
-  assign head_meta = row_meta_q[ring_head_q];
-  assign head_cell_ready = !head_meta.new_cell || cell_valid_q[cell_head_q];
-  assign cell_pop = row_accept && head_meta.new_cell;
-
-  always_comb begin
-    row_wr_o         = '0;
-    row_wr_o.valid   = row_full_q[ring_head_q] && head_cell_ready;
-    row_wr_o.cell_id = head_meta.new_cell ? cell_q[cell_head_q] : write_cell_q;
-    row_wr_o.row     = head_meta.row;
-    row_wr_o.data    = row_data_q[ring_head_q];
-  end
-
-  assign row_accept = row_wr_o.valid && row_wr_ready_i;
-
-  always_comb begin
-    gather_meta          = '0;
-    gather_meta.new_cell = word_q.row == '0;
-    gather_meta.row      = word_q.row;
-    gather_meta.last     = word_q.last;
-    gather_meta.length   = word_q.length;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < RowBuffers; i++) begin
-        row_meta_q[i] <= '0;
-      end
-      row_full_q  <= '0;
-      row_cur_q   <= '0;
-      ring_head_q <= '0;
-      ring_tail_q <= '0;
-    end else begin
-      if (row_accept) begin
-        row_full_q[ring_head_q] <= 1'b0;
-        ring_head_q             <= ring_next(ring_head_q);
-      end
-
-      // The aborted frame owns the newest rows, and a write of one of them is withdrawn
-      if (abort) begin
-        for (int i = 0; i < RowBuffers; i++) begin
-          if (row_cur_q[i]) begin
-            row_full_q[i] <= 1'b0;
-          end
-        end
-        if (row_all_cur) begin
-          ring_head_q <= ring_tail_kept;
-        end
-      end
-      if (abort || frame_start) begin
-        row_cur_q <= '0;
-      end
-
-      if (row_done) begin
-        row_full_q[gather_index] <= 1'b1;
-        row_cur_q[gather_index]  <= 1'b1;
-        row_meta_q[gather_index] <= gather_meta;
-        ring_tail_q              <= ring_next(gather_index);
-      end else begin
-        ring_tail_q <= ring_tail_kept;
-      end
-    end
-  end
-
-  // Words of a dropped frame land in the gathering row too, which is simply abandoned.
-  always_ff @(posedge clk_i) begin
-    if (frame_word) begin
-      row_data_q[gather_index][word_q.slot*DataWidth+:DataWidth] <= word_q.data;
-    end
-  end
-
-  // COMMIT
-  commit_t commit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_q <= '0;
-    end else begin
-      commit_q.valid  <= row_accept && head_meta.last;
-      commit_q.length <= head_meta.length;
-    end
-  end
-
-  assign commit_o = commit_q;
+  // ROW STORE
+  tul_enqueue_rows u_rows (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_start_i (frame_start),
+      .frame_word_i  (frame_word),
+      .abort_i       (abort),
+      .old_abort_i   (old_abort),
+      .alloc_i       (alloc),
+      .row_done_i    (row_done),
+      .word_slot_i   (word_q.slot),
+      .word_row_i    (word_q.row),
+      .word_last_i   (word_q.last),
+      .word_length_i (word_q.length),
+      .word_data_i   (word_q.data),
+      .alloc_rsp_i   (alloc_rsp_i),
+      .row_wr_o      (row_wr_o),
+      .row_wr_ready_i(row_wr_ready_i),
+      .commit_o      (commit_o)
+  );
 
   // ASSERTIONS
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                      head_cur;
-  logic [RowInCellWidth-1:0] commit_row;
-  len_t                      commit_last_byte;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign head_cur = row_full_q[ring_head_q] && row_cur_q[ring_head_q];
-  assign commit_last_byte = commit_o.length - 1'b1;
-  assign commit_row = commit_last_byte[CellWordBits+WordByteBits-1-:RowInCellWidth];
-
   `TUL_ASSERT(ReadyLowInReset, !rst_ni |-> !s_axis_tready_o, clk_i, 1'b1)
   `TUL_ASSERT(ReadyHighAfterReset, $past(rst_ni) |-> s_axis_tready_o, clk_i, rst_ni)
-  `TUL_ASSERT(
-      RowWriteHeld,
-      row_wr_o.valid && !row_wr_ready_i && !(abort && head_cur) |=> row_wr_o.valid && $stable
-      (row_wr_o), clk_i, rst_ni)
   `TUL_ASSERT(AllocPerAcceptedWord, alloc_req_o.valid |-> $past(s_axis_tvalid_i && s_axis_tready_o,
                                                                 2), clk_i, rst_ni)
   `TUL_ASSERT_NEVER(AllocWithoutFreeCell, alloc && free_now == '0, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(AbortWithoutCells, abort && live_cells_q == '0, clk_i, rst_ni)
-  `TUL_ASSERT(CommitAfterLastRow, commit_o.valid |-> $past(row_wr_o.valid && row_wr_ready_i)
-                                  && $past(row_wr_o.row) == commit_row, clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(AllocTrackOverflow,
-                    alloc && track_count_q == (AllocSlotWidth + 1)'(AllocSlots), clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(ResponseWithoutRequest, alloc_rsp_i.valid && track_count_q == '0, clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(CellSlotsOverflow, rsp_keep && cell_valid_q[cell_tail_kept] && !cell_pop,
-                    clk_i, rst_ni)
-  `TUL_ASSERT_NEVER(RowRingOverflow, frame_word && row_full_q[gather_index] && !old_abort, clk_i,
-                    rst_ni)
   `TUL_ASSERT_NEVER(DropEventOverflow, pend_q.valid && abort_event.valid && check_event.valid,
                     clk_i, rst_ni)
   `TUL_ASSERT_NEVER(AbortWithAlloc, abort && alloc && !word_q.start, clk_i, rst_ni)

@@ -8,7 +8,6 @@ module tb;
   localparam int unsigned Classes = NumClasses;
   localparam int unsigned CommitLatencyMax = StoreLatencyMax - 6;  // the buffer manager takes 6
   localparam int unsigned RspLatencyMax = 4;
-  localparam int unsigned ReadyWaitMax = 2;
   localparam int unsigned DropLatencyMax = 2;
   localparam int unsigned WordsPerCell = CellBytes / WordBytes;
   localparam int unsigned CellsPerFrameMax = 32;
@@ -220,8 +219,7 @@ module tb;
   int unsigned rsp_wr;
   int unsigned rsp_rd;
   longint unsigned rsp_last_due;
-  int ready_wait;
-  int ready_mode = 0;  // 0 random, 1 always the longest wait
+  int rsp_slow = 0;  // every cell response at the longest latency
   int return_permille = 0;
   int phantom_seq = 0;
   int phantom_done = 0;
@@ -232,14 +230,13 @@ module tb;
   int return_done = 0;
   int return_tag;  // -1 returns every queued frame
   logic prev_rst_n = 1'b0;
-  logic prev_row_wait = 1'b0;
 
   // COVERAGE
   int cov_reason[NumFabricDropReasons];
   int cov_commit = 0;
   int cov_abort = 0;
   int cov_orphan = 0;
-  int cov_withdrawn = 0;
+  int cov_row_wait = 0;  // last row waiting for its cell as the next frame starts
   int cov_dead_rsp = 0;
   int cov_double = 0;
   int cov_grant_shared = 0;
@@ -488,7 +485,6 @@ module tb;
     end
     rsp_rd = rsp_wr;
     rsp_last_due = 0;
-    ready_wait = 0;
   endtask
 
   function automatic int pool_take();
@@ -811,7 +807,8 @@ module tb;
             bm_held[tclass]++;
             bm_free--;
             rsp_cell[rsp_wr%RspSlots] = cell_num;
-            rsp_due[rsp_wr%RspSlots]  = cycle + 1 + model_below(RspLatencyMax);
+            rsp_due[rsp_wr%RspSlots] = cycle + (rsp_slow ? RspLatencyMax :
+                                                1 + model_below(RspLatencyMax));
             if (rsp_due[rsp_wr%RspSlots] <= rsp_last_due) begin
               rsp_due[rsp_wr%RspSlots] = rsp_last_due + 1;
             end
@@ -820,10 +817,12 @@ module tb;
           end
         end
       end
-      if (prev_row_wait && !row_wr.valid) begin
-        cov_withdrawn++;
+      if (row_wr.valid && !row_wr_ready) begin
+        fail("row write offered while the data RAM is in reset");
       end
-      prev_row_wait = row_wr.valid && !row_wr_ready;
+      if (u_dut.u_rows.row_full_q != '0 && !row_wr.valid && u_dut.frame_start) begin
+        cov_row_wait++;
+      end
       if (commit.valid) begin
         if (open_count == 0) begin
           fail("commit without an open frame");
@@ -922,19 +921,8 @@ module tb;
         alloc_rsp <= '0;
       end
 
-      // Next row write ready, never more than two cycles of waiting
-      if (row_wr.valid && !row_wr_ready) begin
-        ready_wait++;
-      end else begin
-        ready_wait = 0;
-      end
-      if (ready_wait >= ReadyWaitMax) begin
-        row_wr_ready <= 1'b1;
-      end else if (ready_mode == 1) begin
-        row_wr_ready <= 1'b0;
-      end else begin
-        row_wr_ready <= model_below(3) == 0;
-      end
+      // The data RAM takes every row write in the cycle it is offered
+      row_wr_ready <= 1'b1;
     end
     prev_rst_n = rst_n;
 
@@ -1176,18 +1164,23 @@ module tb;
     send_frame(0, 129, DropLong);
     settle();
 
-    // A write waiting for the RAM when its frame is aborted is withdrawn
+    // A full row, then a one-word last row waiting for its cell, then the next frame at once
     @(posedge clk);
     cfg_max_frame <= MaxFrameDefault;
-    ready_mode = 1;
+    rsp_slow = 1;
+    send_frame(1, 132, Outcome_Commit);
+    send_frame(1, 68, Outcome_Commit);
+    send_frame(1, 260, Outcome_Commit);
+    send_frame(1, 129, Outcome_Commit);
+    send_frame(1, 164, Outcome_Commit);
     send_frame(1, 100, DropAborted, -1, -1, 4'b0000, 8);
-    send_frame(1, 100, Outcome_Commit);
+    send_frame(1, 132, Outcome_Commit);
     send_frame(1, 300, DropAborted, -1, -1, 4'b0000, 16);
     send_frame(1, 100, Outcome_Commit);
     settle();
-    ready_mode = 0;
-    if (cov_withdrawn == 0) begin
-      fail("no row write was withdrawn by an abort");
+    rsp_slow = 0;
+    if (cov_row_wait == 0) begin
+      fail("no last row waited for its cell as the next frame started");
     end
     default_config();
   endtask
@@ -1488,8 +1481,8 @@ module tb;
       fail($sformatf("%0d cells free at the end", bm_free));
     end
 
-    $display("commits %0d, aborts %0d, orphans %0d, withdrawn writes %0d, dead responses %0d",
-             cov_commit, cov_abort, cov_orphan, cov_withdrawn, cov_dead_rsp);
+    $display("commits %0d, aborts %0d, orphans %0d, rows waiting at a start %0d, dead responses %0d",
+             cov_commit, cov_abort, cov_orphan, cov_row_wait, cov_dead_rsp);
     $display("drops: short %0d, long %0d, keep %0d, nocell %0d, aborted %0d, two in a cycle %0d",
              cov_reason[DropShort], cov_reason[DropLong], cov_reason[DropKeep],
              cov_reason[DropNoCell], cov_reason[DropAborted], cov_double);
