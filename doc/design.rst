@@ -80,12 +80,26 @@ Memories
      - one ``fakeram7_256x32`` through ``tul_ram_sp``, declared 256 deep (see Register file)
 
 The data RAM is single-ported and one row is accessed per cycle. At 10 Gb/s the load is one row
-write and one row read every eight cycles. The arbiter has a fixed order (enqueue write, then the
-channel whose frame is on the wire, then the other channel). An enqueue write never waits. The
-buffer manager unit testbench (``make unit UNIT=buffer_mgr``, 40 seeds) saw a worst wait of 3 cycles
-for a read of the frame on the wire and 5 cycles for any other read, and a worst first-word latency
-of 6 cycles against the bound of 8. Each cell belongs to one frame, so a partial last row is written whole and no write mask is
-needed.
+write and one row read every eight cycles. Each cell belongs to one frame, so a partial last row is
+written whole and no write mask is needed.
+
+The arbiter grants in order of need:
+
+1. the enqueue row write,
+2. a refill of a started frame,
+3. the first row of a reserved frame,
+4. a later row of a reserved frame, which is a speculative prefetch because the reservation can
+   still be cancelled.
+
+The express channel wins a tie. The data RAM must take a row write in the cycle it is offered,
+because the enqueue has only two row buffers and cannot hold a row back (see Enqueue). The write
+is therefore never refused outside reset, and both the arbiter (``WriteTaken``) and the enqueue
+(``RowWriteTaken``) assert this.
+
+A first row waits for at most 4 cycles. In any four cycles, at most two enqueue writes (a full row
+and a one-word last row, or a row that waited for its cell) and two refills (the frame on the wire
+and a frame it has just cut) can come ahead of it. The arbiter asserts this bound (``FirstWait``).
+The lead count for it is under Selection and the lead.
 
 Enqueue
 -------
@@ -107,11 +121,16 @@ manager starts from a registered request. The enqueue unit testbench checks the 
 after its model's decision and has directed cases for decisions in consecutive cycles, on the
 class limits and on the free count.
 
-Words are gathered into a 256-bit row buffer. A row is written when it is full or the frame ends.
-A second row buffer holds the next row while a write waits for the RAM, so ``tready`` never drops.
-A frame is committed once its last row is written. A dropped frame is aborted and the buffer
-manager returns every cell it was given in one step. Rows of a dropped frame that were not yet
-written are discarded.
+The row store (``tul_enqueue_rows``) tracks the allocation responses, keeps the cells waiting for
+their first row and gathers the rows. Words are gathered into one of two 256-bit row buffers. A row
+is written when it is full or the frame ends, and the other buffer gathers the next row meanwhile. A
+row that opens a cell waits for that cell's allocation response, which takes at most 4 cycles, while
+a row takes 8 cycles to gather, so ``tready`` never drops. The worst case is a full row followed by
+a one-word last row that opens a new cell, with the next frame starting right behind it. The full
+row must then leave in the cycle it is offered to free its buffer for the next frame, which is why
+the data RAM takes every write at once. A frame is committed once its last row is written. A dropped
+frame is aborted and the buffer manager returns every cell it was given in one step. Rows of a
+dropped frame that were not yet written are discarded.
 
 Buffer manager
 --------------
@@ -123,8 +142,8 @@ cells are handed out by a fill counter, so no initialisation sweep is needed and
 in the first cycle after reset.
 
 A read channel is reserved for a class's head frame without popping it. It prefetches rows into its
-own FIFO and delivers the first word no later than ``ChanLatencyMax`` = 8 cycles after the
-reservation. The frame is popped when its first word is transferred at the port, and its chain
+own FIFO of two rows and delivers the first word no later than ``ChanLatencyMax`` = 8 cycles after
+the reservation. The frame is popped when its first word is transferred at the port, and its chain
 returns to the free list when its final word is transferred. A cancelled reservation leaves the
 frame at the head. A channel may hold a started frame and one reserved frame behind it, because at
 10 Gb/s the next frame is reserved while the current one is still on the wire.
@@ -228,11 +247,30 @@ planned start and presents it at the port in exactly that cycle. The counted pat
    * - t+2
      - reservation decided and registered
    * - t+3
-     - buffer manager channel starts its row reads
+     - reservation at the buffer manager channel
+   * - t+4
+     - first row read requested
+   * - t+8
+     - latest grant of the first row, after the worst wait of 4 cycles
+   * - t+9
+     - first row read from the data RAM into the channel FIFO
+   * - t+10
+     - latest cycle for the first word at the channel output
    * - t+11
-     - latest cycle for the first word at the channel output (``ChanLatencyMax``), popped
+     - first word popped (``ChanLatencyMax`` after the reservation)
    * - t+12
      - first word at the port
+
+The first row is requested in t+4 even when the channel still holds the frame before it. At
+10 Gb/s the next planned start is at least 7 cycles after that frame's last word, so its last word
+is popped by t+4 and only its last row is left in the FIFO, which leaves room for one more row.
+The count therefore keeps one cycle in hand. The buffer manager unit testbench has a lead case at
+10 Gb/s (68-byte frames on both channels at line rate, 68-byte fabric frames at line rate, each
+frame reserved exactly ``ChanLatencyMax`` cycles before its planned start, and preemptable frames
+reserved early so that their rows are prefetched while an express frame takes the slot). Every
+first word must be valid at its planned start. Over seeds 1, 2, 3, 7, 11, 19, 23 and 31 on
+Verilator it saw a worst data RAM wait of 3 cycles for any read, and in the lead case every first
+word was valid 3 cycles before its planned start.
 
 A frame that arrives early waits in the channel FIFO, so arbitration jitter never reaches the port.
 The reservation is cancelled, and the frame stays at its head, if ``tx_ready_i`` is low at the
