@@ -447,7 +447,10 @@ executor, with a two-stage time-left calculation and an output stage behind it.
      - list windows and the one port of the list RAM (executor, then window, then compiler, except
        that the copy-back goes ahead of the window while the list is locked)
    * - ``tul_gate_change``
-     - admin snapshot, change time by modular reduction, pending state, swap, lock release count
+     - admin snapshot, change time, pending state, swap, lock release count
+   * - ``tul_gate_modreduce``
+     - modular reduction of a 64-bit time difference by the cycle time, shared by the change flow
+       and the resync
    * - ``tul_gate_compiler``
      - forward pass (start offsets, cut at the cycle time, hold carried), two backward passes (close
        times, open runs, longest window), copy-back
@@ -519,6 +522,51 @@ of the list window. The strobes are decoded from the registered access state, wh
 protocol marks the access cycle, so no APB input reaches the change flow. A write in the last
 cycle before the lock therefore cancels or replaces the change, and one in the next cycle is
 refused.
+
+Shared reducer
+~~~~~~~~~~~~~~
+
+The change flow and the resync after a step both need a 64-bit time difference reduced modulo the
+cycle time, and they share one reducer (``tul_gate_modreduce``). A request carries a minuend, a
+subtrahend and the cycle time, and the result is the difference modulo the cycle time, never
+negative. The reducer takes the magnitude of the difference and its sign in the load cycle, runs 64
+restoring steps, and in one more cycle turns the remainder of a negative difference into
+cycle time minus remainder. A result is ready 66 cycles after the request.
+
+The two clients use it as follows:
+
+- The change flow asks for (base time - earliest change time) mod cycle time, which is the
+  distance from the earliest change time to the next cycle start. Its request is held from
+  ``ChStart`` until the result comes, and the change time is earliest time plus the result.
+- The resync asks for (step instant + 1,024 ns - base time) mod cycle time, the position of the
+  target in its cycle, in the cycle in which it starts.
+
+A resync always takes the reducer at once, because the gates stay closed until it has placed the
+list. A change request waits while a resync holds the reducer, and a change reduction that a
+resync displaces is started again once the resync has its result. The change time does not move,
+because its sample was taken before the reduction, but it is published up to 66 cycles later for
+every step that lands in its reduction. A cancel or a restart of the change drops its reduction.
+
+The resync starts its bisection 73 cycles after its start, whatever the reducer took, so the list
+reads and the reopening of the gates after a step do not depend on the reducer.
+
+Only these 64-bit registers are left in the change flow and the resync:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - register
+     - content
+   * - ``tul_gate_change.base_q``
+     - base time in ns, formed from the snapshot in 4 cycles (seconds times 1,000 three times,
+       then the nanoseconds)
+   * - ``tul_gate_change.earliest_q``
+     - sample instant plus the change margin
+   * - ``tul_gate_change.change_q``
+     - change time, published
+   * - ``tul_gate_modreduce.dividend_q``
+     - magnitude of the difference, shifted out one bit per step
 
 Time base
 ~~~~~~~~~
@@ -716,12 +764,15 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
        (``+short`` drives only 6,554, 19,661, 39,322 and 52,429)
 
 The mutant rows of the engine run in ``make mutants``. m027, m028 and m029 are killed by the unit
-testbench. m025 and m026 are proved equivalent by the scripts in ``mutants/equiv``. They use a
-miter over the change flow, the compiler and one shared time base, with the RAM grant and read data
-left free. For m026 a PDR proof first shows that the change time calculation never starts before
-the time base and the base time are ready, and the miter then holds by one-step induction. On a
-loaded machine m025 took 35 s and m026 46 s. The line of m030, a reset value in the old delay of the
-time base, went with the sequential multiply, and the row is dropped.
+testbench. m025 and m026 have equivalence scripts in ``mutants/equiv``. They use a miter over the
+change flow, the compiler and one shared time base, each copy with its own reducer, with the RAM
+grant, the read data and ``exec_leap_i`` left free but shared by both copies. m025 is proved by
+one-step induction. For m026 a PDR proof was meant to show first that the change time calculation
+never starts before the time base and the base time are ready. That no longer holds, because the
+time base has no valid time for 49 samples after a seconds multiply starts, so ``ChLimit`` can be
+reached while the time is invalid. The m026 mutant would then take the invalid time, and the row
+survives until a unit case ends a compile inside such a multiply. The line of m030, a reset value
+in the old delay of the time base, went with the sequential multiply, and the row is dropped.
 
 Register file
 -------------

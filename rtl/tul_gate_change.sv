@@ -38,6 +38,10 @@ module tul_gate_change
     input logic exec_leap_i,  // the swap comes two cycles after its first new sample
     output logic install_o,  // pending list becomes operational
 
+    // SHARED REDUCER
+    output reduce_req_t reduce_req_o,
+    input  reduce_rsp_t reduce_rsp_i,
+
     // BANKS AND STATUS
     output logic                         oper_bank_o,
     output logic                         list_locked_o,
@@ -66,7 +70,6 @@ module tul_gate_change
     ChCompare,
     ChStart,
     ChReduce,
-    ChRound,
     ChPublish,
     ChPending,
     ChSwap,
@@ -98,11 +101,10 @@ module tul_gate_change
   assign cancel = !restart && cancellable && (admin_write_i || gate_cfg_i.admin_write);
 
   // BASE TIME IN NANOSECONDS
-  // Seconds times 1000 three times, two subtractions per multiply, then the nanoseconds.
-  localparam int unsigned BaseSteps = 7;
+  // Seconds times 1000 three times, as x * 1024 - x * 16 - x * 8, then the nanoseconds.
+  localparam int unsigned BaseSteps = 4;
 
   time_ns_t       base_q;
-  time_ns_t       base_sec_q;
   logic     [2:0] base_step_q;
   logic           base_ready;
 
@@ -111,46 +113,25 @@ module tul_gate_change
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_q      <= '0;
-      base_sec_q  <= '0;
       base_step_q <= 3'(BaseSteps);
     end else if (restart) begin
       base_q      <= TimeWidth'(gate_cfg_i.admin_base_sec);
-      base_sec_q  <= TimeWidth'(gate_cfg_i.admin_base_sec);
       base_step_q <= '0;
     end else if (!base_ready) begin
       base_step_q <= base_step_q + 1'b1;
       if (base_step_q == 3'(BaseSteps - 1)) begin
         base_q <= base_q + TimeWidth'(snap_nsec_q);
-      end else if (base_step_q[0] == 1'b0) begin
-        base_q     <= (base_q << 10) - (base_q << 4);
-        base_sec_q <= base_q;
       end else begin
-        base_q <= base_q - (base_sec_q << 3);
+        base_q <= (base_q << 10) - (base_q << 4) - (base_q << 3);
       end
     end
   end
 
   // CHANGE TIME
   time_ns_t                     earliest_q;
-  time_ns_t                     now_q;
   time_ns_t                     change_q;
-  time_ns_t                     distance_q;
   logic                         future_q;
   logic                         past_q;
-  logic     [IntervalWidth-1:0] round_q;
-  logic                         reduce_start;
-  logic                         reduce_done;
-  logic     [IntervalWidth-1:0] reduce_rem;
-
-  tul_gate_modreduce u_reduce (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (reduce_start),
-      .dividend_i (distance_q),
-      .divisor_i  (snap_cycle_q),
-      .done_o     (reduce_done),
-      .remainder_o(reduce_rem)
-  );
 
   // OPERATIONAL LIST AND STATE
   logic                         oper_bank_q;
@@ -184,7 +165,12 @@ module tul_gate_change
   // While gating is disabled the executor is idle, so the change is made here at the change time.
   assign install = (state_q == ChPending || state_q == ChSwap)
                 && ((exec_swap_i && state_q == ChSwap) || disabled_swap_q);
-  assign reduce_start = state_q == ChStart && !future_q;
+
+  // The reducer may be busy with a resync, so the request is held until the result comes.
+  assign reduce_req_o.start = (state_q == ChStart && !future_q) || state_q == ChReduce;
+  assign reduce_req_o.minuend = base_q;
+  assign reduce_req_o.subtrahend = earliest_q;
+  assign reduce_req_o.divisor = snap_cycle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,12 +182,9 @@ module tul_gate_change
       snap_nsec_q      <= '0;
       snap_effective_q <= '0;
       earliest_q       <= '0;
-      now_q            <= '0;
       change_q         <= '0;
-      distance_q       <= '0;
       future_q         <= 1'b0;
       past_q           <= 1'b0;
-      round_q          <= '0;
       oper_bank_q      <= 1'b0;
       oper_valid_q     <= 1'b0;
       oper_len_q       <= '0;
@@ -249,16 +232,14 @@ module tul_gate_change
           ChLimit: begin
             if (base_ready && time_valid_i) begin
               earliest_q <= time_i + ChangeMarginNs;
-              now_q      <= time_i;
+              past_q     <= base_q < time_i;
               state_q    <= ChCompare;
             end
           end
 
           ChCompare: begin
-            future_q   <= base_q >= earliest_q;
-            past_q     <= base_q < now_q;
-            distance_q <= earliest_q - base_q;
-            state_q    <= ChStart;
+            future_q <= base_q >= earliest_q;
+            state_q  <= ChStart;
           end
 
           ChStart: begin
@@ -270,16 +251,12 @@ module tul_gate_change
             end
           end
 
+          // The remainder of base minus earliest is the distance to the next cycle start.
           ChReduce: begin
-            if (reduce_done) begin
-              round_q <= (reduce_rem == '0) ? '0 : snap_cycle_q - reduce_rem;
-              state_q <= ChRound;
+            if (reduce_rsp_i.done) begin
+              change_q <= earliest_q + TimeWidth'(reduce_rsp_i.remainder);
+              state_q  <= ChPublish;
             end
-          end
-
-          ChRound: begin
-            change_q <= earliest_q + TimeWidth'(round_q);
-            state_q  <= ChPublish;
           end
 
           ChPublish: begin
@@ -316,7 +293,7 @@ module tul_gate_change
 
       // Copy-back and release count
       if (install) begin
-        copied_q        <= 1'b0;
+        copied_q <= 1'b0;
         release_count_q <= disabled_swap_q ? release_cycles - 1'b1
                          : exec_leap_i ? release_cycles - ReleaseWidth'(2) : release_cycles;
       end else begin

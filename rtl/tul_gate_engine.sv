@@ -140,6 +140,11 @@ module tul_gate_engine
   time_ns_t                      change_time;
   logic       [            15:0] change_errors;
 
+  reduce_req_t change_reduce_req;
+  reduce_rsp_t change_reduce_rsp;
+  reduce_req_t resync_reduce_req;
+  reduce_rsp_t resync_reduce_rsp;
+
   tul_gate_change u_change (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -170,6 +175,8 @@ module tul_gate_engine
       .exec_swap_i        (exec_swap),
       .exec_leap_i        (exec_leap),
       .install_o          (install),
+      .reduce_req_o       (change_reduce_req),
+      .reduce_rsp_i       (change_reduce_rsp),
       .oper_bank_o        (oper_bank),
       .list_locked_o      (list_locked),
       .config_pending_o   (config_pending),
@@ -181,6 +188,16 @@ module tul_gate_engine
       .oper_base_nsec_o   (oper_base_nsec),
       .change_time_o      (change_time),
       .change_errors_o    (change_errors)
+  );
+
+  // SHARED REDUCER
+  tul_gate_modreduce u_reduce (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .resync_req_i(resync_reduce_req),
+      .resync_rsp_o(resync_reduce_rsp),
+      .change_req_i(change_reduce_req),
+      .change_rsp_o(change_reduce_rsp)
   );
 
   // COMPILER AND COPY-BACK
@@ -241,6 +258,8 @@ module tul_gate_engine
       .req_o           (exec_req),
       .addr_o          (exec_addr),
       .rdata_i         (ram_rdata),
+      .reduce_req_o    (resync_reduce_req),
+      .reduce_rsp_i    (resync_reduce_rsp),
       .open_o          (exec_open),
       .time_left_o     (exec_left),
       .longest_o       (exec_longest),

@@ -38,6 +38,10 @@ module tul_gate_executor
     output list_addr_t  addr_o,
     input  list_entry_t rdata_i,
 
+    // SHARED REDUCER, FOR THE RESYNC
+    output reduce_req_t reduce_req_o,
+    input  reduce_rsp_t reduce_rsp_i,
+
     // STATE AT THE TRANSMIT INSTANT
     output logic       [Classes-1:0] open_o,
     output time_left_t               time_left_o[Classes],
@@ -199,22 +203,24 @@ module tul_gate_executor
   tul_gate_resync #(
       .AheadNs(ResyncAheadNs)
   ) u_resync (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (resync_start),
-      .time_i     (time_i),
-      .base_i     (list_base_q),
-      .cycle_i    (list_cycle_q),
-      .effective_i(list_effective_q),
-      .bank_i     (oper_bank_i),
-      .req_o      (resync_req),
-      .addr_o     (resync_addr),
-      .rdata_i    (rdata_i),
-      .done_o     (resync_done),
-      .pos_o      (resync_pos),
-      .index_o    (resync_index),
-      .entry_o    (resync_entry),
-      .first_o    (resync_first)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (resync_start),
+      .time_i      (time_i),
+      .base_i      (list_base_q),
+      .cycle_i     (list_cycle_q),
+      .effective_i (list_effective_q),
+      .bank_i      (oper_bank_i),
+      .req_o       (resync_req),
+      .addr_o      (resync_addr),
+      .rdata_i     (rdata_i),
+      .reduce_req_o(reduce_req_o),
+      .reduce_rsp_i(reduce_rsp_i),
+      .done_o      (resync_done),
+      .pos_o       (resync_pos),
+      .index_o     (resync_index),
+      .entry_o     (resync_entry),
+      .first_o     (resync_first)
   );
 
   // ARMING

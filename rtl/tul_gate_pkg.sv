@@ -13,6 +13,20 @@ package tul_gate_pkg;
   typedef logic [ListIndexWidth-1:0] list_index_t;
   typedef logic [IntervalWidth-1:0] interval_t;
 
+  // SHARED MODULAR REDUCER
+  // The reducer returns (minuend - subtrahend) mod divisor, never negative.
+  typedef struct packed {
+    logic      start;       // resync: one cycle, change: held until done
+    time_ns_t  minuend;
+    time_ns_t  subtrahend;
+    interval_t divisor;     // nonzero
+  } reduce_req_t;
+
+  typedef struct packed {
+    logic      done;
+    interval_t remainder;
+  } reduce_rsp_t;
+
   // Times relative to the instant are signed and cover two cycle times of 2^32 ns.
   localparam int unsigned RemWidth = 36;
   typedef logic signed [RemWidth-1:0] rem_t;

@@ -19,6 +19,9 @@ module tul_gate_resync
     output list_addr_t  addr_o,
     input  list_entry_t rdata_i, // one cycle after req_o
 
+    output reduce_req_t reduce_req_o,
+    input  reduce_rsp_t reduce_rsp_i,
+
     output logic        done_o,
     output interval_t   pos_o,    // target minus its cycle start
     output list_index_t index_o,
@@ -30,12 +33,8 @@ module tul_gate_resync
 
   typedef enum logic [3:0] {
     RsIdle,
-    RsTarget,
-    RsOrder,
-    RsSelect,
-    RsDistance,
     RsReduce,
-    RsPosition,
+    RsAlign,
     RsBisect,
     RsProbe,
     RsProbeData,
@@ -46,91 +45,65 @@ module tul_gate_resync
     RsFirstData
   } resync_state_e;
 
-  resync_state_e state_q;
-  time_ns_t      target_q;
-  time_ns_t      base_q;
-  time_ns_t      after_q;
-  time_ns_t      ahead_q;
-  time_ns_t      distance_q;
-  logic          before_q;  // target before the base time
-  interval_t     cycle_q;
-  interval_t     pos_q;
-  interval_t     probe_q;
-  list_index_t   low_q;
-  list_index_t   high_q;
-  list_index_t   mid;
-  logic          bank_q;
-  list_entry_t   entry_q;
-  list_entry_t   first_q;
-  logic          done_q;
-  logic          reduce_start;
-  logic          reduce_done;
-  interval_t     reduce_rem;
+  // The search starts 71 cycles after start_i whatever the reducer took, so that the list reads
+  // and the reopening of the gates after a step keep a fixed place.
+  localparam int unsigned AlignCycles = 4;
+
+  resync_state_e       state_q;
+  logic          [1:0] align_q;
+  interval_t           pos_q;
+  interval_t           probe_q;
+  list_index_t         low_q;
+  list_index_t         high_q;
+  list_index_t         mid;
+  logic                bank_q;
+  list_entry_t         entry_q;
+  list_entry_t         first_q;
+  logic                done_q;
 
   // Times before the base time are placed by extending the list backwards.
-  tul_gate_modreduce u_reduce (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (reduce_start),
-      .dividend_i (distance_q),
-      .divisor_i  (cycle_q),
-      .done_o     (reduce_done),
-      .remainder_o(reduce_rem)
-  );
+  assign reduce_req_o.start      = start_i;
+  assign reduce_req_o.minuend    = time_i + TimeWidth'(AheadNs);
+  assign reduce_req_o.subtrahend = base_i;
+  assign reduce_req_o.divisor    = cycle_i;
 
-  assign reduce_start = state_q == RsDistance;
-  assign mid = list_index_t'(({1'b0, low_q} + {1'b0, high_q} + 1'b1) >> 1);
+  assign mid                     = list_index_t'(({1'b0, low_q} + {1'b0, high_q} + 1'b1) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= RsIdle;
-      target_q   <= '0;
-      base_q     <= '0;
-      after_q    <= '0;
-      ahead_q    <= '0;
-      distance_q <= '0;
-      before_q   <= 1'b0;
-      cycle_q    <= '0;
-      pos_q      <= '0;
-      probe_q    <= '0;
-      low_q      <= '0;
-      high_q     <= '0;
-      bank_q     <= 1'b0;
-      entry_q    <= '0;
-      first_q    <= '0;
-      done_q     <= 1'b0;
+      state_q <= RsIdle;
+      align_q <= '0;
+      pos_q   <= '0;
+      probe_q <= '0;
+      low_q   <= '0;
+      high_q  <= '0;
+      bank_q  <= 1'b0;
+      entry_q <= '0;
+      first_q <= '0;
+      done_q  <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (start_i) begin
-        cycle_q  <= cycle_i;
-        bank_q   <= bank_i;
-        low_q    <= '0;
-        high_q   <= list_index_t'(effective_i - 1'b1);
-        target_q <= time_i;
-        base_q   <= base_i;
-        state_q  <= RsTarget;
+        bank_q  <= bank_i;
+        low_q   <= '0;
+        high_q  <= list_index_t'(effective_i - 1'b1);
+        state_q <= RsReduce;
       end else begin
         unique case (state_q)
-          RsIdle: ;
-          RsTarget: begin
-            target_q <= target_q + TimeWidth'(AheadNs);
-            state_q  <= RsOrder;
+          RsIdle:  ;
+          RsReduce: begin
+            if (reduce_rsp_i.done) begin
+              pos_q   <= reduce_rsp_i.remainder;
+              align_q <= 2'(AlignCycles - 1);
+              state_q <= RsAlign;
+            end
           end
-          RsOrder: begin
-            before_q <= target_q < base_q;
-            after_q  <= target_q - base_q;
-            ahead_q  <= base_q - target_q;
-            state_q  <= RsSelect;
-          end
-          RsSelect: begin
-            distance_q <= before_q ? ahead_q : after_q;
-            state_q    <= RsDistance;
-          end
-          RsDistance: state_q <= RsReduce;
-          RsReduce: if (reduce_done) state_q <= RsPosition;
-          RsPosition: begin
-            pos_q   <= (before_q && reduce_rem != '0) ? cycle_q - reduce_rem : reduce_rem;
-            state_q <= RsBisect;
+          RsAlign: begin
+            if (align_q == '0) begin
+              state_q <= RsBisect;
+            end else begin
+              align_q <= align_q - 1'b1;
+            end
           end
           RsBisect: begin
             if (low_q == high_q) begin

@@ -225,6 +225,19 @@ module fv_gate_exclusion
     end
   end
 
+  // REDUCER, RESYNC ONLY
+  reduce_req_t reduce_req;
+  reduce_rsp_t reduce_rsp;
+
+  tul_gate_modreduce u_reduce (
+      .clk_i       (clk_i),
+      .rst_ni      (exec_rst_n),
+      .resync_req_i(reduce_req),
+      .resync_rsp_o(reduce_rsp),
+      .change_req_i('0),
+      .change_rsp_o()
+  );
+
   // EXECUTOR
   logic       [Classes-1:0] open;
   time_left_t               time_left  [   Classes];
@@ -265,6 +278,8 @@ module fv_gate_exclusion
       .req_o           (ram_req),
       .addr_o          (ram_addr),
       .rdata_i         (ram_rdata_q),
+      .reduce_req_o    (reduce_req),
+      .reduce_rsp_i    (reduce_rsp),
       .open_o          (open),
       .time_left_o     (time_left),
       .longest_o       (longest_out),

@@ -1,5 +1,5 @@
 // Equivalence harness: the change flow and the compiler with and without the mutation, sharing
-// one time base, from reset. The RAM grant and read data are free.
+// one time base, each copy with its own reducer, from reset. The RAM grant and read data are free.
 module fv_change_equiv
   import tul_pkg::*;
   import tul_gate_pkg::*;
@@ -13,6 +13,7 @@ module fv_change_equiv
     input logic                           admin_write_i,
     input logic                           exec_near_i,
     input logic                           exec_swap_i,
+    input logic                           exec_leap_i,
     input logic                           gnt_i,
     input list_entry_t                    rdata_i
 );
@@ -77,6 +78,8 @@ module fv_change_equiv
   logic                           gold_we;
   list_addr_t                     gold_addr;
   list_entry_t                    gold_wdata;
+  reduce_req_t                    gold_reduce_req;
+  reduce_rsp_t                    gold_reduce_rsp;
 
   tul_gate_change u_gold_change (
       .clk_i              (clk_i),
@@ -106,7 +109,10 @@ module fv_change_equiv
       .swap_ok_o          (gold_swap_ok),
       .exec_near_i        (exec_near_i),
       .exec_swap_i        (exec_swap_i),
+      .exec_leap_i        (exec_leap_i),
       .install_o          (gold_install),
+      .reduce_req_o       (gold_reduce_req),
+      .reduce_rsp_i       (gold_reduce_rsp),
       .oper_bank_o        (gold_oper_bank),
       .list_locked_o      (gold_list_locked),
       .config_pending_o   (gold_config_pending),
@@ -118,6 +124,16 @@ module fv_change_equiv
       .oper_base_nsec_o   (gold_oper_base_nsec),
       .change_time_o      (gold_change_time),
       .change_errors_o    (gold_change_errors)
+  );
+
+  // The resync side of the reducer is idle, as the resync is not part of the miter.
+  tul_gate_modreduce u_gold_reduce (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .resync_req_i('0),
+      .resync_rsp_o(),
+      .change_req_i(gold_reduce_req),
+      .change_rsp_o(gold_reduce_rsp)
   );
 
   tul_gate_compiler u_gold_compiler (
@@ -177,6 +193,8 @@ module fv_change_equiv
   logic                           gate_we;
   list_addr_t                     gate_addr;
   list_entry_t                    gate_wdata;
+  reduce_req_t                    gate_reduce_req;
+  reduce_rsp_t                    gate_reduce_rsp;
 
   tul_gate_change_mutant u_gate_change (
       .clk_i              (clk_i),
@@ -206,7 +224,10 @@ module fv_change_equiv
       .swap_ok_o          (gate_swap_ok),
       .exec_near_i        (exec_near_i),
       .exec_swap_i        (exec_swap_i),
+      .exec_leap_i        (exec_leap_i),
       .install_o          (gate_install),
+      .reduce_req_o       (gate_reduce_req),
+      .reduce_rsp_i       (gate_reduce_rsp),
       .oper_bank_o        (gate_oper_bank),
       .list_locked_o      (gate_list_locked),
       .config_pending_o   (gate_config_pending),
@@ -218,6 +239,16 @@ module fv_change_equiv
       .oper_base_nsec_o   (gate_oper_base_nsec),
       .change_time_o      (gate_change_time),
       .change_errors_o    (gate_change_errors)
+  );
+
+  // The resync side of the reducer is idle, as the resync is not part of the miter.
+  tul_gate_modreduce u_gate_reduce (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .resync_req_i('0),
+      .resync_rsp_o(),
+      .change_req_i(gate_reduce_req),
+      .change_rsp_o(gate_reduce_rsp)
   );
 
   tul_gate_compiler u_gate_compiler (
@@ -296,12 +327,10 @@ module fv_change_equiv
   always_comb begin
     if (rst_n) begin
       assert (u_gold_change.base_q == u_gate_change.base_q);
-      assert (u_gold_change.base_sec_q == u_gate_change.base_sec_q);
       assert (u_gold_change.base_step_q == u_gate_change.base_step_q);
       assert (u_gold_change.change_q == u_gate_change.change_q);
       assert (u_gold_change.copied_q == u_gate_change.copied_q);
       assert (u_gold_change.disabled_swap_q == u_gate_change.disabled_swap_q);
-      assert (u_gold_change.distance_q == u_gate_change.distance_q);
       assert (u_gold_change.done_q == u_gate_change.done_q);
 `ifdef EARLIEST_DIFFERS
       // The reset value of earliest_q differs, and it is loaded before it is read.
@@ -312,7 +341,6 @@ module fv_change_equiv
 `endif
       assert (u_gold_change.errors_q == u_gate_change.errors_q);
       assert (u_gold_change.future_q == u_gate_change.future_q);
-      assert (u_gold_change.now_q == u_gate_change.now_q);
       assert (u_gold_change.oper_bank_q == u_gate_change.oper_bank_q);
       assert (u_gold_change.oper_cycle_q == u_gate_change.oper_cycle_q);
       assert (u_gold_change.oper_ext_q == u_gate_change.oper_ext_q);
@@ -322,7 +350,6 @@ module fv_change_equiv
       assert (u_gold_change.oper_valid_q == u_gate_change.oper_valid_q);
       assert (u_gold_change.past_q == u_gate_change.past_q);
       assert (u_gold_change.release_count_q == u_gate_change.release_count_q);
-      assert (u_gold_change.round_q == u_gate_change.round_q);
       assert (u_gold_change.snap_cycle_q == u_gate_change.snap_cycle_q);
       assert (u_gold_change.snap_effective_q == u_gate_change.snap_effective_q);
       assert (u_gold_change.snap_ext_q == u_gate_change.snap_ext_q);
@@ -332,12 +359,16 @@ module fv_change_equiv
       assert (u_gold_change.snap_nsec_q == u_gate_change.snap_nsec_q);
       assert (u_gold_change.snap_sec_q == u_gate_change.snap_sec_q);
       assert (u_gold_change.state_q == u_gate_change.state_q);
-      assert (u_gold_change.u_reduce.dividend_q == u_gate_change.u_reduce.dividend_q);
-      assert (u_gold_change.u_reduce.divisor_q == u_gate_change.u_reduce.divisor_q);
-      assert (u_gold_change.u_reduce.rem_q == u_gate_change.u_reduce.rem_q);
-      assert (u_gold_change.u_reduce.count_q == u_gate_change.u_reduce.count_q);
-      assert (u_gold_change.u_reduce.busy_q == u_gate_change.u_reduce.busy_q);
-      assert (u_gold_change.u_reduce.done_q == u_gate_change.u_reduce.done_q);
+      assert (u_gold_reduce.dividend_q == u_gate_reduce.dividend_q);
+      assert (u_gold_reduce.divisor_q == u_gate_reduce.divisor_q);
+      assert (u_gold_reduce.rem_q == u_gate_reduce.rem_q);
+      assert (u_gold_reduce.negative_q == u_gate_reduce.negative_q);
+      assert (u_gold_reduce.count_q == u_gate_reduce.count_q);
+      assert (u_gold_reduce.busy_q == u_gate_reduce.busy_q);
+      assert (u_gold_reduce.fix_q == u_gate_reduce.fix_q);
+      assert (u_gold_reduce.done_q == u_gate_reduce.done_q);
+      assert (u_gold_reduce.owner_resync_q == u_gate_reduce.owner_resync_q);
+      assert (u_gold_reduce.served_q == u_gate_reduce.served_q);
       assert (u_gold_compiler.bank_q == u_gate_compiler.bank_q);
       assert (u_gold_compiler.copy_done_q == u_gate_compiler.copy_done_q);
       assert (u_gold_compiler.cycle_q == u_gate_compiler.cycle_q);

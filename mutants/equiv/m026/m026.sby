@@ -1,4 +1,4 @@
-# The compile takes at least 11 cycles after a restart and the base time 7, and the time base is
+# The compile takes at least 11 cycles after a restart and the base time 4, and the time base is
 # valid 12 cycles after reset, so ChLimit always sees both ready and the two conditions agree.
 # Task lemma proves that by PDR on the original, task equiv proves the outputs equal under it.
 
