@@ -544,8 +544,10 @@ The two clients use it as follows:
 A resync always takes the reducer at once, because the gates stay closed until it has placed the
 list. A change request waits while a resync holds the reducer, and a change reduction that a
 resync displaces is started again once the resync has its result. The change time does not move,
-because its sample was taken before the reduction, but it is published up to 66 cycles later for
-every step that lands in its reduction. A cancel or a restart of the change drops its reduction.
+because its sample was taken before the reduction, but it is published up to 131 cycles (about
+420 ns) later for every step that lands in its reduction. That comes out of the 2,048 ns that the
+change margin leaves for loading the new list. A cancel or a restart of the change drops its
+reduction.
 
 The resync starts its bisection 73 cycles after its start, whatever the reducer took, so the list
 reads and the reopening of the gates after a step do not depend on the reducer.
