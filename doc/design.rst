@@ -688,6 +688,12 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
    * - the same strobes where no gate is open across the start of the last entry of the extended
        cycle, so the lock waits for that entry (``+test=lock_edge_last_entry``, Verilator only)
      - the lock cycle, the last entry reported up to the nominal end until the change is final
+   * - a change armed 3, 2, 1 and 0 cycles before and 1 cycle after the first executor instant at
+       the nominal end of the cycle it extends (``+test=arm_near_end``, Verilator only)
+     - the extension of that cycle, and the gates of its last entry past the nominal end before
+       the change is final, closed unless their close moves to the change. The block fails the
+       first case, because the plan that extends the cycle is applied four cycles after the arming
+       and the cycle has ended at its nominal end by then
    * - change time 1.6 ns from the sample instants on both sides, on a list of four entries and
        after two changes of the list of 1,024
      - the lock release cycle off the clock grid (the second case left out by ``+short``)

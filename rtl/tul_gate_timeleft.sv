@@ -30,14 +30,33 @@ module tul_gate_timeleft
 
   `include "tul_assert.svh"
 
+  // END OF THE ENTRY
+  // The time to the end is saturated at both ends, so a negative value reads 0. It is 0 or below
+  // only past the nominal end of a cycle that a change not yet final extends, and the gates whose
+  // close is not moved to the change then read closed.
+  time_left_t end_left;
+  logic       ended;
+
+  always_comb begin
+    ended = rem_end_i <= 0;
+    if (ended) begin
+      end_left = '0;
+    end else if (rem_end_i[RemWidth-2:TimeLeftWidth] != '0) begin
+      end_left = TimeLeftMax;
+    end else begin
+      end_left = rem_end_i[TimeLeftWidth-1:0];
+    end
+  end
+
   // STAGE A
   // Close time and, for the change, the change time plus the time the gate stays open after it
   logic [Classes-1:0] open_a_q;
   logic               hold_a_q;
-  rem_t               close_a_q   [Classes];
+  time_left_t         close_a_q   [Classes];
+  logic [Classes-1:0] later_a_q;  // close at or after the change time
+  logic               ended_a_q;
   logic               endless_a_q;
   logic               armed_a_q;
-  rem_t               change_a_q;
   rem_t               beyond_a_q  [Classes];
   logic [Classes-1:0] reach_a_q;
   logic               final_a_q;
@@ -49,15 +68,24 @@ module tul_gate_timeleft
 
   assign tail = rem_nominal_i - rem_end_i;
 
+  logic [TimeLeftWidth:0] close_sum[Classes];
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      close_sum[c] = {1'b0, end_left} + (TimeLeftWidth + 1)'(close_i[c]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_a_q    <= '1;
       hold_a_q    <= 1'b0;
       endless_a_q <= 1'b1;
       armed_a_q   <= 1'b0;
-      change_a_q  <= '0;
       reach_a_q   <= '0;
       final_a_q   <= 1'b0;
+      later_a_q   <= '0;
+      ended_a_q   <= 1'b0;
       for (int c = 0; c < Classes; c++) begin
         close_a_q[c]  <= '0;
         beyond_a_q[c] <= '0;
@@ -65,14 +93,16 @@ module tul_gate_timeleft
     end else begin
       for (int c = 0; c < Classes; c++) begin
         open_a_q[c]   <= gates_i[c] && !closed_i;
-        close_a_q[c]  <= rem_end_i + rem_t'({1'b0, close_i[c]});
+        close_a_q[c]  <= close_sum[c][TimeLeftWidth] ? TimeLeftMax
+                                                     : close_sum[c][TimeLeftWidth-1:0];
+        later_a_q[c]  <= rem_end_i + rem_t'({1'b0, close_i[c]}) >= rem_change_i;
         beyond_a_q[c] <= rem_change_i + rem_t'({1'b0, extra_i[c]});
         reach_a_q[c]  <= extended_i && rem_t'({1'b0, close_i[c]}) >= tail;
       end
       endless_a_q <= endless_i;
+      ended_a_q   <= ended && !endless_i;
       armed_a_q   <= armed_i;
       final_a_q   <= final_i;
-      change_a_q  <= rem_change_i;
       // The hold is kept through a resync and loaded again with the entry found.
       if (!keep_hold_i) begin
         hold_a_q <= hold_i;
@@ -84,20 +114,25 @@ module tul_gate_timeleft
   // A close at or after the change time, or one that reaches the nominal end of an extended cycle
   // of a final change, is replaced by the change time plus the time left in entry 0 of the new list.
   logic       [Classes-1:0] replace_b;
-  rem_t                     chosen_b  [Classes];
+  logic       [Classes-1:0] open_b;
   time_left_t               left_b    [Classes];
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      replace_b[c] = armed_a_q && (endless_a_q || close_a_q[c] >= change_a_q
-                                 || (reach_a_q[c] && final_a_q));
-      chosen_b[c] = replace_b[c] ? beyond_a_q[c] : close_a_q[c];
-      if ((!replace_b[c] && endless_a_q) || chosen_b[c] > rem_t'({1'b0, TimeLeftMax})) begin
+      replace_b[c] = armed_a_q && (endless_a_q || later_a_q[c] || (reach_a_q[c] && final_a_q));
+      open_b[c] = open_a_q[c] && (replace_b[c] || !ended_a_q);
+      if (replace_b[c]) begin
+        if (beyond_a_q[c] > rem_t'({1'b0, TimeLeftMax})) begin
+          left_b[c] = TimeLeftMax;
+        end else if (beyond_a_q[c] < 0) begin
+          left_b[c] = '0;
+        end else begin
+          left_b[c] = beyond_a_q[c][TimeLeftWidth-1:0];
+        end
+      end else if (endless_a_q) begin
         left_b[c] = TimeLeftMax;
-      end else if (chosen_b[c] < 0) begin
-        left_b[c] = '0;
       end else begin
-        left_b[c] = chosen_b[c][TimeLeftWidth-1:0];
+        left_b[c] = close_a_q[c];
       end
     end
   end
@@ -114,7 +149,7 @@ module tul_gate_timeleft
         left_b_q[c] <= TimeLeftMax;
       end
     end else begin
-      open_b_q <= open_a_q;
+      open_b_q <= open_b;
       hold_b_q <= hold_a_q;
       for (int c = 0; c < Classes; c++) begin
         left_b_q[c] <= left_b[c];

@@ -388,6 +388,7 @@ module tb;
       longint signed uncut_end;
       longint signed uncut_nominal;
       bit uncut_stretched;
+      bit ended;
       locate(0, m_base[0], t, known, index, entry_end, nominal_end, stretched);
       open = m_gates[0][index];
       hold_out = m_hold[0][index];
@@ -396,8 +397,13 @@ module tb;
       locate(0, m_base[0], t, 1'b0, uncut_index, uncut_end, uncut_nominal, uncut_stretched);
       if (uncut_index != index) uncut_end = entry_end;
       // A cancel would end the last entry at the nominal end, so it runs to the change only once
-      // the change is final.
-      if (stretched && !change_final && entry_end > nominal_end) entry_end = nominal_end;
+      // the change is final. From the nominal end until then its gates read closed, except those
+      // whose close falls at or after the change.
+      ended = 1'b0;
+      if (stretched && !change_final && entry_end > nominal_end) begin
+        entry_end = nominal_end;
+        ended = t >= nominal_end;
+      end
       for (int c = 0; c < Classes; c++) begin
         longint signed close_at;
         close_at = (m_eff[0] == 1) ? 64'sh7FFF_FFFF_FFFF_FFFF : entry_end + m_close[0][index][c];
@@ -406,6 +412,9 @@ module tb;
         if (known && (close_at >= m_change
                       || (stretched && change_final && close_at >= nominal_end))) begin
           left[c] = m_change - t + extra_of(c);
+        end else if (ended) begin
+          open[c] = 1'b0;
+          left[c] = 0;
         end else begin
           left[c] = (m_eff[0] == 1) ? LeftMax : close_at - t;
         end
@@ -1830,6 +1839,96 @@ module tb;
     strobe_at_lock_edge(extension, 1'b1, 1, last_only);
   endtask
 
+  // CHANGE ARMED AT THE NOMINAL END OF THE CYCLE IT EXTENDS
+  // The running list is the boundary list with only its last entry open to the nominal end (20 us
+  // cycle of 9, 8 and 3 us, 30 us extension), and the change time lies 21 us past the nominal end
+  // E. Classes 6 and 7 are open in the last entry only, and classes 0 and 1 in the last entry and
+  // entry 0. The request is placed so that the executor arms the change lead cycles before the
+  // first cycle whose executor instant reaches E. The latency from the request to the arming is
+  // taken from a change 300 us ahead that is requested in the cycle before and cancelled.
+  longint unsigned request_seen = 0;
+  longint unsigned arm_seen = 0;
+  longint signed   end_watch = 0;
+  longint unsigned end_seen = 0;
+
+  always @(posedge clk) begin
+    if (config_change) begin
+      request_seen = cycle;
+      arm_seen = 0;
+    end
+    if (u_dut.u_executor.armed_q && arm_seen == 0 && request_seen != 0) arm_seen = cycle;
+    if (end_watch != 0 && end_seen == 0 && longint'(instant_of(cycle, TimeLatency)) >= end_watch)
+      end_seen = cycle;
+  end
+
+  // First cycle whose executor instant is at or past t, from the regular advance of the inputs
+  function automatic longint unsigned exec_cycle_at(longint signed t);
+    longint unsigned ns;
+    int unsigned frac;
+    int unsigned ph;
+    longint unsigned ahead;
+    ns = now_ns;
+    frac = now_frac;
+    ph = phase;
+    ahead = 0;
+    while (longint'(ns + (longint'(frac) * 1000 + LeadMilliUnits) / (FracPerNs * 1000)) < t) begin
+      frac = frac + ((ph == 4) ? 13108 : 13107);
+      ph = (ph + 1) % 5;
+      ns = ns + 3 + (frac >> 16);
+      frac = frac & 16'hFFFF;
+      ahead++;
+    end
+    return cycle + ahead + TimeLatency;
+  endfunction
+
+  task automatic arm_near_end(input int lead);
+    longint signed boundary;
+    longint signed target;
+    longint unsigned latency;
+    longint unsigned end_cycle;
+    boundary = boundary_after(50_000);
+    target = boundary + 21_000;
+
+    // Latency of the arming, measured in the last entry of the cycle before
+    while (now_instant() + 21_500 < boundary) @(negedge clk);
+    change_to_short_list(8'h55, 8'hAA, boundary + 300_000);
+    latency = arm_seen - request_seen;
+    admin_strobe(1'b1);
+    repeat (20) @(negedge clk);
+    if (gate_status.config_pending || arm_seen == 0) fail("latency change not armed or not cancelled");
+
+    // The request, so that the arming falls lead cycles before E
+    set_admin(2, 1600, 0, target);
+    @(negedge clk);
+    #1;
+    end_cycle = exec_cycle_at(boundary);
+    while (cycle + 1 + latency + longint'(lead) < end_cycle) begin
+      @(negedge clk);
+      #1;
+    end
+    end_watch = boundary;
+    end_seen = 0;
+    request_change(1'b0);
+    if (m_change != target) fail("change time not the base time");
+    while (end_seen == 0) @(negedge clk);
+    end_watch = 0;
+    $display("  armed %0d cycles before the cycle of the nominal end at %0d, change at %0d",
+             longint'(end_seen) - longint'(arm_seen), boundary, target);
+    if (longint'(end_seen) - longint'(arm_seen) != lead) begin
+      fail($sformatf("change armed %0d cycles before the nominal end, planned %0d",
+                     longint'(end_seen) - longint'(arm_seen), lead));
+    end
+    wait_change_done(2);
+    run_ns(4_000);
+    install_boundary_list(1'b1, 1'b1);
+  endtask
+
+  task automatic test_arm_near_end();
+    $display("test: change armed 3 to -1 cycles before the nominal end of the cycle it extends");
+    install_boundary_list(1'b1, 1'b1);
+    for (int lead = 3; lead >= -1; lead--) arm_near_end(lead);
+  endtask
+
   // SECOND READING CASES
   // A change requested 2 us before a boundary of a 10 us list with a past base time lands on the
   // first boundary that leaves a frame of the largest size room to finish.
@@ -1998,12 +2097,14 @@ module tb;
     // the admin strobes around the lock and the change off the grid after the list of 1,024.
     short_run = $test$plusargs("short");
 
-    // The lock-edge strobes of an extended cycle run alone
-    if ($test$plusargs("test=lock_edge_extension") || $test$plusargs("test=lock_edge_last_entry"))
+    // The lock-edge strobes of an extended cycle and the late arming run alone
+    if ($test$plusargs("test=lock_edge_extension") || $test$plusargs("test=lock_edge_last_entry")
+        || $test$plusargs("test=arm_near_end"))
     begin
       test_reset_state();
       test_single_entry();
-      test_lock_edge_strobes(1'b1, $test$plusargs("test=lock_edge_last_entry"));
+      if ($test$plusargs("test=arm_near_end")) test_arm_near_end();
+      else test_lock_edge_strobes(1'b1, $test$plusargs("test=lock_edge_last_entry"));
       if (errors == 0) $display("TEST PASSED");
       else $display("ERROR %0d checks failed", errors);
       $finish;
