@@ -273,24 +273,6 @@ module fv_change_equiv
       .rdata_i     (rdata_i)
   );
 
-  // LEMMA
-  // The change time calculation never starts before the time base and the base time are ready.
-  logic lemma;
-
-  assign lemma = u_gold_change.state_q != 4'd2  // ChLimit
-      || (u_gold_change.base_ready && time_valid);
-
-`ifdef LEMMA
-  always_comb begin
-    if (rst_n) assert (lemma);
-  end
-`else
-`ifdef LEMMA_ASSUMED
-  always_comb begin
-    if (rst_n) assume (lemma);
-  end
-`endif
-
   // OUTPUTS
   always_comb begin
     if (rst_n) begin
@@ -397,6 +379,5 @@ module fv_change_equiv
       assert (u_gold_compiler.write_q == u_gate_compiler.write_q);
     end
   end
-`endif
 
 endmodule

@@ -1292,6 +1292,22 @@ module tb;
     loose_until = 0;
   endtask
 
+  // A compile that ends while the time base multiplies after a step waits for a valid time
+  // before it takes the earliest change time, or the change time follows a partial product.
+  task automatic test_change_during_multiply();
+    $display("test: change time taken after the seconds multiply of a step");
+    set_entry(0, 8'h3C, 2'd0, 2000);
+    set_entry(1, 8'hC3, 2'd0, 3000);
+    write_list(2);
+    jump(64'sd2_000_012_345);
+    repeat (2) @(negedge clk);
+    set_admin(2, 5_000, 0, now_instant() + 5_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(20_000);
+    loose_until = 0;
+  endtask
+
   task automatic test_full_list();
     longint signed total;
     longint unsigned first_new;
@@ -2142,6 +2158,7 @@ module tb;
     if (!short_run) test_long_entries();
     test_steps_long_entries();
     test_steps_before_rollover();
+    test_change_during_multiply();
     if (!short_run) test_full_list();
     if (!short_run) test_short_after_full();
     if (!short_run) test_short_after_full_off_grid();
