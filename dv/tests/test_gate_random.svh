@@ -284,6 +284,23 @@ task automatic random_modes_set(input logic [7:0] preemptable);
   end
 endtask
 
+// What each class still holds after a drain timeout, and how its gate stands under the model
+function automatic void random_report_stuck(input int phase);
+  longint now;
+  int     head;
+  now = gate_now_ps();
+  for (int c = 0; c < ClassCount; c++) begin
+    if (queue_count[c] == 0) continue;
+    head = queue_at(c, 0);
+    tb_info($sformatf("phase %0d left: class %0d mode %0d, %0d frames, head %s (tlast %0d), gate %0d, next opening %0d ns, longest window %0d ns, released window %0d ns",
+                      phase, c, class_mode[c], queue_count[c], frame_name(head), fr_tlast_cycle[head],
+                      tul_tb_gate_model_pkg::gm_open(c, now),
+                      tul_tb_gate_model_pkg::gm_open_after(c, now) / 1000,
+                      tul_tb_gate_model_pkg::gm_longest_window(c, tul_tb_gate_model_pkg::SlotOper) / 1000,
+                      tul_tb_gate_model_pkg::gm_released_window(c, tul_tb_gate_model_pkg::SlotOper) / 1000));
+  end
+endfunction
+
 task automatic test_gate_random();
   int     phases;
   int     long_phase;
@@ -459,6 +476,7 @@ task automatic test_gate_random();
     // DRAIN
     random_traffic_on = 1'b0;
     wait_drain(DrainTimeoutCycles);
+    if (!drained()) random_report_stuck(phase);
     if (random_preempt) begin
       apb_write(RegCtrl, 32'd0);
       random_preempt = 1'b0;
