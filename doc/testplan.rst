@@ -453,6 +453,16 @@ compilation.
        cuttable frames does not exceed it. Prints ``MEASURED express_blocking`` per rate and
        ``ADD_FRAG_SIZE``.
      - Preemption
+   * - ``preempt_express_prefetch``
+     - At 10 Gb/s with ``ADD_FRAG_SIZE`` 0, preemptable class 1 is kept backlogged with 64-byte
+       frames while the fabric writes a word every cycle, the rest going to preemptable class 0.
+       Forty 60-byte express frames of class 6 arrive at random. Then class 6 is gated to a 2 us
+       window in a 20 us cycle, with a hold from ``HOLD_ADVANCE`` before it, and two express
+       frames wait for each of eight openings (two on Icarus) with the same load from 3 us before.
+     - Every express frame waits at most the wire time of one 68-byte frame less a cycle
+       (21 cycles), within the bound, and every opening is met. Prints
+       ``MEASURED express_prefetch``.
+     - Express blocking bound, Gate control list
    * - ``preempt_random``
      - At every rate, a random ``ADD_FRAG_SIZE``, four preemptable and four express classes, 300
        frames (60 on Icarus), random fabric gaps and ``tx_ready_i`` low in 10 percent of the cycles
@@ -707,6 +717,19 @@ set back to strict before the final drain.
        one leaves the change pending and locked, the frame starts in the extended last entry and
        the new base is taken. The gate model checks that no byte of an accepted case runs past the
        nominal end.
+     - List change
+   * - ``gate_late_arm``
+     - A 20 us list with a 60 us extension opens class 2 for 8 us in entry 1 and for the last
+       400 ns, and class 4 in entry 0 only. It is changed to the same list with a change time 50 us
+       past a nominal cycle end, and CONFIG_CHANGE is placed so that CHANGE_TIME is published 5 to
+       2 cycles before (3 to 0 on Icarus) the first cycle whose sample instant reaches that end.
+       Two cancelled changes first measure the publication latency. A 1,000-byte class 2 frame
+       waits for the last entry and a class 4 frame for the change time.
+     - The class 2 frame starts in the extended last entry, after the change was published and
+       no later than 30 cycles after CHANGE_TIME reads the new value, plus the selection lead.
+       The class 4 frame meets the opening at the change time and OPER_BASE_NSEC follows. Some
+       change must be published 3, 2, 1 and 0 cycles before the end. Prints the publication
+       offset of each change.
      - List change
 
 Cover points
@@ -1045,6 +1068,10 @@ Where the specification leaves a detail open, the monitors and tests take this r
   cycle cut or extended by the change time as usual. A forward step past the change time puts the
   new list in force at the stepped time, whether or not the swap had begun, and a backward step
   after the swap has begun does not undo it, so the new list takes over at the change time.
+- A change whose CHANGE_TIME is published after the last instant at which the lock may begin in
+  a cycle that it extends is taken to lock at once, since the lock is then overdue. The time left
+  of a gate open to the nominal end counts on the change from 30 cycles after the publication,
+  the later of the two instants the List change section gives.
 - The specification leaves the length of the closure after a step open, up to 1.5 us, and the
   credit monitor therefore checks the credit of a gated with CBS class only as a range there (see
   above).

@@ -156,6 +156,8 @@ endfunction
 `include "test_gate_step_seconds_rollover.svh"
 `include "test_gate_hold_only_window.svh"
 `include "test_gate_cancel_lock_edge.svh"
+`include "test_gate_late_arm.svh"
+`include "test_preempt_express_prefetch.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -240,6 +242,8 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_step_seconds_rollover)
 `TUL_TEST_PROCESS(gate_hold_only_window)
 `TUL_TEST_PROCESS(gate_cancel_lock_edge)
+`TUL_TEST_PROCESS(gate_late_arm)
+`TUL_TEST_PROCESS(preempt_express_prefetch)
 
 task automatic run_test(input string name);
   -> test_start;
