@@ -721,15 +721,17 @@ set back to strict before the final drain.
    * - ``gate_late_arm``
      - A 20 us list with a 60 us extension opens class 2 for 8 us in entry 1 and for the last
        400 ns, and class 4 in entry 0 only. It is changed to the same list with a change time 50 us
-       past a nominal cycle end, and CONFIG_CHANGE is placed so that CHANGE_TIME is published 5 to
-       2 cycles before (3 to 0 on Icarus) the first cycle whose sample instant reaches that end.
-       Two cancelled changes first measure the publication latency. A 1,000-byte class 2 frame
-       waits for the last entry and a class 4 frame for the change time.
+       past a nominal cycle end. CONFIG_CHANGE is placed so that CHANGE_TIME is published from 5
+       cycles before to 2 cycles after the cycle in which the executor's instant, two cycles ahead
+       of the sample instant, reaches that end (3 to 0 cycles before it on Icarus). Two cancelled
+       changes first measure the publication latency. A 1,000-byte class 2 frame waits for the
+       last entry and a class 4 frame for the change time.
      - The class 2 frame starts in the extended last entry, after the change was published and
        no later than 30 cycles after CHANGE_TIME reads the new value, plus the selection lead.
        The class 4 frame meets the opening at the change time and OPER_BASE_NSEC follows. Some
-       change must be published 3, 2, 1 and 0 cycles before the end. Prints the publication
-       offset of each change.
+       change must be published 3, 2, 1 and 0 cycles before the end, and a change published once
+       the sample instant has reached the end is not judged. Prints the publication offset of
+       each change.
      - List change
 
 Cover points
