@@ -314,6 +314,8 @@ task automatic test_gate_random();
   longint start;
   longint steady_end;
   longint count;
+  longint idle;
+  int unsigned progress;
   logic [31:0] data;
   bit     future;
   bit     stepping;
@@ -333,7 +335,7 @@ task automatic test_gate_random();
     long_phase = -1;
     random_cycle_cap_ns = 20000;
   end
-  tb_set_budget(300000 + longint'(phases) * 250000);
+  tb_set_budget(300000 + longint'(phases) * 400000);
   mac_ready_always();
   if (random_wide) mac_set_verified(1'b1);
   gate_start_clock();
@@ -474,9 +476,26 @@ task automatic test_gate_random();
     random_wait_cycles((steady_end - start) / ClockPs / 2);
 
     // DRAIN
+    // A gated class with CBS at a low idle slope and 1 Gb/s can need several drain timeouts for
+    // what it holds, so the drain goes on for as long as frames still leave.
     random_traffic_on = 1'b0;
-    wait_drain(DrainTimeoutCycles);
-    if (!drained()) random_report_stuck(phase);
+    progress = sent_total();
+    idle = 0;
+    while (!drained() && idle < DrainTimeoutCycles) begin
+      gate_tick();
+      idle++;
+      if (sent_total() != progress) begin
+        progress = sent_total();
+        idle = 0;
+      end
+    end
+    if (drained()) begin
+      wait_drain(DrainTimeoutCycles);
+    end else begin
+      random_report_stuck(phase);
+      tb_error($sformatf("phase %0d: no frame left in the last %0d cycles of the drain, %0d frames left",
+                         phase, DrainTimeoutCycles, queued_total()));
+    end
     if (random_preempt) begin
       apb_write(RegCtrl, 32'd0);
       random_preempt = 1'b0;
