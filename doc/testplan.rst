@@ -654,6 +654,8 @@ set back to strict before the final drain.
        direction that the seed has not produced by then.
      - Change times, the operational registers and one operational entry after each change,
        STATUS after a cancel, CHANGE_ERRORS, DROP_NOWINDOW 0, and the monitors on every frame.
+       The drain after each phase fails once no frame has left for 400,000 cycles, because a
+       gated class with CBS at a low idle slope and 1 Gb/s can take longer than that to empty.
        Prints ``MEASURED gate_random`` with the entries run, changes, cancels, steps and frames.
      - Gate control list, List change, Time of day
    * - ``gate_random_steps``
