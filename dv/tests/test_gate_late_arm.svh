@@ -20,19 +20,19 @@ task automatic late_arm_program(input longint base_ns);
   gate_entry(3, 8'h04, LateArmLastNs);
 endtask
 
-// CONFIG_CHANGE in `write_cycle`, then CHANGE_TIME polled back to back until its low word changes.
-// The new value was published after cycle `stale` and by cycle `seen`.
-task automatic late_arm_change(input longint write_cycle, output longint stale, output longint seen);
-  logic [31:0] previous;
+// CONFIG_CHANGE in `write_cycle`, then CHANGE_TIME polled back to back until its low word leaves
+// `previous_ns`, the change time published last. The new value was published after cycle `stale`
+// and by cycle `seen`.
+task automatic late_arm_change(input longint previous_ns, input longint write_cycle, output longint stale,
+                               output longint seen);
   logic [31:0] low;
-  apb_read(GateRegChangeTimeLo, previous);
   gate_write_at(write_cycle, RegGateCtrl, 32'h3, 1'b0);
   gate_write_ps = tul_tb_gate_model_pkg::gm_time_at(write_cycle);
   stale = u_monitors.cycle;
   seen = -1;
   for (int k = 0; k < 4000; k++) begin
     apb_read(GateRegChangeTimeLo, low);
-    if (low != previous) begin
+    if (low !== 32'(previous_ns)) begin
       seen = u_monitors.last_apb_cycle;
       return;
     end
@@ -50,6 +50,7 @@ task automatic test_gate_late_arm();
   int     offset_first;
   int     offset_last;
   longint running_ns;
+  longint published_ns;
   longint nominal_ns;
   longint change_ns;
   longint read_ns;
@@ -77,6 +78,7 @@ task automatic test_gate_late_arm();
   running_ns = gate_round_us(gate_now_ns() + 100000);
   late_arm_program(running_ns);
   gate_change_at(running_ns, "running list");
+  published_ns = running_ns;
   gate_wait_until((running_ns + 1000) * 1000);
   gate_wait_unlocked("running list");
 
@@ -89,7 +91,8 @@ task automatic test_gate_late_arm();
     nominal_ns = late_arm_nominal_end(running_ns, 200000);
     late_arm_program(nominal_ns + LateArmStretchNs);
     write_cycle = u_monitors.cycle + 16 + parity;
-    late_arm_change(write_cycle, stale, seen);
+    late_arm_change(published_ns, write_cycle, stale, seen);
+    published_ns = nominal_ns + LateArmStretchNs;
     if (stale - write_cycle + 1 > latency_low) latency_low = stale - write_cycle + 1;
     if (seen - write_cycle < latency_high) latency_high = seen - write_cycle;
     apb_write(RegAdminCycleExt, 32'(LateArmExtNs));
@@ -115,7 +118,8 @@ task automatic test_gate_late_arm();
     tag_next = fabric_frame(4, 300, $urandom);
 
     write_cycle = edge_cycle - offset - latency_low;
-    late_arm_change(write_cycle, stale, seen);
+    late_arm_change(published_ns, write_cycle, stale, seen);
+    published_ns = change_ns;
     $display("MEASURED gate_late_arm: %s, CHANGE_TIME published %0d to %0d cycles before the executor reaches it",
              what, edge_cycle - seen, edge_cycle - stale - 1);
     for (int k = 0; k < 4; k++)
