@@ -285,6 +285,23 @@ task automatic random_modes_set(input logic [7:0] preemptable);
   end
 endtask
 
+// What each class still holds after a drain timeout, and how its gate stands under the model
+function automatic void random_report_stuck(input int phase);
+  longint now;
+  int     head;
+  now = gate_now_ps();
+  for (int c = 0; c < ClassCount; c++) begin
+    if (queue_count[c] == 0) continue;
+    head = queue_at(c, 0);
+    tb_info($sformatf("phase %0d left: class %0d mode %0d, %0d frames, head %s (tlast %0d), gate %0d, next opening %0d ns, longest window %0d ns, released window %0d ns",
+                      phase, c, class_mode[c], queue_count[c], frame_name(head), fr_tlast_cycle[head],
+                      tul_tb_gate_model_pkg::gm_open(c, now),
+                      tul_tb_gate_model_pkg::gm_open_after(c, now) / 1000,
+                      tul_tb_gate_model_pkg::gm_longest_window(c, tul_tb_gate_model_pkg::SlotOper) / 1000,
+                      tul_tb_gate_model_pkg::gm_released_window(c, tul_tb_gate_model_pkg::SlotOper) / 1000));
+  end
+endfunction
+
 task automatic test_gate_random();
   int     phases;
   int     long_phase;
@@ -298,6 +315,8 @@ task automatic test_gate_random();
   longint start;
   longint steady_end;
   longint count;
+  longint idle;
+  int unsigned progress;
   logic [31:0] data;
   bit     future;
   bit     stepping;
@@ -317,7 +336,7 @@ task automatic test_gate_random();
     long_phase = -1;
     random_cycle_cap_ns = 20000;
   end
-  tb_set_budget(300000 + longint'(phases) * 250000);
+  tb_set_budget(300000 + longint'(phases) * 400000);
   mac_ready_always();
   if (random_wide) mac_set_verified(1'b1);
   gate_start_clock();
@@ -458,8 +477,26 @@ task automatic test_gate_random();
     random_wait_cycles((steady_end - start) / ClockPs / 2);
 
     // DRAIN
+    // A gated class with CBS at a low idle slope and 1 Gb/s can need several drain timeouts for
+    // what it holds, so the drain goes on for as long as frames still leave.
     random_traffic_on = 1'b0;
-    wait_drain(DrainTimeoutCycles);
+    progress = sent_total();
+    idle = 0;
+    while (!drained() && idle < DrainTimeoutCycles) begin
+      gate_tick();
+      idle++;
+      if (sent_total() != progress) begin
+        progress = sent_total();
+        idle = 0;
+      end
+    end
+    if (drained()) begin
+      wait_drain(DrainTimeoutCycles);
+    end else begin
+      random_report_stuck(phase);
+      tb_error($sformatf("phase %0d: no frame left in the last %0d cycles of the drain, %0d frames left",
+                         phase, DrainTimeoutCycles, queued_total()));
+    end
     if (random_preempt) begin
       apb_write(RegCtrl, 32'd0);
       random_preempt = 1'b0;
