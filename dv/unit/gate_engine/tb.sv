@@ -1295,14 +1295,21 @@ module tb;
   // A compile that ends while the time base multiplies after a step waits for a valid time
   // before it takes the earliest change time, or the change time follows a partial product.
   task automatic test_change_during_multiply();
+    longint signed base;
     $display("test: change time taken after the seconds multiply of a step");
     set_entry(0, 8'h3C, 2'd0, 2000);
     set_entry(1, 8'hC3, 2'd0, 3000);
     write_list(2);
+
+    // The base time lies 5 us after the stepped time, so only a valid time moves it on
+    base = now_instant() + 64'sd2_000_012_345 + 5_000;
     jump(64'sd2_000_012_345);
     repeat (2) @(negedge clk);
-    set_admin(2, 5_000, 0, now_instant() + 5_000);
+    set_admin(2, 5_000, 0, base);
     request_change(1'b0);
+    if (m_change < now_instant() + 16_544) begin
+      fail($sformatf("change time %0d inside the frame margin after the step", m_change));
+    end
     wait_change_done(2);
     run_ns(20_000);
     loose_until = 0;
