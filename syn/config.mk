@@ -41,4 +41,9 @@ export SYNTH_KEEP_MODULES      = $(foreach unit,$(TUL_UNITS),tul_$(unit)$$tul_sc
 # FLOORPLAN
 # The 21 macros are placed by the flow's macro placer with the halo above.
 export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.55
+
+# The reset net is not buffered before placement, so the floorplan's timing repair would work on
+# recovery paths that only placement can fix.
+export REMOVE_ABC_BUFFERS = 1
+
+export PLACE_DENSITY = 0.55
