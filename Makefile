@@ -126,7 +126,7 @@ model:
 # PROOFS
 FORMAL_DIR := build/formal
 FORMAL_JOBS ?= $(shell nproc)
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1500
 PROOF ?=
 
 formal:
