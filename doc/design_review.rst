@@ -475,18 +475,22 @@ lead plus the longest frame at 1 Gb/s, and ``gate_change_on_wire`` covers it.
        of the preemptable channel (10 Gb/s, 68-byte preemptable frames, fabric at line rate), and
        its first row is granted 4 cycles before its first word against a lead that counts 2.
      - medium
-     - Not applicable yet. The read channels still hold four rows and enqueue three row buffers,
-       so the fixed arbiter order and the present lead stand. The grant in order of need and the
-       recounted lead come with the smaller row buffers.
-     - None yet. ``preempt_express_blocking`` and ``gate_accuracy`` run at 10 Gb/s with enqueue
-       traffic on the present design.
+     - Fixed with the smaller row buffers. The data RAM grants in order of need (enqueue write,
+       refill of a frame on the wire, first row of a reserved frame, speculative prefetch, express
+       first on a tie). The recounted worst first-row wait is 4 cycles, so the first word reaches
+       the channel output one cycle before it is popped. The bound is argued and asserted
+       (``FirstWait``), not proved.
+     - 10 Gb/s lead case of ``make unit UNIT=buffer_mgr``, top-level ``preempt_express_prefetch``
+       (express frames behind 68-byte preemptable frames with the fabric at line rate, and a gate
+       opening behind a hold), and the arbiter assertions ``FirstWait`` and ``WriteTaken``.
    * - A4
      - A negative time to the entry's end, narrowed without a clamp, reads as the maximum in the
        first cycle past the end, so a waiting frame starts as the gate closes.
      - medium
-     - The present time-left stage works at full width and clamps a negative value to 0 before it
-       narrows. The narrow shared datapath of the revision is not built.
-     - ``open_has_time`` assertion in the time-left stage and the gate exclusion proof. The
+     - Fixed. The time to the entry's end is saturated once at both ends (0 to ``TimeLeftMax``),
+       and each class's close is an 18-bit sum from it. The rest of the narrow shared datapath of
+       the revision (one wide calculation per entry for all classes) is not built.
+     - ``open_has_time`` assertion in the time-left stage and the gate exclusion proofs. The
        assertion that an open gate never reports more than the true close is not written.
 
 Faults found in simulation
@@ -562,16 +566,20 @@ extended cycle. Each row names the run that showed it.
        a gate of the last entry shown open with a time left of 0 past that end until the change is
        final. Found by reasoning.
      - low
-     - Not fixed. A gate whose close has passed should read closed in the time-left stage.
-     - None yet.
+     - Fixed. Past the nominal end, the gates of the last entry read closed unless their close is
+       moved to the change, so an open gate never reports a time left of 0.
+     - ``unit:gate_engine/arm_near_end`` aims at the state, but it stops earlier on F14, so no
+       test reaches it yet.
    * - F8
      - ``gate_time_adjust`` seed 103: after the largest time adjustment the remainder of a cut
        preemptable frame starts 29 cycles after the adjustment, where the specification gives 30.
      - low
-     - Not fixed. The preemption controller alone gives the specified value in its unit
-       testbench, so the cycle is lost upstream of it, in the gate engine's step output or the
-       gate state after an adjustment.
-     - ``gate_time_adjust`` (known failing), ``unit:preempt``.
+     - No block fault. The test read the offset between the encoder log and the monitor's cycle
+       count at the clock edge, where Verilator resumes the test before the monitor has counted
+       that edge, so the remainder read one cycle early. The test now reads it 1 ps after the
+       edge. The preemption unit testbench holds the step input for 16 cycles, as the gate engine
+       drives it, and Yield and Resume now names the cycle a step arrives in.
+     - ``gate_time_adjust``, ``unit:preempt``.
    * - F9
      - ``gate_random`` seeds 4, 21, 31 and 40: a lower class is sent ahead of a higher head that
        the reference model holds eligible. These appeared when the generator was changed to make
@@ -584,9 +592,12 @@ extended cycle. Each row names the run that showed it.
    * - F10
      - ``gate_random`` seeds 12 and 21: the drain times out with 2 and 9 frames left, both at
        1 Gb/s.
-     - open
-     - Not traced.
-     - ``gate_random`` at those seeds (known failing).
+     - low
+     - No block fault. The frames left are of a class in gated with CBS mode at a low idle slope
+       at 1 Gb/s, which left at the shaper's pace with no monitor report. The drain now fails only
+       after 400,000 cycles in which no frame leaves.
+     - ``gate_random`` at those seeds, still listed as known failing until they are run again
+       with the new drain.
    * - F11
      - ``gate_random_steps`` seed 11: for two cycles after a swap made by a step, the released
        window of a class exceeded its longest window (``released_within_longest``), because the
@@ -602,8 +613,11 @@ extended cycle. Each row names the run that showed it.
        the block drops its heads, while the Eligibility rule says a class that is not gated is
        never dropped.
      - medium
-     - Open. The specification must settle which rule holds, and the test and model follow it.
-     - ``gate_random_steps`` seed 11 (known failing).
+     - Settled. While preemption is active, a preemptable class is judged on its released window
+       whether it is gated or not, so its head is dropped and counted when longer than that
+       window, and no head waits forever. The reference model computes the released window of a
+       class that is not gated, and the test compares ``DROP_NOWINDOW`` with the model's count.
+     - ``gate_random_steps`` seed 11.
    * - F13
      - The gate model and the preemption monitor carried the hold from list entries past the cut
        at the cycle time, which never run, and the model's released window stopped at the first
@@ -611,3 +625,37 @@ extended cycle. Each row names the run that showed it.
      - low
      - Testbench fixed. The specification now says that only entries that run carry the hold.
      - ``gate_random_steps`` seed 11, phases 0 to 5.
+   * - F14
+     - A change armed 3 cycles or less before the nominal end of the cycle it extends does not
+       extend it. The planner applies the extended length four cycles after arming, so the
+       executor has already started a new cycle of the old list at the nominal end, and classes
+       open in entry 0 read open where the specification keeps the last entry.
+     - medium
+     - Open. Either the executor takes a late arm into the cycle it runs, or the specification
+       states the latest arming that extends the cycle in progress.
+     - ``unit:gate_engine/arm_near_end`` and ``gate_late_arm`` (both known failing).
+   * - F15
+     - After a step, the hold state during the resync was not specified, and the preemption
+       monitor judged the hold of the new time while the block kept the old one.
+     - low
+     - The specification now keeps the hold of the last sample before the step until the
+       gated classes follow the list again, and the monitor judges the hold only where both
+       readings agree for 480 cycles after a step.
+     - ``gate_random_steps`` seed 4, which still fails on other reports (known issues).
+   * - F16
+     - Mutant m026 (the change flow leaves its wait state on a valid time or a ready base time
+       instead of both) survived its equivalence run. The change flow can reach the earliest
+       change time while the time base is invalid after a seconds multiply, and the harness of
+       m025 and m026 also left ``exec_leap_i`` unconnected.
+     - medium
+     - The harness input is connected and m025 proves. m026 is killed by a gate engine unit case
+       whose compile ends while the time base multiplies after a forward step of 2 s.
+     - ``make unit UNIT=gate_engine`` (``test_change_during_multiply``), ``make mutants``.
+   * - F17
+     - A k-induction attempt on cell conservation gave a counterexample in which the return queue
+       of the free list holds 7 chains, two channel returns and an abort arrive in back-to-back
+       cycles while chain writes block appends, and the queue passes 8 entries. The state was not
+       shown reachable from reset.
+     - high if reachable
+     - Open. Back-pressure on the returns or a stated bound with a deeper queue.
+     - None yet. ``cell_conservation_bmc`` (depth 14) does not reach it.

@@ -37,9 +37,12 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
 - Frame checks with per-class drop counters by reason, start-of-frame tracking on
   `s_axis_tuser_i[3]`, and exact per-cell admission with reserved and maximum cells per class.
 - 64 KiB buffer of 512 cells in eight `fakeram7_256x256` macros, per-class frame queues, two read
-  channels with row prefetch, head drop and channel discard that return a frame's chain unread.
+  channels of two rows each with row prefetch, data RAM grants in order of need (enqueue write,
+  refill, first row of a reserved frame, prefetch), two enqueue row buffers, and head drop and
+  channel discard that return a frame's chain unread.
 - Gate control list of 1,024 entries after IEEE 802.1Q clause 8.6.9: admin and operational lists,
-  compile, change time by modular reduction for base times any number of cycles in the past,
+  compile, change time by modular reduction for base times any number of cycles in the past (one
+  reducer shared by the change logic and the resync after a step),
   cycle-time extension, cancel and replace of a pending change, copy-back with the list lock
   released in a stated cycle, hold and release, and time steps (a step at or past the change time
   of a pending change swaps first and resynchronises the new list). Selection applies the
@@ -47,16 +50,17 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
   head frame that fits no window of its class (`DROP_NOWINDOW`).
 - Credit-based shaper on every class with the increment of the current rate held per class, so
   the slopes rescale with the link rate, one debit sequence for the fragment on the wire,
-  per-byte charging with fragment overhead, freeze while the gate is closed, and saturation. Per-class modes (strict, CBS, CQF member, gated, gated with CBS) change at the
-  class's next frame boundary.
+  per-byte charging with fragment overhead, freeze while the gate is closed, and saturation.
+  Per-class modes (strict, CBS, CQF member, gated, gated with CBS) change at the class's next
+  frame boundary.
 - CQF on a configured queue pair, with the queue chosen at the first byte and `CQF_OVERRUN`
   counted.
 - Express and preemptable transmission after IEEE 802.3br: cuts on 4-byte words at the first
   legal boundary for an express frame, a hold or a step, with `ADD_FRAG_SIZE` 0 to 3, resume before
   any other preemptable frame, the frame and fragment counts on the sideband, status changes only
   on an idle class, discard of a remainder with no usable window (`DROP_REMAINDER`), and
-  `HOLD_ADVANCE`. While preemption is active, a preemptable head frame that fits no window free of
-  Set-And-Hold-MAC is dropped and counted (`DROP_NOWINDOW`).
+  `HOLD_ADVANCE`. While preemption is active, a preemptable head frame, of a gated class or not,
+  that fits no window free of Set-And-Hold-MAC is dropped and counted (`DROP_NOWINDOW`).
 - APB4 register file with the complete register map, PSLVERR rules, the interrupt, and exact
   counters kept in one `fakeram7_256x32` with a small accumulator per counter.
 
@@ -71,16 +75,15 @@ make mutants   # one-line faults against their tests
 make model     # Murphi models of the fragment stream and the controller pipeline (outside CI)
 make formal    # SymbiYosys proofs in parallel, with a time limit each
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
-make pnr       # OpenROAD flow layout unit by unit, UNIT= for one (outside CI, hours)
+make pnr       # OpenROAD flow layout of the whole block, extracted and timed (outside CI, hours)
 make gatesim   # the synthesized netlist from X in Icarus, reset run and one top-level test (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
-`make mutants` and `make formal`. The design builds and tests from this repository alone. On a clean
-clone with an empty HOME, on this 8-core machine, `.ci/run` took 38 minutes on the design before
-the changes of this release, of which `make formal` took about 9. On the present design a run
-on a loaded machine had spent over 30 minutes in `make test` alone, and it was not timed to the
-end.
+`make mutants` and `make formal`. The design builds and tests from this repository alone. The
+last CI run on record, on the design before the row buffer and reducer changes, took 78 minutes
+and failed in `make mutants`, where the equivalence run of m026 fails on that design (m026 is now
+killed by a test). The run on the present design is given under Known issues.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
@@ -101,11 +104,11 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | store and forward release | within 16 + 12 cycles of `tlast` | 16 cycles at every rate | `make test TEST=release_timing` |
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, and for the admin entry writes in R - 1 and R of four-entry changes on and off the time grid | `make unit UNIT=gate_engine`, `make test TEST=gate_copyback_short_alone` |
-| data RAM first word after a reservation | 8 cycles at most | 6 cycles worst over seeds 1 to 40 | `make unit UNIT=buffer_mgr SEED=n` |
+| data RAM first word after a reservation | 8 cycles at most | 5 cycles worst over seeds 1, 2, 3, 7, 11, 19, 23 and 31, and every first word valid 3 cycles before its planned start in the 10 Gb/s lead case | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 96.6% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +424 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
-| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 146,096 cells and 22,184 timing endpoints, synthesized netlist (not met) | `make synth` |
+| 312.5 MHz at the ASAP7 slow corner | no negative slack | +389 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
+| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 135,368 cells and 19,964 timing endpoints, synthesized netlist (not met) | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -114,9 +117,10 @@ run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocki
 ### Proofs
 
 `make formal` runs every task of `formal/*/*.sby` at 4 classes and 16 list entries, in parallel,
-with a limit of 900 s each. Each property is also a concurrent assertion in the Verilator builds.
-The times below are wall-clock times of one run with 4 jobs on a shared machine, and those of the
-gate exclusion tasks of runs with 1 or 2 jobs on the same machine under a load of 15 to 25.
+with a limit of 1,500 s each. Each property is also a concurrent assertion in the Verilator builds.
+The times below are wall-clock times of runs with 1 to 4 jobs on a shared machine, the preemption
+tasks with 2 jobs under a load of 20 to 40. Under such a load `gate_exclusion_swap` took 847 s and
+`class_order_bmc` 900 s, which is why the limit was raised from 900 s to 1,500 s.
 
 | proof | property | method | result | time |
 | --- | --- | --- | --- | ---: |
@@ -125,9 +129,10 @@ gate exclusion tasks of runs with 1 or 2 jobs on the same machine under a load o
 | `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | pass | 347 s |
 | `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 190 s |
 | `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 339 s |
-| `preempt_fragment_size` | fragment minimums, short frames never cut | BMC, depth 50 | pass | 65 s |
-| `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound | BMC, depth 50 | pass | 91 s |
-| `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame | BMC, depths 38 and 40 | pass | 64 s, 96 s |
+| `preempt_fragment_size` | fragment minimums, short frames never cut, through the real selection | BMC, depth 50, link rate picked once and held | pass | 215 s |
+| `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound, through the real selection | BMC, depth 50, link rate picked once and held | pass | 252 s |
+| `preempt_cover` | the final fragment of a cut frame reaches the port (10 Gb/s, steered traffic) | cover, depth 82 | reached at step 79 | 351 s |
+| `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame (stand-in for selection, 10 Gb/s) | BMC, depths 38 and 40 | pass | 176 s, 325 s |
 | `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 53 s to 322 s a task, 2,022 s in all |
 | `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 49 s |
 | `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | pass | 60 s |
@@ -154,105 +159,83 @@ that cells can be counted per unit. The run takes about 9 minutes on an idle mac
 with a load of 15 to 35 on the 8 cores. It fails on negative slack or on a report that is missing
 or cannot be parsed.
 
-The figures below are from a run on the design with the shared debit sequence, the held
-increments, the counter RAM and the sequential seconds multiply, but before the lock-edge and
-step changes of `tul_gate_executor` and `tul_gate_change` and the released-window bypass of
-`tul_gate_output`, which have not been synthesized. The netlist that `make gatesim` runs is older
-still (below). The previous run, on the design before these changes, gave 155,164 cells, of which
-25,786 in the shaper and 19,072 in the register file.
+The figures below are from a run of `make synth` on a clone of the design of this release. The netlist that `make gatesim` runs is older (below).
+The run before the row buffer and reducer changes gave 146,096 cells, and the one before the
+shaper, register file and time base changes 155,164.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 8,043 | |
-| buffer manager | 29,560 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 65,997 | 8 `fakeram7_256x256` |
+| enqueue | 6,175 | |
+| buffer manager | 22,928 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 64,046 | 8 `fakeram7_256x256` |
 | shaper | 17,338 | |
-| selection | 6,256 | |
-| preemption controller | 5,765 | |
-| register file | 13,132 | 1 `fakeram7_256x32` |
+| selection | 6,278 | |
+| preemption controller | 5,702 | |
+| register file | 12,896 | 1 `fakeram7_256x32` |
 | top level | 5 | |
-| total | 146,096 | 21 |
+| total | 135,368 | 21 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +424 ps | 0 of 22,184 |
-| hold | BC | +14 ps | 0 of 22,184 |
+| setup | WC | +389 ps | 0 of 19,964 |
+| hold | BC | +14 ps | 0 of 19,964 |
 
-The gate engine grew by about 3,500 cells with the released window of each class, which the
-compiler keeps per list bank, and the time base's saving did not make up for it. The elaborated
-flop counts (Yosys `stat` after `proc` and `flatten`) went from 2,320 to 931 in the shaper, from
-4,104 to 2,399 in the register file and from 2,060 to 1,422 in the time base.
+The two read channels of two rows and the two enqueue row buffers took 6,632 cells from the
+buffer manager and 1,868 from the enqueue. The shared modular reducer and the narrower per-class
+sums of the time-left stage took 1,951 from the gate engine. The elaborated flop counts (Yosys `stat` after `proc` and `flatten`, outside the
+flow) went from 3,678 to 2,604 in the buffer manager, from 1,066 to 790 in the enqueue, and from
+9,983 to 9,275 in the gate engine, of which the change logic went from 1,058 to 697 and the
+resync from 1,054 to 566. The gate engine is still 64,046 cells, mostly in the executor, which
+holds whole list entries in several registers, and in the compiler.
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
 slack, which hold more than about two adder delays of logic:
 
-- Register file, 670 endpoints, worst +691 ps from `paddr_i`. Most of them lie behind the
+- Register file, 670 endpoints, worst +748 ps from `paddr_i`. Most of them lie behind the
   counter RAM, whose address comes from the APB address in the setup cycle.
-- Buffer manager, 26 endpoints in the two read channels, worst +642 ps on a path from
+- Buffer manager, 21 endpoints in the two read channels, worst +692 ps on a path from
   `tx_ready_i`, which the constraints let arrive at half the period.
-- Preemption controller, 5 endpoints, worst +943 ps from `tx_ready_i`.
-- Gate engine, 1 endpoint, +987 ps from `ptp_sec_i` into the time base.
-- Two port paths, worst `penable_i` to `pslverr_o` with +424 ps.
+- Preemption controller, 14 endpoints, worst +879 ps from `tx_ready_i`.
+- Gate engine, 2 endpoints, worst +955 ps from `ptp_sec_i` into the time base.
+- Two port paths, worst `psel_i` to `pslverr_o` with +389 ps.
 
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
 with +75 ps. The enqueue now registers the request and the abort, and no enqueue endpoint has
-less than 1 ns of slack (worst +1,423 ps, from the held-cell counts into the enqueue's row state).
+less than 1 ns of slack (worst +1,419 ps, from the held-cell counts into the enqueue's row state).
 
 ### Layout
 
-At about 146,000 cells the design is far over the 40,000 that the flow routes whole, so `make pnr`
-lays it out unit by unit in `build/pnr`, each unit as the top of its own run from the same
-`syn/config.mk` and `syn/constraints.sdc` (`TUL_UNIT` picks the top). The gate engine is over the
-limit on its own, and its six submodules are laid out apart: the executor with the resync and
-time-left blocks (about 33,000 cells), the compiler, the change logic, the list RAM arbiter with
-its eight macros, the time base and the output stage. The registers of `tul_gate_engine` itself and
-the reset synchronizer of the top level are in no layout.
+`make pnr` lays out `tul_sched_top` whole in one run of the stock flow in `build/pnr`, from the same
+`syn/config.mk` and `syn/constraints.sdc` as `make synth`. The flow's macro placer places the 21
+macros with the halo of the config, and the core is sized for 40% utilization. Every run goes
+through floorplan, placement, clock tree, global and detailed routing on `PNR_CORES` threads (3
+unless given). `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
+recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints the result with the
+run time of every step. The layout passes with every net routed, no router DRC violation and no
+negative slack, and the script fails on anything else, including a report that is missing or
+cannot be parsed.
 
-Every run goes through floorplan, placement, clock tree, global and detailed routing on
-`PNR_CORES` threads (3 unless given). `syn/pnr_report.tcl` then extracts the routed wires with
-OpenRCX and times setup and recovery at WC and hold and removal at BC, and `scripts/pnr_report.py`
-prints one line per unit with the run time summed from the step logs (`--steps` lists every step).
-A unit passes with every net routed, no router DRC violation and no negative slack, and the
-script fails on anything else, including a report that is missing or cannot be parsed.
+The block has not been laid out whole. One run was made on the design of this release, apart from
+the last changes of the time-left stage, on two threads of the shared machine under a memory limit
+of 15 GB:
 
-The SDC applies to a unit as follows:
+- The floorplan took 145,601 instances on a die of 407.6 um square. It also inserted
+  14,172 tie-high cells, one for each unused set or reset pin of the asynchronous flops.
+- The floorplan's timing repair worked on the recovery paths of the unbuffered reset net (-27.5 ns
+  on 14,165 endpoints before placement), which only placement can fix. The config now sets
+  `REMOVE_ABC_BUFFERS` to skip it.
+- Global placement, with routability passes, ran for PNR_PLACE_MIN minutes and had not converged
+  when the run was stopped, so that the CI run could have the machine. No placed, routed or timed
+  figure exists.
 
-- Every input and output gets the same budgets as the ports of the full design (30% of the
-  period, 50% for the APB inputs and `tx_ready_i`), with the minimum delays for hold.
-- `rst_ni` of a unit is the output of the reset synchronizer, so it is timed like data, and
-  recovery and removal are checked at every flop. At the top level it is a false path.
-- A path that crosses two units through logic on both sides is split by these budgets and is
-  timed whole only on the netlist of `make synth`.
-- A unit with wide ports and little logic is pin-limited at 40% utilization, so the preemption
-  controller and selection are placed at 25%, enqueue at 30% and the gate output stage at 5%.
-
-| unit | cells | area (um²) | routed | DRC | setup at WC | hold at BC | run time | make target |
-| --- | ---: | ---: | --- | ---: | ---: | ---: | ---: | --- |
-| preemption controller | 5,871 | 729 | yes | 0 | +176 ps | +16 ps | 85 min | `make pnr UNIT=preempt_ctrl` |
-| selection | 5,745 | 629 | yes | 0 | +1,089 ps | +19 ps | 52 min | `make pnr UNIT=tx_select` |
-| enqueue | | | not run | | | | | `make pnr UNIT=enqueue` |
-| register file | | | not run | | | | | `make pnr UNIT=regfile` |
-| shaper | | | not run | | | | | `make pnr UNIT=shaper_bank` |
-| gate output stage | | | not run | | | | | `make pnr UNIT=gate_output` |
-| gate time base | 7,761 | 1,245 | yes | 0 | +1,272 ps | +23 ps | 48 min | `make pnr UNIT=gate_timebase` |
-| gate change logic | | | not run | | | | | `make pnr UNIT=gate_change` |
-| gate compiler | | | not run | | | | | `make pnr UNIT=gate_compiler` |
-| gate list RAM arbiter | | | not run | | | | | `make pnr UNIT=gate_ram_arb` |
-| buffer manager | | | not run | | | | | `make pnr UNIT=buffer_mgr` |
-| gate executor | | | not run | | | | | `make pnr UNIT=gate_executor` |
-
-The run times are wall-clock times on a shared machine, the selection and the gate time base on
-two threads at a load of about 20 on the 8 cores. The detailed router takes most of a run, 42 of
-52 minutes in the selection and 37 of 48 in the gate time base. Its first three iterations take
-most of that, because the first pass leaves 1,865 and 1,605 violations, most of them on M2 at cell
-pins (end-of-line keep-outs, spacing and shorts). Global routing took 4 and 6 minutes and placement
-about 3. The router got less than one core on average (29 minutes of CPU time in 39, and 25 in 31),
-so the load of the machine counts for more than any flow setting. A lower `PLACE_DENSITY` for the units
-placed below 40% should leave more room at the pins and fewer violations to repair, but that has
-not been measured.
+The earlier runs unit by unit (preemption controller, selection and gate time base, each routed
+with no DRC violation and positive slack at both corners) were on the design before this release,
+and the per-unit flow is gone. At about 60,000 cells a whole layout needs about 18 GB on ASAP7
+(tool notes of these machines), so the block must first come near its cell budget before a whole
+run can route on the project's 24 GB machines.
 
 ### Gate-level simulation
 
@@ -286,61 +269,63 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `gate_random_steps` (Verilator, seed 11): phases 0 to 5 are clean, and the run stops in the
-  seventh phase, which turns preemption on while the previous list, whose every entry holds, is in
-  force. From then on no preemptable fragment leaves, and frames of classes 2 and 5 (CBS,
-  preemptable, not gated) stay queued until the drain times out. The specification gives a class
-  that is not gated a released window of 0 under such a list (Gate state and time left), so the
-  block drops such heads, while its Eligibility section says that a class that is not gated is
-  never dropped, and the reference model follows that. The specification must settle which holds,
-  and the test must then avoid or expect the case. The Icarus entry (two phases) passes.
-- `gate_time_adjust` (Verilator, seed 103): the largest adjustment (734,003 in 2^-16 ns) arrives
-  100 cycles into a 1,500-byte preemptable frame. The frame is cut with its last word 3 cycles
-  after the adjustment, and the remainder starts 29 cycles after the adjustment, where the
-  specification (Yield and Resume, Time of day) gives 30. The preemption controller alone gives
-  the specified value in its unit testbench (`make unit UNIT=preempt`, step input held 14 cycles
-  mid-frame), so the cycle is lost before it, in the gate engine's step output or the gate state
-  after an adjustment. Not located.
-- `gate_random` at seeds 12 and 21 (not regression seeds): the drain times out, at seed 12 in
-  phase 5 (1 Gb/s, 18 entries, base time in the past) with 2 frames left and at seed 21 in phase 4
-  (1 Gb/s, 7 entries, base time ahead) with 9 frames left. Neither is traced.
+- `unit:gate_engine/arm_near_end` and `gate_late_arm`: a change armed 3 cycles or less before the
+  nominal end of the cycle it extends does not extend that cycle. The planner applies the extended
+  length four cycles after arming, so the executor has already started another cycle of the old
+  list at the nominal end, and classes open in entry 0 read open where the specification keeps
+  the last entry (review row F14). The unit case stops at its first offset (3 cycles), so the
+  offsets of 2, 1, 0 and -1 cycles are not reached. `gate_late_arm` showed the fault on Icarus in
+  an earlier version. The version in the regression stops on Verilator because it never sees
+  `CHANGE_TIME` change in its first calibration, a testbench fault that is not understood.
 
-Found by reasoning, with no test yet:
+Found by reasoning or by a proof attempt, with no test yet:
 
-- A change armed within about two cycles before the nominal end of the cycle it extends can leave
-  a gate of the last entry shown open with a time left of 0 past that end until the change is
-  final. No frame fits on it, but the `open_has_time` assertion of the time-left stage would stop
-  a Verilator run.
+- A k-induction attempt on cell conservation gave a state in which the return queue of the free
+  list holds 7 chains, two channel returns and an abort arrive in back-to-back cycles while chain
+  writes block appends, and the queue passes 8 entries (review row F17). The state was not shown
+  reachable from reset, and `cell_conservation_bmc` at depth 14 does not reach it.
+- The worst first-row wait of the data RAM, 4 cycles, is argued and asserted (`FirstWait`), not
+  proved.
 
-We ran `gate_random` on Verilator at seeds 1 to 40 with the test's own options (`make test
-TEST=gate_random SEED=n SIM=verilator` runs one). The generator now makes every required event (a
-step of each direction, a cancel, a replacement, a past base time) at every seed, and every phase
-may put a class in any mode.
+We ran `gate_random` and `gate_random_steps` on Verilator on the design of this release, from the
+binary that `make test SIM=verilator` builds, with each test's own arguments (`make test
+TEST=gate_random SEED=n SIM=verilator` runs one). The drain after each phase now fails only once
+no frame has left for 400,000 cycles, because a gated class with CBS at a low idle slope and
+1 Gb/s can hold more than one timeout of shaped traffic (seeds 12 and 21, which now pass).
 
-| seeds | outcome |
-| --- | --- |
-| 1 to 3, 5 to 11, 13 to 20, 22 to 30, 32 to 39 | pass, before the step, lock and preemption changes were merged |
-| 4, 31, 40 | a lower class sent ahead of a higher head that the reference model held eligible. The block was right each time: a step had cancelled a planned start that still held its class (seed 4), or the fit was judged at the rate of a later cycle (31, 40). The model now leaves such samples unjudged |
-| 12, 21 | drain timeout (above) |
+| test | seeds | outcome |
+| --- | --- | --- |
+| `gate_random` | 7, 12, 13, 14, 15 to 23, 25 to 33 | pass |
+| `gate_random` | 24 | a class 2 frame of 780 bytes released 815.8 ns before its gate closes, needing 1,267 ns (gate model, phase 0, 47 us after the change). The same failure on the register-transfer design from before this release's row buffer, reducer and time-left changes, so it is not caused by them. Not traced |
+| `gate_random` | 1 to 6, 8 to 11 | pass on the testbench and design before this release's merges, not run again. 34 to 40 not run on this release |
+| `gate_random_steps` | 1, 6 to 9, 11, 15, 18 | pass |
+| `gate_random_steps` | 2, 3, 19 | the gate model reports bytes of a class 7 or class 6 fragment on the wire while its gate is closed. Not traced |
+| `gate_random_steps` | 4, 12 | a lower class sent ahead of a higher head that the reference model holds eligible. Not traced |
+| `gate_random_steps` | 5, 14, 16 | preemption monitor reports: a fragment after a cut that is not express with no hold in force (5, 16), an express frame after a cut that starts 38 cycles after the wire was free (14). Not traced |
+| `gate_random_steps` | 13, 17, 20 | the port idle with a head that the reference model holds eligible. Not traced |
+| `gate_random_steps` | 10 | not run to the end |
 
-`gate_random_steps` on Verilator at seeds 1 to 20 on the present step handling, before the
-released-window fix of the gate output and the hold and released-window fixes of the gate model,
-run from the build's binary with the test's own arguments: seed 3 passes. Seeds 1, 2, 4, 5, 7, 9, 11 and 13
-report only preemption errors (an express frame after a cut one cycle late, a preemptable
-fragment under or past a hold, a fragment after a cut that is not express) and drain timeouts.
-Seeds 5, 6, 7 and 17 make no replacement, and the test's own check of its stimulus fails for them.
-Seeds 6 and 15 time out in the drain, not classified. Seeds 8, 10, 12, 14, 16 and 18 to 20 have not
-been run since the step fix. None of these seeds shows a gate exclusion, time-left or gate status
-error.
+None of the `gate_random_steps` failures has been classified as a block or testbench fault. The
+gate exclusion reports at seeds 2, 3 and 19, and at `gate_random` seed 24, are the most serious,
+because the specification forbids any byte of a class while its gate is closed, and they must be
+traced before a release. Seed 11 of `gate_random_steps` and seeds 7 and 14 of `gate_random` are
+the regression seeds and pass.
 
 Targets and checks not met or not run:
 
-- The block has not been laid out whole. `make pnr` still lays it out unit by unit, and it has
-  been run to the end for the preemption controller, selection and gate time base only, on the
-  design before the changes of this release. The reductions below bring the shaper, register
-  file and time base down, but the read channel and enqueue row buffers, the executor's list
-  entries, the shared time-left datapath and the shared modular reducer of the area revision are
-  not built.
+- Area. `make synth` gives 135,368 standard cells against the architecture's 50,000 (table
+  under Synthesis). Two rounds of reduction were made: the shaper, register file and time base
+  first, then the read channel and enqueue row buffers and one modular reducer shared by the
+  change logic and the resync. The executor's list entries (each held whole in several
+  registers), the shared narrow time-left datapath, and the streaming of list entries through the
+  compiler, copy-back and list window are not built. The gate engine remains the largest unit.
+- The block has not been laid out whole (Layout, below).
+- The buffer proofs and every other proof except the credit lower bound are bounded, and the
+  README's proof table gives each depth. k-induction of cell conservation and class order was
+  tried and did not close (the return queue bound and the contents of the descriptor and link
+  RAMs). The preemption size and progress proofs run through the real selection with the link
+  rate free and held, but depth 50 reaches a cut only at 10 Gb/s, and the final fragment of a cut
+  frame is covered at 10 Gb/s only.
 - The upper credit bound (hiCredit) is not proved by induction. It is checked by BMC to depth 45
   only, for the highest CBS class at 10 Gb/s with f = 1/4, no preemption and the selection model
   given under Proofs. That depth reaches frames of up to about 90 bytes. Other rates, slopes,
@@ -348,34 +333,27 @@ Targets and checks not met or not run:
   testbench (`make unit UNIT=shaper`) and the top-level credit monitor. The proof of loCredit
   assumes the selection contract of the specification and takes a cut fragment as one started
   with its cut length, which the shaper unit testbench checks.
-- Every other proof is bounded, none is k-induction, and each states its depth in the table
-  under Proofs. The gate exclusion proof checks class 0 only, by symmetry, and caps every time
-  left it checks at 16 ns, its scaled frame time. Its swap task starts from an armed change at
-  most 24 ns ahead, in the cycle that the change ends, and assumes the planner's state there
-  without a proof, because a run that asserts it did not finish the step where that state is
-  first reached within 10 minutes. It also assumes that no swap owed to a step is pending in its
-  first state, and the stretched-cycle flag of the executor consistent with the cycle length. The
-  task reaches the wrap of the new list at step 18 but checks the time left only up to its second
-  entry boundary, because the step that would check the wrap does not finish within the limit. It
+- The gate exclusion proof checks class 0 only, by symmetry, and caps every time left it checks at
+  16 ns, its scaled frame time. Its swap task starts from an armed change at most 24 ns ahead, in
+  the cycle that the change ends, and assumes the planner's state there without a proof, because a
+  run that asserts it did not finish the step where that state is first reached within 10
+  minutes. It also assumes that no swap owed to a step is pending in its first state, and the
+  stretched-cycle flag of the executor consistent with the cycle length. The task reaches the wrap
+  of the new list at step 18 but checks the time left only up to its second entry boundary. It
   allows any time left up to the true close in a cycle that the change extends, so it does not
   check that the time left there is not short. The harness ties the time base's valid flag to
-  reset, so the closure while the time base multiplies is not covered by the proof. The
-  preemption proofs run at 10 Gb/s only, with a stand-in for selection, and do not reach the final
-  fragment of a cut frame.
-- `make gatesim` runs the netlist through reset and 100 cycles and through the short smoke test,
-  on a netlist from before the changes of this release. `smoke_all_classes` and every longer test
-  have not been run on the netlist, because the netlist runs about a hundred times slower than the
-  RTL in Icarus.
+  reset, so the closure while the time base multiplies is not covered by the proof.
+  `gate_exclusion_swap` took 847 of its 900 s with two proofs at once on a loaded machine, and
+  `class_order_bmc` 900 s, so under load either can reach the limit and fail.
+- `make gatesim` runs the netlist of `make synth` through reset and 100 cycles and through the
+  short smoke test, on a netlist from before the changes of this release. `smoke_all_classes` and
+  every longer test have not been run on the netlist, because the netlist runs about a hundred
+  times slower than the RTL in Icarus.
 - `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
-  over two hours of simulation on this machine. `.ci/run` as a whole took the time given under
-  Running.
+  over two hours of simulation on this machine, most of it on Icarus. CI_LOCAL
 - The cover points are counted on Verilator only, because Icarus has no covergroups. A run that an
   assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it again
   and counts nothing from it.
-- The enqueue still holds three row buffers and each read channel four rows. Two row buffers need
-  a stated rule that the data RAM takes a row write in the cycle it is offered, because the
-  enqueue unit testbench holds row writes for up to 2 cycles at random, and with two buffers a
-  full row followed by a one-word last row and the next frame would overflow them.
 
 Deviations and weaknesses:
 
@@ -439,11 +417,15 @@ Deviations and weaknesses:
 - A step that changes the seconds by other than +1 starts a 48-cycle multiply in the time base.
   Gated classes then read closed for up to 157 ns longer than after other steps, ending within
   1,181 ns of the step, inside the specification's 1.5 us.
-- The specification does not say which hold applies during the resync of up to 1.5 us after a
-  step. The block keeps the hold of the entry in force before the step, and the preemption
-  monitor, which judges the new time, reports a preemptable start under a hold there
-  (`gate_random_steps` seed 4, not in the regression).
-- `credit_bounds_cover` went past the 900 s limit of `make formal` once, when it ran last in a
+- During the resync after a step the hold of the last sample before the step stays in force
+  (Time of day). For 480 cycles after a step the preemption monitor checks the hold only where the
+  hold from before the step and the hold at the new time agree, and it does not judge the 15
+  samples still fed by the old time.
+- Near a list change (from 100 cycles before the change time, from `CONFIG_CHANGE` until
+  `CHANGE_TIME` is read back, and for 116 cycles after a swap made by a step), the reference
+  model leaves the head-drop verdict open. A wrong drop there is caught only through the order of
+  the frames that follow and the `DROP_NOWINDOW` count.
+- `credit_bounds_cover` went past the former 900 s limit of `make formal` once, when it ran last in a
   batch on a machine at a load of 30 to 40. Run alone on the same machine it passed in 355 s.
 - The top-level gate model fails a frame whose FCS ends even 1 ps after its close, and the
   work-conservation monitor expects a frame that ends exactly on the close to be sent. The monitor
@@ -453,10 +435,15 @@ Deviations and weaknesses:
   four rates against a picosecond reference.
 - The Murphi pipeline model has no gates, fit rule, shapers, lower-rate slot spacing, loss of
   verification or remainder discard (design notes, Protocol models).
-- Mutants: all drawn rows that still build run in `make mutants`. m025 and m026 are proved
-  equivalent by the scripts in `mutants/equiv/`. m033 changes a reset value of the time base that
-  is never read, because the flag it feeds is registered only once `started_q` is set, and its
-  script in `mutants/equiv/` had not finished its first run when this was written. m013 and m016 change reset values that are never
+- Mutants: all drawn rows that still build run in `make mutants`. m025 is proved equivalent by
+  its script in `mutants/equiv/`. m026 was listed as equivalent, but its proof failed, because the
+  change flow could take the earliest change time while the time base is invalid after a seconds
+  multiply. A gate engine unit case whose compile ends inside that multiply now kills it. m033
+  changes a reset value of the time base that is never read, because the flag it feeds is
+  registered only once `started_q` is set, and it is proved on the time base alone (a run of
+  the whole gate engine did not finish within the limit). The rows were not drawn again over the
+  changed lines of this release, and the gate engine rows do not reach the time-left stage, the
+  compiler or the shared reducer. m013 and m016 change reset values that are never
   read before they are loaded and are waived as equivalent (`mutants/waivers.tsv`), because a
   miter proof from reset did not finish reliably within the CI limit. The lines of m017, m021 and
   m030 are gone, and m031, m032 and m033 were drawn for their units.
