@@ -227,7 +227,7 @@ of 15 GB:
 - The floorplan's timing repair worked on the recovery paths of the unbuffered reset net (-27.5 ns
   on 14,165 endpoints before placement), which only placement can fix. The config now sets
   `REMOVE_ABC_BUFFERS` to skip it.
-- Global placement, with routability passes, ran for PNR_PLACE_MIN minutes and had not converged
+- Global placement, with routability passes, ran for 55 minutes and had not converged
   when the run was stopped, so that the CI run could have the machine. No placed, routed or timed
   figure exists.
 
