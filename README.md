@@ -83,7 +83,9 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 `make mutants` and `make formal`. The design builds and tests from this repository alone. The
 last CI run on record, on the design before the row buffer and reducer changes, took 78 minutes
 and failed in `make mutants`, where the equivalence run of m026 fails on that design (m026 is now
-killed by a test). The run on the present design is given under Known issues.
+killed by a test). On a clean clone with an empty HOME, on this 8-core machine with nothing else running, `.ci/run`
+took 67 minutes (4,016 s) on this release and passed. `make formal` took about 14 minutes and
+`make mutants` about 7, and most of the rest was `make test`.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
@@ -105,7 +107,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, and for the admin entry writes in R - 1 and R of four-entry changes on and off the time grid | `make unit UNIT=gate_engine`, `make test TEST=gate_copyback_short_alone` |
 | data RAM first word after a reservation | 8 cycles at most | 5 cycles worst over seeds 1, 2, 3, 7, 11, 19, 23 and 31, and every first word valid 3 cycles before its planned start in the 10 Gb/s lead case | `make unit UNIT=buffer_mgr SEED=n` |
-| line and branch coverage of rtl/ | 90% each | 96.6% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
+| line and branch coverage of rtl/ | 90% each | 97.0% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
 | 312.5 MHz at the ASAP7 slow corner | no negative slack | +389 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
 | area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 135,368 cells and 19,964 timing endpoints, synthesized netlist (not met) | `make synth` |
@@ -118,28 +120,27 @@ run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocki
 
 `make formal` runs every task of `formal/*/*.sby` at 4 classes and 16 list entries, in parallel,
 with a limit of 1,500 s each. Each property is also a concurrent assertion in the Verilator builds.
-The times below are wall-clock times of runs with 1 to 4 jobs on a shared machine, the preemption
-tasks with 2 jobs under a load of 20 to 40. Under such a load `gate_exclusion_swap` took 847 s and
-`class_order_bmc` 900 s, which is why the limit was raised from 900 s to 1,500 s.
+The times below are wall-clock times of the `make formal` step of one `.ci/run` on this 8-core
+machine with 8 jobs. On the same machine under a load of 30 to 40, `gate_exclusion_swap` took
+847 s and `class_order_bmc` 900 s with 2 jobs, which is why the limit was raised from 900 s to
+1,500 s.
 
 | proof | property | method | result | time |
 | --- | --- | --- | --- | ---: |
-| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 52 s |
-| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 105 s |
-| `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | pass | 347 s |
-| `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 190 s |
-| `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 339 s |
-| `preempt_fragment_size` | fragment minimums, short frames never cut, through the real selection | BMC, depth 50, link rate picked once and held | pass | 215 s |
-| `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound, through the real selection | BMC, depth 50, link rate picked once and held | pass | 252 s |
-| `preempt_cover` | the final fragment of a cut frame reaches the port (10 Gb/s, steered traffic) | cover, depth 82 | reached at step 79 | 351 s |
-| `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame (stand-in for selection, 10 Gb/s) | BMC, depths 38 and 40 | pass | 176 s, 325 s |
-| `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 53 s to 322 s a task, 2,022 s in all |
-| `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 49 s |
-| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | pass | 60 s |
+| `gate_exclusion_install` | a gate reported open stays open for the time left it reports, from reset through the first list change | BMC, depth 22 | pass | 124 s |
+| `gate_exclusion_running` | the same, from a running list through boundaries, a wrap and the arming of a change | BMC, depth 12 | pass | 98 s |
+| `gate_exclusion_swap` | the same, from an armed change through the swap that cuts or extends a cycle and two entry boundaries of the new list | BMC, depth 21 | pass | 459 s |
+| `cell_conservation_bmc` | free + held cells = 512 and the free pool is consistent | BMC, depth 14 | pass | 249 s |
+| `class_order_bmc` | frames of one class leave the buffer in arrival order | BMC, depth 20 | pass | 428 s |
+| `preempt_fragment_size` | fragment minimums, short frames never cut, through the real selection | BMC, depth 50, link rate picked once and held | pass | 138 s |
+| `preempt_express_progress` | a preemptable fragment leaves the wire within the express blocking bound, through the real selection | BMC, depth 50, link rate picked once and held | pass | 125 s |
+| `preempt_cover` | the final fragment of a cut frame reaches the port (10 Gb/s, steered traffic) | cover, depth 82 | reached at step 79 | 160 s |
+| `preempt_order_steady`, `preempt_order_toggle` | no frame of a class overtakes its preempted frame (stand-in for selection, 10 Gb/s) | BMC, depths 38 and 40 | pass | 107 s, 149 s |
+| `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 10 s to 307 s a task, 1,848 s in all |
+| `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 71 s |
+| `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | pass | 81 s |
 
-The credit-bounds times are those of tasks run two at a time (`make formal
-PROOF=credit_bounds_level1,... FORMAL_JOBS=2`) on a machine with a load average of about 20. The
-hiCredit harness models selection as one frame chosen at a time, released no earlier than 12
+The hiCredit harness models selection as one frame chosen at a time, released no earlier than 12
 cycles after its sample and once the wire is free, with the class under test winning every
 sample in which it is eligible with a head frame. Its cover task (`credit_bounds_upper_cover`,
 18 s) reaches a credit exactly at hiCredit in step 37 with D + 24 a multiple of 4.
@@ -350,7 +351,8 @@ Targets and checks not met or not run:
   every longer test have not been run on the netlist, because the netlist runs about a hundred
   times slower than the RTL in Icarus.
 - `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
-  over two hours of simulation on this machine, most of it on Icarus. CI_LOCAL
+  over two hours of simulation on this machine, most of it on Icarus. `.ci/run` as a whole took the
+time given under Running.
 - The cover points are counted on Verilator only, because Icarus has no covergroups. A run that an
   assertion stops (a failing test above) leaves no coverage data, so `make coverage` runs it again
   and counts nothing from it.
