@@ -276,8 +276,9 @@ or one seed of it as `name@seed`):
   list at the nominal end, and classes open in entry 0 read open where the specification keeps
   the last entry (review row F14). The unit case stops at its first offset (3 cycles), so the
   offsets of 2, 1, 0 and -1 cycles are not reached. `gate_late_arm` showed the fault on Icarus in
-  an earlier version. The version in the regression stops on Verilator because it never sees
-  `CHANGE_TIME` change in its first calibration, a testbench fault that is not understood.
+  an earlier version. The version in the regression stops earlier on both simulators, because in
+  its first calibration it never sees `CHANGE_TIME` change, a testbench fault that is not
+  understood.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
