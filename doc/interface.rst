@@ -362,7 +362,8 @@ dropped when all of these hold:
 
 The window is the longest window of the class (see Gate state and time left), which is saturated
 for a class that is not gated. While preemption is active a preemptable class is judged on its
-released window instead, whether it is gated or not, because such a frame can only start where no
+released window (preemptable as ``CLASS_MODE.PREEMPTABLE`` reads, also before the transmit path
+takes a write of it) instead, whether it is gated or not, because such a frame can only start where no
 hold is in force. A preemptable head frame that is longer than its released window is dropped and
 counted like any frame that fits no window, so no head frame waits forever. This includes a class
 that is not gated under a list whose every entry is under a hold. While the gate list is disabled
@@ -370,7 +371,7 @@ every window is saturated and nothing is dropped.
 
 At most one frame is dropped per cycle, the highest class first, and the others follow in later
 samples. The drop is reported in cycle t + 1 with reason ``DropNoWindow`` and counted
-against class c. The requests that can meet a head drop are settled as follows:
+against class c. The frame behind it is judged from a sample between t + 2 and t + 4. The requests that can meet a head drop are settled as follows:
 
 - A reservation never takes a frame that is being dropped. A frame in the two selection stages or
   reserved is not dropped, and a class is not eligible in the cycle after its drop.
@@ -459,9 +460,12 @@ s + 14 still show the state of the time before the adjustment, while those from 
 follow the adjusted time. The hold state follows in the same way.
 
 A step makes the block find the entry in force at the new time (the cycle start follows from the
-base time by whole cycle times). Gated classes read closed from the first sample instant after the
-step until at most 1.5 us after it, and then follow the list from the new time. The time left of
-every sample in which they are open again counts on a pending change.
+base time by whole cycle times, in both directions, so the list in force also runs before its own
+change time). Gated classes read closed from the first sample instant after the step until at most
+1.5 us after it, and then follow the list from the new time. The time left of every sample in which
+they are open again counts on a pending change. Before the first list is installed a step leaves
+the gates on ``ADMIN_GATE_STATES``, except that with a change pending they may read closed for up to
+1.5 us.
 
 The hold state does not follow the new time during this resync. From the first sample instant
 after the step it stays as it was in the last sample before the step, for every class, gated or
@@ -490,6 +494,12 @@ is 0 (the reset state) every gate is open and a gate never closes. Classes in st
 see their gate open at all times. Classes in CQF, gated, and gated with CBS mode follow the
 operational list when it is enabled. When the list is enabled before any list has been installed,
 those classes keep the ``ADMIN_GATE_STATES`` value of that moment until the first change.
+
+A ``GATE_ENABLED`` write that completes in cycle a acts on the samples from cycle a + 2 at the
+latest when it disables the list. After an enabling write the samples up to that of cycle a + 7
+may show the earlier state, and the gated classes may then read closed for up to 1.5 us while the
+entry in force is found. A time change that arrives within three cycles of the write may act as
+with the list enabled or disabled.
 
 An admin entry holds the gate states of the eight classes, an operation and an interval in
 nanoseconds. The operations are SetGateStates (0), Set-And-Hold-MAC (1) and Set-And-Release-MAC
@@ -565,7 +575,8 @@ block then compiles the admin list and computes the change time:
   at the end of this calculation. The margin is the wire time of a frame of 2,048 bytes at 1 Gb/s
   (16,544 ns) plus 2,048 ns to load the new list. An earlier base time moves forward by whole cycle
   times to the first instant that is not earlier. ``CHANGE_ERRORS`` counts the change when the base
-  time was in the past while a list was running. A frame admitted under the old list can therefore
+  time was in the past while a list was running, when the change time is published, so a change
+  cancelled before then is not counted. A frame admitted under the old list can therefore
   never run through a gate that the new list closes.
 - ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the change time.
 
@@ -574,7 +585,8 @@ time c satisfies c - s <= ``OPER_CYCLE_TIME`` + ``OPER_CYCLE_EXT``. That cycle e
 cycle that contains c is truncated there, or the cycle before it is extended to c when c falls
 within ``OPER_CYCLE_EXT`` of that cycle's end. The new list starts its first cycle at c. From 30
 cycles after ``CHANGE_TIME`` is published, the time left of a class whose close falls at or after c
-is the time to c plus the time the class stays open in entry 0 of the new list. In a cycle that is
+is the time to c plus the time the class stays open without a break from the start of the new
+list. In a cycle that is
 extended to c the last entry runs until c, so a class that is open without a break to the nominal
 end of that cycle closes at or after c. This includes a class that opens only in the last entry.
 Its time left counts on this from the third cycle after ``LIST_LOCKED`` is set. Before that it is
@@ -597,8 +609,8 @@ time the new operational list is copied back into the admin bank, so that the ad
 what software wrote. Let S be the first cycle whose sample instant is at or after the change time,
 and L the ``ADMIN_LIST_LEN`` of the change. The release cycle is exactly R = S + 4 x L + 64:
 
-- ``LIST_LOCKED`` reads 0 from cycle R, and ``IRQ_STATUS.LIST_DONE`` is set in cycle R, so
-  ``irq_o`` rises in cycle R + 1 when the interrupt is enabled.
+- ``LIST_LOCKED`` reads 0 from cycle R. ``IRQ_STATUS.LIST_DONE`` reads 1 from cycle R + 1, so
+  ``irq_o`` rises in cycle R + 2 when the interrupt is enabled.
 - Writes to 0x0044 to 0x005C, to the admin list window and of ``CONFIG_CHANGE`` are refused
   (``PSLVERR``) while ``LIST_LOCKED`` is set. The lock is checked in the access phase, so a
   register write whose access phase is in cycle R - 1 is refused, and one in cycle R is accepted.
@@ -616,7 +628,9 @@ sample instant at or after it. No entry of either list is run after the fact:
   usual.
 - A step that lands earlier places the old list at the new time, and the old list runs up to the
   change time with its last cycle cut or extended as usual. A swap that has begun is not undone by
-  such a step, so ``LIST_LOCKED`` stays set and the change can no longer be cancelled.
+  such a step, so ``LIST_LOCKED`` stays set and the change can no longer be cancelled. After a
+  step the lock follows the rule above from the end of the resync, so it can rise up to 1.5 us after
+  a step that lands inside the margin, and a write before then cancels the change as usual.
 
 While a change is pending and its swap has not begun, every accepted write to 0x0044 to 0x005C or
 to the admin list window cancels the change (``CONFIG_PENDING`` clears), also when it writes the
@@ -626,6 +640,9 @@ The lock is checked, and the cancel or replacement is taken, in the access phase
 the admin list window, in its first access cycle). A write in the last cycle in which
 ``LIST_LOCKED`` reads 0 therefore cancels or replaces the change, and a write in the first cycle in
 which it reads 1 is refused.
+
+While ``GATE_ENABLED`` is 0 the change is made at the change time, ``LIST_LOCKED`` rises only then,
+and a write before it cancels the change.
 
 The gate list engine is described with its own tests in the design notes, and the known-issues
 list in the README says which of its features are built.
@@ -651,7 +668,8 @@ legal only where the rest of the frame keeps at least 60 data bytes. A frame of 
 
 A fragment takes ``ADD_FRAG_SIZE`` as it was in the cycle before its first word. Software should
 change it only while ``CTRL.PREEMPT_EN`` is 0, because a remainder whose cut before the close was
-planned under the old value keeps its planned size.
+planned under the old value keeps its planned size. The plan of a cut before the close in the
+sample of the cycle in which an ``ADD_FRAG_SIZE`` write completes may use either value.
 
 Yield
 ~~~~~
@@ -663,7 +681,7 @@ holds while preemption is active:
 - a hold is in force at the transmit instant of cycle c (the hold input is seen 12 cycles ahead of
   its instant, like the gates),
 - a time step or adjustment arrived (see Time of day) in cycle c - 1 or earlier during the
-  fragment.
+  fragment (the cycle of its first word included).
 
 The fragment then ends with the first word presented in cycle c + 2 or later at which a cut is
 legal, counted from the first cycle c in which the condition held. If there is no such word the
@@ -671,14 +689,15 @@ fragment runs to the end it was planned with. A fragment is cut by a yield at mo
 never moves a word that has already been taken from the read channel, which is why the earliest
 last word is the one presented two cycles after the decision.
 
-An express frame that was eligible in the sample of cycle t leaves in the first cycle at or after
-t + 12 in which the wire is free, counting the cut fragment only up to its new end. The reserved
+An express frame that was eligible in the sample of cycle t leaves, if it is still eligible then,
+in the first cycle at or after t + 12 in which the wire is free, counting the cut fragment only up to its new end. The reserved
 express frame always goes ahead of a remainder and of a new preemptable frame.
 
 Resume
 ~~~~~~
 
-The frame's class is masked from both selectors in every sample from the cycle after a cut to the
+The frame's class is masked from both selectors in every sample from the cycle after the yield
+decision to the
 cycle of the frame's last word (X), and no other preemptable frame is reserved from those samples.
 A new preemptable frame therefore comes from the sample of cycle X + 1 or later and leaves no
 earlier than X + 13, so it never passes the next frame of the remainder's class. The rest of the frame
@@ -708,12 +727,13 @@ class, because the class stays masked until the remainder's last word.
 
 A write of ``CLASS_MODE.PREEMPTABLE`` takes effect in the transmit path only when the class has no
 frame reserved, on the wire or preempted. Until then a frame of that class offered by the other
-selector is refused each cycle, and while it is refused that selector offers no other class.
+selector is refused each cycle, and while it is refused that selector offers no other class. In
+the sample of the cycle after the class's last word either status may apply.
 
 A sample taken while preemption is inactive offers a preemptable class as express. When that class
 has a frame reserved on the preemptable channel, on the wire as a preemptable fragment or
-preempted, the express candidate is refused so that it cannot pass that frame, and it does not
-leave at the instant given under Yield. It still counts as an eligible express frame for the
+preempted, the express candidate is refused so that it cannot pass that frame, and while it is
+refused that selector offers no other class. It does not leave at the instant given under Yield. It still counts as an eligible express frame for the
 yield, so a preemptable fragment on the wire can be cut for it. The frame is offered again from a
 later sample, and after a cut only once the remainder has ended.
 
@@ -896,7 +916,7 @@ queued as follows:
 A member's frames leave while its gate is open. If a member class still has a head frame in the
 cycle its gate closes at the current time, ``CQF_OVERRUN`` of that class counts 1. A frame that
 started before the close has left the head by then, so every count is a frame that misses its CQF
-cycle.
+cycle. The closed reading after a time step is such a close.
 
 Mode changes
 ~~~~~~~~~~~~
@@ -915,12 +935,14 @@ each unit at its own frame boundary:
        fragment of the class is being charged, or in which the shaper sees a fragment of the
        class start. A class that sends back to back therefore changes at its next fragment start,
        and that fragment is charged under the new mode. The start of a remainder is such a cycle
-       too, because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when the
-       class enters or leaves a CBS mode. The shaper holds the increment of one rate only, so a
+       too, because a remainder needs no credit. When the class enters or leaves a CBS mode
+       the credit reads 0 in cycle b + 1 or in cycle b + 2 (which one is free) and follows the
+       rules from then on. The shaper holds the increment of one rate only, so a
        change of the link rate before b already takes the new ``IDLE_SLOPE``, with the same
        delays.
    * - gate control engine
-     - ``MODE`` from cycle a + 1, with no boundary. A class that leaves a gated mode sees its gate
+     - ``MODE`` from cycle a + 1 for the gate at the current time and from the selection sample of
+       cycle a + 2, with no boundary. A class that leaves a gated mode sees its gate
        open at once.
    * - enqueue
      - does not read the mode. A ``CQF_PAIR`` write applies to start words from cycle a + 1.
@@ -937,10 +959,13 @@ gate list windows take wait states. A read or write of an unmapped address, a wr
 register, a write with ``pstrb_i`` other than 4'b1111, and every invalid write named below return
 ``PSLVERR``. They change nothing, set ``IRQ_STATUS.CONFIG_ERROR`` and record the address in
 ``ERROR_ADDR``. Unused bits read 0 and are ignored on writes. Counters are 32 bits wide, read only,
-wrap modulo 2^32 and are cleared by reset. A counter read returns every event counted before its
-access cycle, and an event in the access cycle is counted after the read. Events of several
+wrap modulo 2^32 and are cleared by reset. A counter counts its event up to three cycles after the
+word or cycle that causes it. A counter read returns every event counted before its access cycle,
+and an event counted in the access cycle is counted after the read. Events of several
 counters in one cycle are all counted, also when one of the counters is being read. A read does
 not clear a counter, and a write to a counter is refused like any write to a read-only register.
+``FREE_CELLS`` and ``CELLS_HELD`` return the count of the access cycle or of one of the three cycles
+before it.
 ``pprot_i`` is ignored.
 
 Global registers
@@ -1082,7 +1107,7 @@ Gate list registers
    * - 0x0060
      - ``OPER_GATE_STATES``
      - RO
-     - [7:0]
+     - [7:0] the gate of each class at the current time, 1 for a class that is not gated
      - 0xFF
    * - 0x0064
      - ``OPER_LIST_LEN``
@@ -1117,7 +1142,7 @@ Gate list registers
    * - 0x007C
      - ``CHANGE_TIME_LO``
      - RO
-     - ``ConfigChangeTime`` in ns, [31:0]
+     - ``ConfigChangeTime`` in ns, [31:0], the last change time computed, kept after a cancel
      - 0
    * - 0x0080
      - ``CHANGE_TIME_HI``
