@@ -1047,10 +1047,10 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - A forward step past the change time is taken to start the copy-back in the step cycle, which is
   then S. The step meets the start of the copy-back, so R may move out by up to the 1.5 us resync.
 - CHANGE_TIME is compared from 66 us after CONFIG_CHANGE on. An earlier read is not judged.
-- The copy-back tests accept ``irq_o`` in R or R + 1 of the monitor's cycle count, which is taken
-  one tick after the test's wait loop sees ``irq_o``. The specification places the rise in R + 2.
-  The two counts have not been aligned cycle by cycle, so this check is one cycle looser than the
-  specification.
+- The copy-back tests accept ``irq_o`` seen high in R or R + 1 of the monitor's cycle count. The
+  specification places the rise in R + 2. The offset between the monitor's count and the
+  specification's cycle numbering has not been worked out for this check, so it is not an exact
+  check of that cycle.
 - The reference model drops a head frame that fits no window as soon as it is at the head. The
   exact cycle of the drop is not compared, only the fate, the counter and the cells after a quiet
   time.
