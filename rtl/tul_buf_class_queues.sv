@@ -52,6 +52,8 @@ module tul_buf_class_queues
   logic        [ClassIndexWidth-1:0] refill_class;
   logic                              refill_read_q;
   logic        [ClassIndexWidth-1:0] refill_class_q;
+  logic        [ClassIndexWidth-1:0] refill_next_q;
+  logic        [ClassIndexWidth-1:0] refill_next_d;
   desc_t                             desc_rdata;
   desc_t                             desc_wdata;
   logic                              desc_req;
@@ -110,8 +112,9 @@ module tul_buf_class_queues
   end
 
   // SECOND FRAME REFILL
-  // A read is started only for a class whose head is stable, and at most one is in flight, so the
-  // returning descriptor always belongs to the current head.
+  // A read can start in any cycle without a descriptor write, never for a class that pops or has a
+  // read in flight, so the returning descriptor belongs to the current head. The classes take turns
+  // from the one after the last read, which bounds each refill whatever the other classes pop.
   always_comb begin
     refill_read  = 1'b0;
     refill_class = '0;
@@ -119,13 +122,19 @@ module tul_buf_class_queues
       refill_want[c] = (count_q[c] >= cell_count_t'(2)) && !second_q[c].known && !pop_i[c] &&
           !(refill_read_q && refill_class_q == ClassIndexWidth'(c));
     end
-    if (!desc_write && !refill_read_q) begin
-      for (int unsigned c = 0; c < Classes; c++) begin
-        if (!refill_read && refill_want[c]) begin
-          refill_read  = 1'b1;
-          refill_class = ClassIndexWidth'(c);
-        end
+    for (int unsigned step = 0; step < Classes; step++) begin
+      int unsigned c;
+      c = int'(refill_next_q) + step;
+      c = (c >= Classes) ? c - Classes : c;
+      if (!desc_write && !refill_read && refill_want[c]) begin
+        refill_read  = 1'b1;
+        refill_class = ClassIndexWidth'(c);
       end
+    end
+
+    refill_next_d = refill_next_q;
+    if (refill_read) begin
+      refill_next_d = (int'(refill_class) == Classes - 1) ? '0 : refill_class + 1'b1;
     end
   end
 
@@ -152,6 +161,7 @@ module tul_buf_class_queues
     if (!rst_ni) begin
       refill_read_q <= 1'b0;
       refill_class_q <= '0;
+      refill_next_q <= '0;
       head_q <= '0;
       second_q <= '0;
       for (int unsigned c = 0; c < Classes; c++) begin
@@ -161,6 +171,7 @@ module tul_buf_class_queues
     end else begin
       refill_read_q <= refill_read;
       refill_class_q <= refill_class;
+      refill_next_q <= refill_next_d;
       head_q <= head_d;
       second_q <= second_d;
       for (int unsigned c = 0; c < Classes; c++) begin

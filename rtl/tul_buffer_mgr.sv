@@ -123,6 +123,9 @@ module tul_buffer_mgr
   logic [Classes-1:0] drop_pending_d;
   logic [Classes-1:0] drop_ready;
   logic [Classes-1:0] drop_now;
+  class_t drop_next_q;  // first class offered the next drop
+  class_t drop_next_d;
+  logic drop_last_q;  // a head was dropped in the previous cycle
   chain_t drop_return;
   class_t drop_class;
 
@@ -409,7 +412,10 @@ module tul_buffer_mgr
 
   // HEAD DROP
   // A dropped head is hidden from selection at once and leaves its queue once the frame behind it
-  // is known, one class per cycle, while the free list can take the chain.
+  // is known, while the free list can take the chain. The classes take turns from the one after
+  // the last drop. Drops are at least two cycles apart, because each multi-cell drop is appended
+  // through the link memory, and an append in every cycle would starve the link reads of the read
+  // channels and the refill of the cell prefetch.
   always_comb begin
     drop_pending_d = drop_pending_q | head_drop_i;
     drop_now = '0;
@@ -417,26 +423,37 @@ module tul_buffer_mgr
     for (int unsigned c = 0; c < Classes; c++) begin
       drop_ready[c] = drop_pending_q[c] && pop_ready[c];
     end
-    for (int c = Classes - 1; c >= 0; c--) begin
-      if (drop_ready[c] && return_room) begin
-        drop_now = '0;
+    for (int unsigned step = 0; step < Classes; step++) begin
+      int unsigned c;
+      c = int'(drop_next_q) + step;
+      c = (c >= Classes) ? c - Classes : c;
+      if (return_room && !drop_last_q && drop_now == '0 && drop_ready[c]) begin
         drop_now[c] = 1'b1;
-        drop_class = class_t'(c);
+        drop_class  = class_t'(c);
       end
     end
     drop_pending_d = drop_pending_d & ~drop_now;
 
+    drop_next_d = drop_next_q;
+    if (drop_now != '0) begin
+      drop_next_d = (int'(drop_class) == Classes - 1) ? '0 : drop_class + 1'b1;
+    end
+
     drop_return.valid = drop_now != '0;
     drop_return.first = head_cell[drop_class];
-    drop_return.last = head_last[drop_class];
+    drop_return.last  = head_last[drop_class];
     drop_return.count = frame_cells_t'((heads[drop_class].length + len_t'(CellBytes - 1)) >> 7);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_pending_q <= '0;
+      drop_next_q    <= '0;
+      drop_last_q    <= 1'b0;
     end else begin
       drop_pending_q <= drop_pending_d;
+      drop_next_q    <= drop_next_d;
+      drop_last_q    <= drop_now != '0;
     end
   end
 

@@ -14,6 +14,7 @@ module tb;
   localparam int AllocLatencyMax = 4;
   localparam int LineRateCycles = 21;
   localparam int DropWaitMax = 24;  // head drop to its chain return, eight classes at once
+  localparam int RefillWaitMax = 10;  // cycles the frame after a popped head may stay unknown
 
   // DUT CONNECTIONS
   logic clk;
@@ -104,6 +105,7 @@ module tb;
   localparam int PhaseRefill = 9;
   localparam int PhaseFinal = 10;
   localparam int PhaseLead = 11;
+  localparam int PhaseStorm = 12;
   localparam int OverflowFrames = 64;
   localparam int RuntFrames = 3000;
   localparam int CrossingPairs = 12;
@@ -219,6 +221,25 @@ module tb;
   int lead_express;
   int lead_behind;  // express reservations with a preemptable frame reserved and waiting
   int lead_margin;  // fewest cycles from a first word to its planned pop
+
+  // DROP STORMS
+  // Classes that drop every head as fast as they can while other classes send
+  localparam int StormSetups = 5;
+  localparam int StormLongBytes = 700;  // dropped in the four-class setup, sent frames are shorter
+  bit storm_test;
+  int storm_setup;
+  int storm_frames;
+  int storm_length[FrameSlots];
+  int storm_class[FrameSlots];
+  bit storm_dropper[Classes];
+  bit storm_released;
+  int storm_sent;
+  int storm_dropped;
+  int storm_sent_expected;
+  int storm_dropped_expected;
+  int refill_wait[Classes];
+  int worst_refill_wait;
+  int worst_drop_wait;
 
   // HEAD DROPS
   bit drop_waiting[Classes];
@@ -393,6 +414,8 @@ module tb;
       length = 60;
     end else if (phase == PhaseLead) begin
       length = LeadLength;
+    end else if (phase == PhaseStorm) begin
+      length = storm_length[fabric_frames];
     end else if (kind < 8) begin
       length = $urandom_range(1, 59);
     end else if (kind < 30) begin
@@ -405,6 +428,8 @@ module tb;
       frame_class[seq] = (fabric_frames % 2 == 0) ? CrossingSentClass : CrossingDroppedClass;
     end else if (phase == PhaseLine) begin
       frame_class[seq] = Classes - 1;
+    end else if (phase == PhaseStorm) begin
+      frame_class[seq] = storm_class[fabric_frames];
     end else begin
       frame_class[seq] = $urandom_range(0, Classes - 1);
     end
@@ -457,6 +482,7 @@ module tb;
       PhaseLead: frames_target = LeadFrames;
       PhaseCrossing: frames_target = CrossingFrames;
       PhaseRandom: frames_target = random_frames;
+      PhaseStorm: frames_target = storm_frames;
       default: frames_target = 0;
     endcase
     if (fabric_active && fabric_word == fabric_cut_at) begin
@@ -649,6 +675,7 @@ module tb;
       c = frame_class[seq];
       chan_done[ch] = 1'b1;
       if (phase == PhaseCrossing || phase == PhaseCrossingEnd) crossing_sent++;
+      if (phase == PhaseStorm) storm_sent++;
       model_free += ceil_div(frame_length[seq], CellBytes);
       model_held[c] -= ceil_div(frame_length[seq], CellBytes);
       release_cells(seq, ceil_div(frame_length[seq], CellBytes));
@@ -738,7 +765,7 @@ module tb;
         if ((c >= Classes / 2) == (ch == int'(ChanExpress)) && !class_reserved[c] &&
             cycle >= class_free_at[c] && queue_rd[c] != queue_wr[c] && head_valid(
                 c
-            ) && !reserved_now) begin
+            ) && !reserved_now && (phase != PhaseStorm || storm_may_send(c))) begin
           reserved_now = 1'b1;
           chan_reserve[ch] = {1'b1, class_t'(c)};
           class_reserved[c] = 1'b1;
@@ -912,22 +939,125 @@ module tb;
         drop_waiting[c] = 1'b0;
       end
     end
+    // Storm droppers go highest class first, as selection does, in every cycle one can
+    if (phase == PhaseStorm) begin
+      if (!storm_released) return;
+      for (int c = Classes - 1; c >= 0; c--) begin
+        if (storm_dropper[c] && may_drop(c) && head_drop == '0 && !storm_may_send(c)) begin
+          drop_head(c);
+        end
+      end
+      return;
+    end
     if (phase != PhaseRandom || $urandom_range(0, 149) != 0) return;
     for (int j = 0; j < Classes; j++) begin
       int c;
       c = (j + cycle) % Classes;
-      if (!drop_waiting[c] && !class_reserved[c] && cycle >= class_free_at[c] &&
-          queue_rd[c] != queue_wr[c] && head_valid(c) && head_drop == '0) begin
-        int seq;
-        seq = queue_seq[c][queue_rd[c]%FrameSlots];
-        head_drop[c] = 1'b1;
-        drop_waiting[c] = 1'b1;
-        drop_seq[c] = seq;
-        drop_cycle[c] = cycle;
-        queue_rd[c]++;
-        head_since[c] = cycle + DropWaitMax;
-        class_free_at[c] = cycle + DropWaitMax;
+      if (may_drop(c) && head_drop == '0) drop_head(c);
+    end
+  endtask
+
+  function automatic bit may_drop(int c);
+    return !drop_waiting[c] && !class_reserved[c] && cycle >= class_free_at[c] &&
+        queue_rd[c] != queue_wr[c] && head_valid(c);
+  endfunction
+
+  task automatic drop_head(int c);
+    int seq;
+    seq = queue_seq[c][queue_rd[c]%FrameSlots];
+    head_drop[c] = 1'b1;
+    drop_waiting[c] = 1'b1;
+    drop_seq[c] = seq;
+    drop_cycle[c] = cycle;
+    queue_rd[c]++;
+    head_since[c] = cycle + DropWaitMax;
+    class_free_at[c] = cycle + DropWaitMax;
+  endtask
+
+  // REFILL BOUND
+  // After a pop the frame behind the head must be known again within RefillWaitMax cycles,
+  // whatever the other classes pop, or a start can find it missing.
+  task automatic check_refills();
+    for (int c = 0; c < Classes; c++) begin
+      if (dut.pop_ready[c]) begin
+        refill_wait[c] = 0;
+      end else begin
+        refill_wait[c]++;
+        if (refill_wait[c] > worst_refill_wait) worst_refill_wait = refill_wait[c];
+        if (refill_wait[c] == RefillWaitMax + 1) begin
+          fail($sformatf("frame after the head of class %0d unknown for %0d cycles", c,
+                         refill_wait[c]));
+        end
       end
+    end
+  endtask
+
+  // DROP STORM SETUPS
+  // 0: classes 3 and 4 drop 30 frames each while class 7 sends three frames
+  // 1: the same with class 1 sending, below the droppers
+  // 2: classes 1 to 4 drop their 700-byte frames, and classes 3 and 4 send the short frame
+  //    queued behind their four long ones
+  // 3: classes 0 to 6 drop while class 7 sends
+  // 4: classes 1 to 7 drop while class 0 sends
+  function automatic bit storm_may_send(int c);
+    if (!storm_released) return 1'b0;
+    if (storm_setup == 2) begin
+      return frame_length[queue_seq[c][queue_rd[c]%FrameSlots]] < StormLongBytes;
+    end
+    return !storm_dropper[c];
+  endfunction
+
+  task automatic add_storm_frame(int c, int length);
+    storm_class[storm_frames]  = c;
+    storm_length[storm_frames] = length;
+    storm_frames++;
+  endtask
+
+  task automatic start_storm(int setup);
+    int sender;
+    storm_setup = setup;
+    storm_frames = 0;
+    storm_released = 1'b0;
+    storm_sent = 0;
+    storm_dropped = 0;
+    fabric_frames = 0;
+    for (int c = 0; c < Classes; c++) storm_dropper[c] = 1'b0;
+    if (setup < 2) begin
+      sender = (setup == 0) ? 7 : 1;
+      storm_dropper[3] = 1'b1;
+      storm_dropper[4] = 1'b1;
+      for (int i = 0; i < 30; i++) begin
+        add_storm_frame(3, $urandom_range(60, 600));
+        add_storm_frame(4, $urandom_range(60, 600));
+      end
+      add_storm_frame(sender, 61);
+      add_storm_frame(sender, 1510);
+      add_storm_frame(sender, 124);
+      storm_sent_expected = 3;
+      storm_dropped_expected = 60;
+    end else if (setup > 2) begin
+      sender = (setup == 3) ? 7 : 0;
+      for (int c = 0; c < Classes; c++) storm_dropper[c] = (c != sender);
+      for (int i = 0; i < 12; i++) begin
+        for (int c = 0; c < Classes; c++) begin
+          if (c != sender) add_storm_frame(c, $urandom_range(60, 300));
+        end
+        if (i % 4 == 0) add_storm_frame(sender, $urandom_range(60, 1510));
+      end
+      storm_sent_expected = 3;
+      storm_dropped_expected = 12 * (Classes - 1);
+    end else begin
+      for (int c = 1; c <= 4; c++) storm_dropper[c] = 1'b1;
+      for (int c = 4; c >= 3; c--) begin
+        for (int i = 0; i < 4; i++) add_storm_frame(c, StormLongBytes);
+        add_storm_frame(c, 100);
+      end
+      for (int i = 0; i < 20; i++) begin
+        add_storm_frame(2, StormLongBytes);
+        add_storm_frame(1, StormLongBytes);
+      end
+      storm_sent_expected = 2;
+      storm_dropped_expected = 48;
     end
   endtask
 
@@ -952,6 +1082,8 @@ module tb;
       seq = drop_seq[c];
       cells = ceil_div(frame_length[seq], CellBytes);
       check_chain("head drop", returned, seq);
+      if (cycle - drop_cycle[c] > worst_drop_wait) worst_drop_wait = cycle - drop_cycle[c];
+      if (phase == PhaseStorm) storm_dropped++;
       seen_head_drop++;
       if (cells > 1) seen_head_drop_multi++;
       model_free += cells;
@@ -1025,9 +1157,10 @@ module tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "short";
     seed_state = seed;
     void'($urandom(seed_state));
+    storm_test = (test_name == "drop_storm");
     if (test_name == "long") begin
       random_frames = RandomFramesLong;
-    end else if (test_name == "short") begin
+    end else if (test_name == "short" || storm_test) begin
       random_frames = RandomFramesShort;
     end else begin
       $display("ERROR unknown test %s", test_name);
@@ -1085,6 +1218,8 @@ module tb;
     lead_express = 0;
     lead_behind = 0;
     lead_margin = ChanLatencyMax;
+    worst_refill_wait = 0;
+    worst_drop_wait = 0;
     for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) owner[buffer_cell] = -1;
     for (int c = 0; c < Classes; c++) begin
       model_held[c] = 0;
@@ -1094,6 +1229,7 @@ module tb;
       class_reserved[c] = 1'b0;
       class_free_at[c] = 0;
       drop_waiting[c] = 1'b0;
+      refill_wait[c] = 0;
     end
     for (int ch = 0; ch < 2; ch++) begin
       channel_count[ch] = 0;
@@ -1116,6 +1252,11 @@ module tb;
     head_drop = '0;
     chan_word_ready = '0;
 
+    if (storm_test) begin
+      phase = PhaseStorm;
+      start_storm(0);
+    end
+
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1127,6 +1268,7 @@ module tb;
       check_counts();
       check_heads();
       check_alloc_rsp();
+      check_refills();
       measure_waits();
       count_scenarios();
 
@@ -1203,6 +1345,22 @@ module tb;
       end else if (phase == PhaseDrain && idle_and_empty()) begin
         phase = PhaseRefill;
         fabric_frames = 0;
+      end else if (phase == PhaseStorm && !storm_released && fabric_frames == storm_frames &&
+                   !fabric_active && commit_rd == commit_wr && abort_rd == abort_wr) begin
+        storm_released = 1'b1;
+      end else if (phase == PhaseStorm && storm_released && idle_and_empty()) begin
+        $display("drop storm %0d: %0d frames sent, %0d dropped, ended in cycle %0d", storm_setup,
+                 storm_sent, storm_dropped, cycle);
+        if (storm_sent != storm_sent_expected || storm_dropped != storm_dropped_expected) begin
+          fail($sformatf("drop storm %0d sent %0d and dropped %0d frames, expected %0d and %0d",
+                         storm_setup, storm_sent, storm_dropped, storm_sent_expected,
+                         storm_dropped_expected));
+        end
+        if (storm_setup + 1 < StormSetups) begin
+          start_storm(storm_setup + 1);
+        end else begin
+          phase = PhaseFinal;
+        end
       end else if (phase == PhaseFinal && idle_and_empty()) begin
         @(negedge clk);
         quiet_inputs();
@@ -1278,10 +1436,10 @@ module tb;
       if (owner[buffer_cell] >= 0)
         fail($sformatf("cell %0d still held by frame %0d", buffer_cell, owner[buffer_cell]));
     end
-    if (line_frames != LineRateFrames) begin
+    if (!storm_test && line_frames != LineRateFrames) begin
       fail($sformatf("line rate phase sent %0d of %0d frames", line_frames, LineRateFrames));
     end
-    if (line_worst_gap > LineRateCycles) begin
+    if (!storm_test && line_worst_gap > LineRateCycles) begin
       fail($sformatf("line rate gap %0d cycles", line_worst_gap));
     end
     $display("frames finished %0d, cycles %0d", frames_done, cycle);
@@ -1294,7 +1452,9 @@ module tb;
              line_worst_gap);
     $display("lead: %0d frames, %0d express (%0d behind a reserved preemptable), margin %0d cycles",
              lead_frames, lead_express, lead_behind, lead_margin);
-    if (lead_frames < LeadFrames || lead_behind == 0) begin
+    $display("worst wait: refill %0d cycles, head drop %0d cycles", worst_refill_wait,
+             worst_drop_wait);
+    if (!storm_test && (lead_frames < LeadFrames || lead_behind == 0)) begin
       fail("lead phase did not send every frame or never reserved express behind preemptable");
     end
     $display(
@@ -1308,12 +1468,12 @@ module tb;
              seen_abort_before_commit, seen_commit_with_abort);
     $display("scenarios: head drop %0d (multi-cell %0d), channel discard %0d (frame behind %0d)",
              seen_head_drop, seen_head_drop_multi, seen_chan_discard, seen_chan_discard_behind);
-    if (seen_head_drop == 0 || seen_head_drop_multi == 0 || seen_chan_discard == 0 ||
+    if (!storm_test && (seen_head_drop == 0 || seen_head_drop_multi == 0 || seen_chan_discard == 0 ||
         seen_chan_discard_behind == 0 ||
         seen_cancel == 0 || seen_abort == 0 || seen_abort_multi == 0 || seen_no_cell == 0 ||
         seen_abort_with_alloc == 0 || seen_alloc_wait == 0 || seen_discard == 0 ||
         seen_recycle == 0 || seen_append == 0 || seen_list_pop == 0 ||
-        seen_abort_before_commit == 0 || seen_commit_with_abort == 0) begin
+        seen_abort_before_commit == 0 || seen_commit_with_abort == 0)) begin
       fail("a required scenario was never exercised");
     end
     if (errors == 0) $display("TEST PASSED");
