@@ -14,7 +14,8 @@ module tul_buf_class_queues
     output head_info_t head_o     [Classes],
     output cell_t      head_cell_o[Classes],
     output cell_t      head_last_o[Classes],
-    output logic       pop_ready_o[Classes]   // the frame after the head is known or absent
+    output logic       pop_ready_o[Classes],  // the frame after the head is known or absent
+    output logic       behind_o   [Classes]   // a frame is queued behind the head
 );
 
   `include "tul_assert.svh"
@@ -187,6 +188,7 @@ module tul_buf_class_queues
     assign head_cell_o[c] = head_q[c].cell_id;
     assign head_last_o[c] = head_q[c].last_cell;
     assign pop_ready_o[c] = count_q[c] < cell_count_t'(2) || second_q[c].known;
+    assign behind_o[c] = count_q[c] >= cell_count_t'(2);
 
     // ASSERTIONS
     `TUL_ASSERT(PopNonEmpty, pop_i[c] |-> count_q[c] != '0, clk_i, rst_ni)

@@ -18,8 +18,9 @@ module tul_buffer_mgr
 
     // OCCUPANCY
     output cell_count_t cells_free_o,
-    output cell_count_t cells_held_o[Classes],
-    output head_info_t  head_o      [Classes],
+    output cell_count_t cells_held_o [Classes],
+    output head_info_t  head_o       [Classes],
+    output head_info_t  shaper_head_o[Classes],
 
     // READ CHANNELS
     input chan_reserve_t chan_reserve_i[2],
@@ -117,6 +118,7 @@ module tul_buffer_mgr
   cell_t head_cell[Classes];
   cell_t head_last[Classes];
   logic pop_ready[Classes];
+  logic behind[Classes];
 
   // HEAD DROP
   logic [Classes-1:0] drop_pending_q;
@@ -464,6 +466,7 @@ module tul_buffer_mgr
     head_info_t queued;
     assign queued = queue_head[c];
     assign head_o[c] = {queued.valid && !drop_pending_q[c], queued.length};
+    assign shaper_head_o[c] = {queued.valid && (!drop_pending_q[c] || behind[c]), queued.length};
   end
 
   tul_buf_class_queues #(
@@ -476,7 +479,8 @@ module tul_buffer_mgr
       .head_o     (queue_head),
       .head_cell_o(head_cell),
       .head_last_o(head_last),
-      .pop_ready_o(pop_ready)
+      .pop_ready_o(pop_ready),
+      .behind_o   (behind)
   );
 
   // READ CHANNELS

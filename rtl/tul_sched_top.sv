@@ -86,6 +86,7 @@ module tul_sched_top
   cell_count_t  cells_free;
   cell_count_t  cells_held       [Classes];
   head_info_t   head             [Classes];
+  head_info_t   shaper_head      [Classes];
 
   // READ CHANNELS, INDEXED BY chan_e
   chan_reserve_t chan_reserve    [2];
@@ -228,6 +229,7 @@ module tul_sched_top
     .cells_free_o      (cells_free),
     .cells_held_o      (cells_held),
     .head_o            (head),
+    .shaper_head_o     (shaper_head),
     .chan_reserve_i    (chan_reserve),
     .chan_cancel_i     (chan_cancel),
     .chan_start_i      (chan_start),
@@ -250,7 +252,7 @@ module tul_sched_top
     .link_rate_i  (link_rate),
     .gate_now_i   (gate_now),
     .gate_info_i  (gate_info),
-    .head_i       (head),
+    .head_i       (shaper_head),
     .frag_start_i (frag_start),
     .frag_cut_i   (frag_cut),
     .credit_o     (credit),

@@ -26,6 +26,7 @@ module fv_buf_env
   cell_count_t                 cells_free;
   cell_count_t                 cells_held      [Classes];
   head_info_t                  head            [Classes];
+  head_info_t                  shaper_head     [Classes];
   chan_reserve_t               chan_reserve    [      2];
   logic          [        1:0] chan_cancel;
   logic          [        1:0] chan_start;
@@ -52,6 +53,7 @@ module fv_buf_env
       .cells_free_o     (cells_free),
       .cells_held_o     (cells_held),
       .head_o           (head),
+      .shaper_head_o    (shaper_head),
       .chan_reserve_i   (chan_reserve),
       .chan_cancel_i    (chan_cancel),
       .chan_start_i     (chan_start),

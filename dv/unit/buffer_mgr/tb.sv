@@ -28,6 +28,7 @@ module tb;
   cell_count_t cells_free;
   cell_count_t cells_held[Classes];
   head_info_t head[Classes];
+  head_info_t shaper_head[Classes];
   chan_reserve_t chan_reserve[2];
   logic [1:0] chan_cancel;
   logic [1:0] chan_start;
@@ -52,6 +53,7 @@ module tb;
       .cells_free_o     (cells_free),
       .cells_held_o     (cells_held),
       .head_o           (head),
+      .shaper_head_o    (shaper_head),
       .chan_reserve_i   (chan_reserve),
       .chan_cancel_i    (chan_cancel),
       .chan_start_i     (chan_start),
@@ -316,10 +318,18 @@ module tb;
     end
   endtask
 
+  // The shaper's head is valid exactly while the model holds a frame of the class, a dropped head
+  // not counted.
   task automatic check_heads();
     for (int c = 0; c < Classes; c++) begin
       head_info_t h;
+      head_info_t shaper_view;
       h = head[c];
+      shaper_view = shaper_head[c];
+      if (shaper_view.valid != (queue_rd[c] != queue_wr[c])) begin
+        fail($sformatf("shaper_head_o[%0d] valid %b with %0d frames queued", c, shaper_view.valid,
+                       queue_wr[c] - queue_rd[c]));
+      end
       if (queue_rd[c] == queue_wr[c]) begin
         if (h.valid) fail($sformatf("head_o[%0d] valid on an empty queue", c));
       end else begin
