@@ -153,10 +153,11 @@ frame holds these for the frame behind it), so a whole chain can go back to the 
 step without walking its links. Besides the return after the final word, two paths use this:
 
 - Head drop. Selection's drop pulse marks the class, and ``head_o`` shows the class empty from the
-  next cycle. The frame leaves its queue as soon as the frame behind it is known, one class per
-  cycle, and only while the return queue of the free list has room for a return on every port. A
-  drop of all eight heads at once needs a cycle per class plus the second-frame refills in flight,
-  which the specification bounds at 32 cycles.
+  next cycle. The frame leaves its queue once the frame behind it is known and the return queue of
+  the free list has room for a return on every port. Pending drops take turns from the class after
+  the last drop, and two drops are at least two cycles apart. Every multi-cell drop is appended to
+  the free list through the link memory, and an append in every cycle would starve the link reads
+  of the read channels and the refill of the cell prefetch.
 - Channel discard. The started frame at the front of a read channel is closed. Its rows in the
   FIFO are skipped at the read side, a row or link read still in flight for it is ignored when it
   returns, and a frame reserved behind it becomes the front frame.
@@ -164,6 +165,27 @@ step without walking its links. Besides the return after the final word, two pat
 The free list therefore takes up to four returns in a cycle: an abort, one from each read channel
 and a head drop. Its return queue holds 8 chains, and a head drop waits while more than 4 are
 queued.
+
+The frame after the head is refilled from the descriptor RAM whenever the head leaves, by a start
+or a drop. A read can start in every cycle without a descriptor write (a commit into a queue that
+already holds two frames, at most one in 15 cycles). The classes take turns from the class after
+the last read, so a class waits for at most the seven others and one write. The bounds follow from
+this:
+
+- The frame after the head is known again no more than 11 cycles after the pop. A class starts its
+  next frame no earlier than 21 cycles after its last start (a 60-byte frame at 10 Gb/s), so a
+  start always finds it. The class queues assert this (``PopSecondKnown``).
+- A pending drop finds its refill done no more than 9 cycles after the drop pulse, because the
+  last pop of its class came at least one cycle before the sample. It then waits for at most seven
+  other drops two cycles apart. The chain is returned no more than 23 cycles after the pulse, plus
+  any cycle in which the return queue is full, and the cells count as free 25 cycles after the
+  sample, against the 32 of the specification.
+
+The shaper bank takes ``shaper_head_o`` instead of ``head_o``. It is valid when ``head_o`` is, and
+also while a drop of the head is pending and another frame is queued behind it. Selection must not
+see the dropped frame, but the shaper must not see the class empty either, because its positive
+credit is zeroed only when the queue empties. The length field is that of the frame at the head of
+the queue, and the shaper bank ignores it.
 
 Cells are conserved: free cells plus the cells held by frames in reception, in the queues and on the
 wire always make 512. The buffer manager asserts this every cycle. It also asserts that the free

@@ -156,8 +156,9 @@ Second reading
        testbench checks it every cycle. Selection issues the drop and the buffer manager returns the
        frame's chain without reading it.
      - ``tx_select`` unit testbench (the window boundary at every rate, and drops against
-       candidates in flight), ``buffer_mgr`` unit testbench (random head drops) and
-       ``config_drop_nowindow`` at the top level.
+       candidates in flight), ``buffer_mgr`` unit testbench (random head drops, and drops in up to
+       seven classes at once while another class sends) and ``config_drop_nowindow`` at the top
+       level.
    * - S3
      - A hold left by the old list, or kept across a time step, blocks preemptable traffic forever or
        leaves a protected window without its hold.

@@ -249,7 +249,9 @@ Store and forward
 
 A frame becomes eligible for transmission no later than 16 cycles after its ``tlast`` word is
 accepted (``StoreLatencyMax``). Frames of one class leave in the order their ``tlast`` words were
-accepted. A dropped frame never leaves.
+accepted. A dropped frame never leaves. When a frame starts, the frame behind it in its class is
+ready to start no more than 11 cycles later, whatever the other classes send or drop, so the frames
+of one class can leave back to back at every link rate.
 
 A queued frame can also be removed without being sent, by a head drop (see Eligibility) or by the
 transmit path discarding a preempted remainder. Its cells return to the free pool in one step and
@@ -810,6 +812,9 @@ rounded to the nearest 2^-20 bit. In every cycle, for a class in a CBS mode:
 - When the gate is open, the class has no head frame and it is not being charged, positive credit
   is set to 0. Negative credit keeps rising.
 - The credit saturates at -2^19 and 2^19 - 2^-20 bits and never wraps.
+
+A class whose head frame is being dropped still has a head frame in these rules while another frame
+is queued behind it, so a head drop alone never zeroes its credit.
 
 A class in a CBS mode is shaper-eligible in the sample of cycle t when C + 13 x g - R >= 0, where C
 is its credit in cycle t - 1, g the increment of the rate in force in cycle t - 2 (0 if the gate

@@ -398,9 +398,15 @@ Deviations and weaknesses:
   frame reserved, on the wire or preempted is refused, and the cut made for it sends nothing in
   its place.
 - `RELEASE_ADVANCE` reads 0, because the hold is evaluated at the transmit instant.
-- The bound of 32 cycles from a head drop to the return of its cells is argued from the design.
-  The buffer manager unit testbench checks 24 cycles for each drop, and no test drops all eight
-  heads at once.
+- The bound of 32 cycles from a head drop to the return of its cells is argued from the design
+  (25 cycles, plus any cycle in which the return queue of the free list is full). The buffer
+  manager unit testbench checks 24 cycles from each drop pulse, with drops in up to seven classes
+  at once (`drop_storm`), and no test drops all eight heads at once. The bound of 11 cycles from a
+  start to the refill of the frame behind it is argued the same way, and the unit testbench checks
+  it after every pop.
+- The link reads of the read channels wait behind the appends of the free list, which can run for
+  up to 8 cycles in a row after a burst of returned chains. Head drops are spaced two cycles apart
+  for this reason. No test has shown an underrun from such a burst.
 - The credit monitor checks the specification's hiCredit, which for a gated with CBS class counts
   the longest run of the class's windows that are too short for a waiting head. Under the
   1,024-entry list of `gate_random` that bound is of the order of 10^5 bits, and a class whose
