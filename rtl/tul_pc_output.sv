@@ -276,6 +276,7 @@ module tul_pc_output
       frag_start_q.tclass     <= class_q;
       frag_start_q.wire_bytes <= wire_bytes_q;
       frag_start_q.rate       <= rate_q;
+      frag_start_q.first      <= start_q;
       tx_frame_q.valid        <= sent & word_q.last;
       tx_frame_q.tclass       <= class_q;
       frag_done_q             <= sent & end_q;

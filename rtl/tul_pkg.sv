@@ -143,6 +143,7 @@ package tul_pkg;
   typedef logic signed [CreditWidth-1:0] credit_t;
   localparam int unsigned ShaperDebitWidth = IncrWidth;  // charge of one cycle
   localparam int unsigned ShaperOwedWidth = LenWidth + 4 + CreditFracBits;  // charge of a fragment
+  localparam int unsigned SlopeStages = 8;  // IDLE_SLOPE write to its 1 Gb/s increment
 
   // DROP REASONS
   typedef enum logic [2:0] {
@@ -288,6 +289,7 @@ package tul_pkg;
     class_t      tclass;
     logic [LenWidth:0] wire_bytes;  // data bytes plus this fragment's overhead
     link_rate_e  rate;
+    logic        first;  // first fragment of its frame, or a whole frame
   } frag_start_t;
 
   typedef struct packed {

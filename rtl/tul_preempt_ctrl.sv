@@ -440,6 +440,7 @@ module tul_preempt_ctrl
       frag_cut_q.tclass <= frag_class;
       frag_cut_q.wire_bytes <= (LenWidth + 1)'({cut_words, 2'b00}) + (LenWidth + 1)'(OverheadBytes);
       frag_cut_q.rate <= reserved_rate[ChanPreemptable];
+      frag_cut_q.first <= tx_start_o;
     end
   end
 

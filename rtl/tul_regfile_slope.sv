@@ -20,7 +20,7 @@ module tul_regfile_slope
   // form, so the 1 Gb/s increment is rounded to nearest: round(16x/5) = 3x + floor((x + 2) / 5), and the division by 5 is
   // floor(n * 0x19999A / 2^23), taken as (n * 0x333333 + n) >> 24. Checked exhaustively for
   // every 20-bit x. One add per stage.
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = SlopeStages;
   localparam int unsigned NWidth = IdleSlopeWidth + 1;
   localparam int unsigned ProductWidth = NWidth + 22;
 

@@ -253,6 +253,8 @@ module tul_sched_top
     .head_i       (head),
     .frag_start_i (frag_start),
     .frag_cut_i   (frag_cut),
+    .remainder_valid_i (remainder_valid),
+    .remainder_class_i (remainder_class),
     .credit_o     (credit),
     .eligible_o   (shaper_eligible),
     .cqf_overrun_o (cqf_overrun)

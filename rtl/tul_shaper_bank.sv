@@ -8,13 +8,15 @@ module tul_shaper_bank
     input logic rst_ni,
 
     input global_cfg_t               global_cfg_i,
-    input class_cfg_t                class_cfg_i [Classes],
+    input class_cfg_t                class_cfg_i      [Classes],
     input link_rate_e                link_rate_i,
     input logic        [Classes-1:0] gate_now_i,
-    input gate_info_t                gate_info_i [Classes],
-    input head_info_t                head_i      [Classes],
+    input gate_info_t                gate_info_i      [Classes],
+    input head_info_t                head_i           [Classes],
     input frag_start_t               frag_start_i,
     input frag_start_t               frag_cut_i,
+    input logic                      remainder_valid_i,
+    input class_t                    remainder_class_i,
 
     output credit_t               credit_o     [Classes],
     output logic    [Classes-1:0] eligible_o,
@@ -39,6 +41,26 @@ module tul_shaper_bank
 
   assign rate_change = link_rate_i != link_rate_q;
 
+  // A change to 1 Gb/s can meet a 1 Gb/s increment that the register file is still working out,
+  // so the credit machines follow incr_1g for SlopeStages cycles after it. A later IDLE_SLOPE
+  // write reaches incr_1g only after this window, at the class's own boundary.
+  localparam int unsigned SettleWidth = $clog2(SlopeStages + 1);
+
+  logic [SettleWidth-1:0] settle_q;
+  logic                   rate_settling;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (rate_change) begin
+      settle_q <= (link_rate_i == Rate1G) ? SettleWidth'(SlopeStages) : '0;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign rate_settling = settle_q != '0;
+
   // DEBIT SEQUENCE
   // One fragment is on the wire at a time, so one sequence charges every class.
   logic                          charging;
@@ -59,6 +81,7 @@ module tul_shaper_bank
 
   for (genvar c = 0; c < Classes; c++) begin : gen_class
     head_info_t                        head;
+    logic                              remainder;
     logic                              frag_start;
     logic                              charging_class;
     logic       [ShaperDebitWidth-1:0] class_debit;
@@ -67,6 +90,7 @@ module tul_shaper_bank
     logic                              eligible;
 
     assign head = head_i[c];
+    assign remainder = remainder_valid_i && remainder_class_i == class_t'(c);
     assign frag_start = frag_start_i.valid && frag_start_i.tclass == class_t'(c);
     assign charging_class = charging && charged_class == class_t'(c);
     assign class_debit = charging_class ? debit : '0;
@@ -78,8 +102,9 @@ module tul_shaper_bank
         .cfg_i        (class_cfg_i[c]),
         .link_rate_i  (link_rate_i),
         .rate_change_i(rate_change),
+        .settling_i   (rate_settling),
         .gate_open_i  (gate_now_i[c]),
-        .head_valid_i (head.valid),
+        .queued_i     (head.valid || remainder),
         .frag_start_i (frag_start),
         .charging_i   (charging_class),
         .debit_i      (class_debit),
@@ -138,6 +163,7 @@ module tul_shaper_bank
               rst_ni)
   `TUL_ASSERT(FragStartClassKnown, frag_start_i.valid |-> (32'(frag_start_i.tclass) < Classes),
               clk_i, rst_ni)
+  `TUL_ASSERT(SettleOnlyAt1G, rate_settling |-> link_rate_i == Rate1G, clk_i, rst_ni)
   `TUL_ASSERT(
       FragStartHasOverhead,
       frag_start_i.valid |-> (32'(frag_start_i.wire_bytes) >= OverheadBytes + MinFabricBytes),

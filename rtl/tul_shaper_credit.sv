@@ -8,8 +8,9 @@ module tul_shaper_credit
     input class_cfg_t cfg_i,
     input link_rate_e link_rate_i,
     input logic       rate_change_i,  // link_rate_i differs from the cycle before
+    input logic       settling_i,     // incr_1g can still change after a change to 1 Gb/s
     input logic       gate_open_i,
-    input logic       head_valid_i,
+    input logic       queued_i,       // head frame or preempted remainder
 
     // CHARGE OF THIS CLASS
     input logic                        frag_start_i,
@@ -45,6 +46,8 @@ module tul_shaper_credit
   // Mode and slope are taken at a frame boundary only, so a frame on the wire keeps its rules.
   // Only the increment of the current rate is held. A rate change reloads it from the register
   // file in the same cycle, because the credit must rise by the new rate's increment at once.
+  // While settling, the held value follows incr_1g, which still carries the slope written
+  // before the change.
   class_mode_e mode_q;
   incr_t       incr_q;
   incr_t       incr_cfg;
@@ -72,14 +75,14 @@ module tul_shaper_credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       incr_q <= '0;
-    end else if (at_boundary || rate_change_i) begin
+    end else if (at_boundary || rate_change_i || settling_i) begin
       incr_q <= incr_cfg;
     end
   end
 
   assign cbs_q = is_cbs(mode_q);
   assign cbs_next = at_boundary ? is_cbs(cfg_i.mode) : cbs_q;
-  assign incr_now = rate_change_i ? incr_cfg : incr_q;
+  assign incr_now = (rate_change_i || settling_i) ? incr_cfg : incr_q;
 
   // CREDIT
   credit_t credit_q;
@@ -89,8 +92,10 @@ module tul_shaper_credit
   logic [SumWidth-1:0] sum;
   credit_t limited;
 
-  assign gaining = gate_open_i && (head_valid_i || transmitting || credit_q[CreditWidth-1]);
-  assign idle = gate_open_i && !head_valid_i && !transmitting;
+  // A resumed remainder has no head frame and its start reaches the shaper a cycle late, so
+  // the remainder itself counts as queued until its last fragment is done.
+  assign gaining = gate_open_i && (queued_i || transmitting || credit_q[CreditWidth-1]);
+  assign idle = gate_open_i && !queued_i && !transmitting;
 
   assign sum = {credit_q[CreditWidth-1], credit_q}
       + (gaining ? SumWidth'(incr_now) : '0) - SumWidth'(debit_i);

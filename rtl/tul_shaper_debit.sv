@@ -68,10 +68,15 @@ module tul_shaper_debit
   count_t      cut_count;
   debit_t      cut_tail;
 
+  // CHARGED BYTES
+  // A continuation fragment is charged for its data only. Its preamble, mCRC and gap exist only
+  // because of preemption, and IEEE 802.1Q keeps that overhead out of the reserved bandwidth.
+  localparam wire_bytes_t ResumeOverhead = wire_bytes_t'(OverheadBytes);
+
   assign frag_start  = frag_start_i.valid;
   assign frag_cut    = frag_cut_i.valid;
-  assign frag_bytes  = frag_start_i.wire_bytes;
-  assign cut_bytes   = frag_cut_i.wire_bytes;
+  assign frag_bytes  = frag_start_i.wire_bytes - (frag_start_i.first ? '0 : ResumeOverhead);
+  assign cut_bytes   = frag_cut_i.wire_bytes - (frag_cut_i.first ? '0 : ResumeOverhead);
   assign start_count = cycles_of(frag_bytes, frag_start_i.rate);
   assign start_tail  = tail_of(frag_bytes[1:0], frag_start_i.rate);
 
@@ -83,7 +88,7 @@ module tul_shaper_debit
   link_rate_e                 rate_q;
   logic        [         2:0] phase_q;  // cycle within five at 1 Gb/s
   logic        [RemWidth-1:0] rem_q;  // debit not yet applied
-  wire_bytes_t                planned_q;  // wire bytes of the fragment being charged
+  wire_bytes_t                planned_q;  // bytes charged for the fragment
   count_t                     planned_count_q;
   class_t                     class_q;
   debit_t                     debit;
@@ -167,7 +172,7 @@ module tul_shaper_debit
   assign unused_cut = ^{frag_cut_i.rate};
 
   // ASSERTIONS
-  // An idle debit sequence has charged exactly 8 bits for every wire byte.
+  // An idle debit sequence has charged exactly 8 bits for every charged byte.
   `TUL_ASSERT(DebitExact, !debiting |-> rem_q == '0, clk_i, rst_ni)
   `TUL_ASSERT(StartCutApart, !(frag_start && frag_cut), clk_i, rst_ni)
   `TUL_ASSERT(
