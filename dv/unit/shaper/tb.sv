@@ -38,6 +38,8 @@ module tb;
   head_info_t                head                [Classes];
   frag_start_t               frag_start = '0;
   frag_start_t               frag_cut = '0;
+  logic                      remainder_valid = 1'b0;
+  class_t                    remainder_class = '0;
   credit_t                   credit              [Classes];
   logic        [Classes-1:0] eligible;
   logic        [Classes-1:0] cqf_overrun;
@@ -55,6 +57,8 @@ module tb;
       .head_i      (head),
       .frag_start_i(frag_start),
       .frag_cut_i  (frag_cut),
+      .remainder_valid_i(remainder_valid),
+      .remainder_class_i(remainder_class),
       .credit_o    (credit),
       .eligible_o  (eligible),
       .cqf_overrun_o(cqf_overrun)
@@ -117,6 +121,45 @@ module tb;
     endcase
   endfunction
 
+  // A continuation fragment is charged for its data only
+  function automatic longint charged_bits(frag_start_t frag);
+    longint bytes;
+    bytes = longint'(frag.wire_bytes) - (frag.first ? 0 : OverheadBytes);
+    return bytes * 8 * BitUnits;
+  endfunction
+
+  // IDLE_SLOPE WRITES
+  // The 1 Gb/s increment of a written slope reaches the class configuration SlopeStages cycles
+  // after the slope itself, as from the register file.
+  bit          incr_pending[Classes];
+  incr_t       incr_next   [Classes];
+  int unsigned slope_cycle [Classes];  // cycle from which the written slope is seen
+
+  task automatic write_slope(int unsigned c, class_mode_e mode, longint unsigned slope);
+    class_cfg_t cfg;
+    class_cfg_t old;
+    old = class_cfg[c];
+    cfg = make_cfg(mode, slope);
+    incr_next[c] = cfg.incr_1g;
+    cfg.incr_1g = old.incr_1g;
+    class_cfg[c] = cfg;
+    incr_pending[c] = 1'b1;
+    slope_cycle[c] = cycle;
+  endtask
+
+  always @(negedge clk) begin
+    #2;
+    for (int c = 0; c < Classes; c++) begin
+      if (incr_pending[c] && cycle == slope_cycle[c] + SlopeStages) begin
+        class_cfg_t cfg;
+        cfg = class_cfg[c];
+        cfg.incr_1g = incr_next[c];
+        class_cfg[c] = cfg;
+        incr_pending[c] = 1'b0;
+      end
+    end
+  end
+
   // MODEL
   longint     model_credit  [Classes];
   bit         model_eligible[Classes];
@@ -133,6 +176,8 @@ module tb;
   int unsigned overruns = 0;
   int unsigned cuts = 0;
   link_rate_e  rate_before = Rate10G;
+  int unsigned last_rate_change = 0;
+  int unsigned incr_follows = 0;
 
   task automatic model_reset();
     for (int c = 0; c < Classes; c++) begin
@@ -159,12 +204,15 @@ module tb;
       bit rate_changed;
       rate_changed = link_rate != rate_before;
       rate_before  = link_rate;
+      if (rate_changed) last_rate_change = cycle;
       for (int c = 0; c < Classes; c++) begin
         bit         start;
         bit         sending;
         bit         cbs;
         bit         cbs_next;
         bit         gaining;
+        bit         queued;
+        bit         slope_arrives;
         longint     debit;
         longint     owed;
         longint     now_incr;
@@ -196,13 +244,20 @@ module tb;
 
         cbs = is_cbs(held.mode);
         cbs_next = (!model_on[c] || start) ? is_cbs(cf.mode) : cbs;
-        now_incr = rate_changed ? incr_of(cf, link_rate) : model_incr[c];
-        gaining = gate_now[c] && (hd.valid || sending || model_credit[c] < 0);
+        // A change of the link rate takes the slope written before it, so a change to 1 Gb/s
+        // while its increment is worked out takes that increment as it arrives.
+        slope_arrives = !rate_changed && link_rate == Rate1G && slope_cycle[c] != 0 &&
+            cycle == slope_cycle[c] + SlopeStages && last_rate_change >= slope_cycle[c] &&
+            last_rate_change < slope_cycle[c] + SlopeStages;
+        if (slope_arrives) incr_follows++;
+        now_incr = (rate_changed || slope_arrives) ? incr_of(cf, link_rate) : model_incr[c];
+        queued = hd.valid || (remainder_valid && remainder_class == class_t'(c));
+        gaining = gate_now[c] && (queued || sending || model_credit[c] < 0);
 
         sum = model_credit[c] + (gaining ? now_incr : 0) - debit;
         if (sum > CreditMax) sum = CreditMax;
         if (sum < CreditMin) sum = CreditMin;
-        if (gate_now[c] && !hd.valid && !sending && sum > 0) sum = 0;
+        if (gate_now[c] && !queued && !sending && sum > 0) sum = 0;
         if (!cbs || !cbs_next) sum = 0;
 
         projected = model_credit[c] + (gate_now[c] ? model_lead[c] : 0) - owed;
@@ -215,7 +270,7 @@ module tb;
           model_cfg[c] = cf;
         end
         // The increment of the new rate is taken from the registers at once
-        if (!model_on[c] || start || rate_changed) begin
+        if (!model_on[c] || start || rate_changed || slope_arrives) begin
           model_incr[c] = incr_of(cf, link_rate);
         end
 
@@ -231,13 +286,13 @@ module tb;
         end
         // A cut shortens the fragment on the wire, whose charge so far stays
         if (frag_cut.valid && frag_cut.tclass == class_t'(c)) begin
-          model_total[c] = longint'(frag_cut.wire_bytes) * 8 * BitUnits;
+          model_total[c] = charged_bits(frag_cut);
           cuts++;
         end
         if (start) begin
           model_on[c] = 1'b1;
           model_k[c] = 1;
-          model_total[c] = longint'(frag_start.wire_bytes) * 8 * BitUnits;
+          model_total[c] = charged_bits(frag_start);
           model_rate[c] = frag_start.rate;
           total_charged[c] = 0;
         end
@@ -273,9 +328,9 @@ module tb;
 
   // CREDIT BOUND
   // In the phases where fragments start only on eligibility, credit stays at or above loCredit,
-  // worked out for the largest frame cut into 60-byte fragments and the 13-cycle lead.
+  // worked out for the largest frame and the 13-cycle lead.
   localparam longint MaxData = MaxFrameLimit - FcsBytes;
-  localparam longint WorstCharge = (MaxData + OverheadBytes * (MaxData / MinFragDataBytes)) * 8;
+  localparam longint WorstCharge = (MaxData + OverheadBytes) * 8;
 
   bit bound_on = 1'b0;
 
@@ -341,11 +396,12 @@ module tb;
   link_rate_e  sent_rate = Rate10G;
   bit          cut_allowed = 1'b0;
 
-  task automatic send(int unsigned c, int unsigned wire_bytes);
+  task automatic send_fragment(int unsigned c, int unsigned wire_bytes, bit first);
     frag_start.valid = 1'b1;
     frag_start.tclass = class_t'(c);
     frag_start.wire_bytes = (LenWidth + 1)'(wire_bytes);
     frag_start.rate = link_rate;
+    frag_start.first = first;
     wire_free = cycle + wire_cycles(link_rate, wire_bytes);
     sent_bytes[c] += wire_bytes;
     sent_cycle = cycle;
@@ -353,6 +409,17 @@ module tb;
     sent_wire = wire_bytes;
     sent_rate = link_rate;
     cut_allowed = 1'b1;
+  endtask
+
+  task automatic send(int unsigned c, int unsigned wire_bytes);
+    send_fragment(c, wire_bytes, 1'b1);
+  endtask
+
+  task automatic tick();
+    @(negedge clk);
+    #1;
+    frag_start.valid = 1'b0;
+    frag_cut.valid = 1'b0;
   endtask
 
   // Cut the fragment on the wire to a whole number of words ahead of what has been charged
@@ -363,8 +430,9 @@ module tb;
     int unsigned words;
     tenths_done = int'(wire_units_per_cycle(sent_rate)) * (cycle - sent_cycle + 3) + 40;
     low = (tenths_done + 9) / 10;
-    if (low < MinFragDataBytes + OverheadBytes) low = MinFragDataBytes + OverheadBytes;
-    low = (low - OverheadBytes + 3) / 4;
+    if (frag_start.first) low = (low > OverheadBytes) ? low - OverheadBytes : 0;
+    if (low < MinFragDataBytes) low = MinFragDataBytes;
+    low = (low + 3) / 4;
     if (sent_wire < OverheadBytes + 8) return;
     high = (sent_wire - OverheadBytes - 1) / 4;
     if (low > high) return;
@@ -373,6 +441,7 @@ module tb;
     frag_cut.tclass = class_t'(sent_class);
     frag_cut.wire_bytes = (LenWidth + 1)'(4 * words + OverheadBytes);
     frag_cut.rate = sent_rate;
+    frag_cut.first = frag_start.first;
     sent_bytes[sent_class] -= sent_wire - (4 * words + OverheadBytes);
     sent_wire = 4 * words + OverheadBytes;
     wire_free = sent_cycle + wire_cycles(sent_rate, sent_wire);
@@ -449,6 +518,8 @@ module tb;
       gate_info[c] = '0;
       head[c] = '0;
       sent_bytes[c] = 0;
+      incr_pending[c] = 1'b0;
+      slope_cycle[c] = 0;
     end
 
     repeat (4) @(negedge clk);
@@ -475,17 +546,21 @@ module tb;
         if (pick(30) == 0) h.valid = !h.valid;
         h.length = len_t'(pick(1500));
         head[c]  = h;
-        if (pick(4000) == 0) begin
+        if (pick(4000) == 0 && !incr_pending[c]) begin
           class_mode_e mode;
           mode = (pick(3) == 0) ?
               class_mode_e'(pick(5)) : ((pick(2) == 0) ? ModeCbs : ModeGatedCbs);
-          class_cfg[c] = make_cfg(mode, (pick(4) == 0) ? 64'(pick(1 << 20)) : 64'(pick(1 << 18)));
+          write_slope(c, mode, (pick(4) == 0) ? 64'(pick(1 << 20)) : 64'(pick(1 << 18)));
         end
         gate_info[c] = gate_info_t'($urandom);
       end
       frag_cut.valid = 1'b0;
+      if (pick(50) == 0) begin
+        remainder_valid = pick(2) == 0;
+        remainder_class = class_t'(pick(Classes));
+      end
       if (cycle >= wire_free && pick(3) == 0) begin
-        send(pick(Classes), random_bytes());
+        send_fragment(pick(Classes), random_bytes(), pick(3) != 0);
       end else if (cut_allowed && cycle < wire_free && pick(40) == 0) begin
         cut_fragment();
       end
@@ -496,10 +571,12 @@ module tb;
     #1;
     frag_start.valid = 1'b0;
     frag_cut.valid = 1'b0;
+    remainder_valid = 1'b0;
     link_rate = Rate10G;
     for (int c = 0; c < Classes; c++) begin
       head_info_t h;
       class_cfg[c] = make_cfg(ModeStrict, 0);
+      incr_pending[c] = 1'b0;
       gate_now[c] = 1'b1;
       h = '0;
       head[c] = h;
@@ -664,6 +741,137 @@ module tb;
       if (credit[5] != '0 || !eligible[5]) fail("credit not cleared at the frame boundary");
       head[5] = '0;
     end
+
+    // IDLE_SLOPE WRITE BEFORE A CHANGE TO 1 GB/S
+    // The write completes while a frame of the class is charged at 2.5 Gb/s, and the rate
+    // changes two cycles later. From the arrival of the new 1 Gb/s increment the credit must
+    // rise by it, not by the old slope's.
+    bound_on = 1'b0;
+    while (cycle < wire_free) tick();
+    link_rate = Rate2G5;
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg[c] = make_cfg(ModeStrict, 0);
+      head[c] = '0;
+    end
+    repeat (100) tick();
+    begin
+      head_info_t h;
+      class_cfg_t new_cfg;
+      longint     slope_old;
+      longint     slope_new;
+      longint     start_credit;
+      longint     expected;
+
+      slope_old = (longint'(45) << IdleSlopeWidth) / 100;
+      slope_new = (longint'(1) << IdleSlopeWidth) / 10;
+      new_cfg = make_cfg(ModeCbs, slope_new);
+      h.valid = 1'b1;
+      h.length = len_t'(1500);
+      head[5] = h;
+      class_cfg[5] = make_cfg(ModeCbs, slope_old);
+      repeat (20) tick();
+      send(5, 1500 + OverheadBytes);
+      tick();
+      head[5] = '0;
+      repeat (200) tick();
+      write_slope(5, ModeCbs, slope_new);
+      repeat (2) tick();
+      link_rate = Rate1G;
+      repeat (10) tick();
+      start_credit = longint'(credit[5]);
+      repeat (500) tick();
+      expected = 500 * (longint'(new_cfg.incr_1g) - 8 * BitUnits);
+      if (longint'(credit[5]) - start_credit != expected) begin
+        fail($sformatf("credit moved %0d units in 500 cycles after the slope write, expected %0d",
+                       longint'(credit[5]) - start_credit, expected));
+      end
+      while (cycle < wire_free) tick();
+      repeat (10) tick();
+      link_rate = Rate10G;
+      class_cfg[5] = make_cfg(ModeStrict, 0);
+    end
+
+    // POSITIVE CREDIT OF A PREEMPTED FRAME
+    // The head leaves two cycles after the first fragment starts, and the remainder then counts
+    // as queued until its last fragment is done.
+    repeat (20) tick();
+    begin
+      head_info_t h;
+      longint     start_credit;
+      longint     slope;
+
+      slope = longint'(1) << (IdleSlopeWidth - 1);
+      h.valid = 1'b1;
+      h.length = len_t'(MinFabricBytes + 100);
+      head[3] = h;
+      class_cfg[3] = make_cfg(ModeCbs, slope);
+      repeat (500) tick();
+      send_fragment(3, MinFabricBytes + OverheadBytes, 1'b1);
+      tick();
+      head[3] = '0;
+      remainder_valid = 1'b1;
+      remainder_class = class_t'(3);
+      while (cycle < wire_free) tick();
+      repeat (10) tick();
+      start_credit = longint'(credit[3]);
+      if (start_credit <= 0) fail($sformatf("credit %0d of a waiting remainder is not positive", start_credit));
+      repeat (100) tick();
+      if (longint'(credit[3]) - start_credit != 100 * slope * 32) begin
+        fail($sformatf("credit of a waiting remainder rose %0d units in 100 cycles, expected %0d",
+                       longint'(credit[3]) - start_credit, 100 * slope * 32));
+      end
+      send_fragment(3, 100 + OverheadBytes, 1'b0);
+      for (int n = 0; n < 4; n++) begin
+        tick();
+        if (credit[3] <= 0) fail("positive credit cleared as the remainder resumed");
+      end
+      while (cycle < wire_free) tick();
+      remainder_valid = 1'b0;
+      repeat (10) tick();
+      if (credit[3] != '0) fail("positive credit not cleared after the last fragment");
+      class_cfg[3] = make_cfg(ModeStrict, 0);
+    end
+
+    // CHARGE OF A FRAME CUT ONCE
+    // 1,500 data bytes at 10 Gb/s with no idle slope: the frame's own 24 bytes of overhead are
+    // charged once, and the continuation's are not.
+    repeat (20) tick();
+    begin
+      head_info_t h;
+      longint     expected;
+
+      h.valid = 1'b1;
+      h.length = len_t'(1500);
+      head[2] = h;
+      class_cfg[2] = make_cfg(ModeCbs, 0);
+      repeat (20) tick();
+      if (credit[2] != '0) fail("credit not 0 before the cut frame");
+      send_fragment(2, 1500 + OverheadBytes, 1'b1);
+      repeat (100) tick();
+      frag_cut.valid = 1'b1;
+      frag_cut.tclass = class_t'(2);
+      frag_cut.wire_bytes = (LenWidth + 1)'(500 + OverheadBytes);
+      frag_cut.rate = Rate10G;
+      frag_cut.first = 1'b1;
+      cuts++;
+      tick();
+      head[2] = '0;
+      remainder_valid = 1'b1;
+      remainder_class = class_t'(2);
+      repeat (100) tick();
+      send_fragment(2, 1000 + OverheadBytes, 1'b0);
+      repeat (300) tick();
+      remainder_valid = 1'b0;
+      repeat (10) tick();
+      expected = -longint'(1500 + OverheadBytes) * 8 * BitUnits;
+      if (longint'(credit[2]) != expected) begin
+        fail($sformatf("frame cut once charged %0d units, expected %0d", -longint'(credit[2]),
+                       -expected));
+      end
+      class_cfg[2] = make_cfg(ModeStrict, 0);
+    end
+
+    if (incr_follows == 0) fail("no change to 1 Gb/s met an increment still on its way");
     if (overruns == 0) fail("no CQF overrun was seen");
     if (cuts == 0) fail("no fragment was cut");
     $display("%0d fragments cut, %0d CQF overruns", cuts, overruns);
