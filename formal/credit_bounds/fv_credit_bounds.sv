@@ -18,12 +18,13 @@ module fv_credit_bounds
     input len_t                      frame_bytes_i,           // data bytes of a new frame
     input len_t                      frame_frags_i,           // fragments of a new frame
     input len_t                      frag_bytes_i,            // data bytes of this fragment
+    input logic                      remainder_valid_i,
+    input class_t                    remainder_class_i,
 
     // FREE DURING RESET, THEN HELD
     input logic        [IdleSlopeWidth-1:0] slope_i     [Classes],
     input incr_t                            incr_1g_i   [Classes],
-    input len_t                             max_data_i,
-    input len_t                             max_frags_i
+    input len_t                             max_data_i
 );
 
   `include "tul_assert.svh"
@@ -44,20 +45,18 @@ module fv_credit_bounds
   assign rst_n = reset_q[1];
 
   // CONFIGURATION
-  // Slopes, the largest frame and its largest number of fragments are taken from free inputs
-  // during reset and then hold. A register that only holds its own value would be removed by
-  // the netlist optimisation and become a new free value in every cycle.
+  // Slopes and the largest frame are taken from free inputs during reset and then hold. A
+  // register that only holds its own value would be removed by the netlist optimisation and
+  // become a new free value in every cycle.
   logic  [IdleSlopeWidth-1:0] slope_q     [Classes];
   incr_t                      incr_1g_q   [Classes];
   len_t                       max_data_q;
-  len_t                       max_frags_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       slope_q     <= slope_i;
       incr_1g_q   <= incr_1g_i;
       max_data_q  <= max_data_i;
-      max_frags_q <= max_frags_i;
     end
   end
 
@@ -77,6 +76,7 @@ module fv_credit_bounds
   // FRAGMENT SOURCE
   head_info_t  head       [Classes];
   frag_start_t frag_start;
+  logic        start_pending;  // the start continues a preempted frame
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
@@ -89,6 +89,7 @@ module fv_credit_bounds
     frag_start.tclass     = start_class_i;
     frag_start.wire_bytes = (LenWidth + 1)'(frag_bytes_i) + (LenWidth + 1)'(FragOverhead);
     frag_start.rate       = link_rate_i;
+    frag_start.first      = !start_pending;
   end
 
   // DUT
@@ -109,6 +110,8 @@ module fv_credit_bounds
       .head_i       (head),
       .frag_start_i (frag_start),
       .frag_cut_i   ('0),
+      .remainder_valid_i(remainder_valid_i),
+      .remainder_class_i(remainder_class_i),
       .credit_o     (credit),
       .eligible_o   (eligible),
       .cqf_overrun_o(cqf_overrun)
@@ -124,7 +127,8 @@ module fv_credit_bounds
   // class can start in between, because every fragment holds the wire for at least 21 cycles. A
   // preempted frame's remainder needs no credit. Every fragment but the last carries at least
   // 60 data bytes. The fragment count of a frame is chosen at its start, which keeps divisions
-  // out of the proof.
+  // out of the proof. The remainder input is left free, because it can only add gain and keep
+  // positive credit.
   logic [Classes-1:0] clean_q[History];  // eligible i + 1 cycles ago, no start of the class since
   logic [Classes-1:0] start_vec;
   logic [Classes-1:0] start_prev_q;
@@ -138,7 +142,6 @@ module fv_credit_bounds
     end
   end
 
-  logic start_pending;
   len_t start_left;
   len_t start_frags;
 
@@ -169,22 +172,19 @@ module fv_credit_bounds
   assign start_left = start_pending ? remaining_q[start_class_i] : frame_bytes_i;
   assign start_frags = start_pending ? frags_left_q[start_class_i] : frame_frags_i;
 
-  // Worst charge of one frame: its data and the overhead of every fragment it can be cut into
-  assign charge_max = wide_t'(32'(max_data_q) + FragOverhead * 32'(max_frags_q)) <<< BitShift;
+  // Worst charge of one frame: its data and its own overhead, which only the first fragment carries
+  assign charge_max = wide_t'(32'(max_data_q) + FragOverhead) <<< BitShift;
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
       lead_gain_max[c] = wide_t'(Lead + 1) * (wide_t'(slope_q[c]) <<< 5);
-      future[c] = pending_q[c] ?
-          wide_t'(32'(remaining_q[c]) + FragOverhead * 32'(frags_left_q[c])) <<< BitShift : '0;
+      future[c] = pending_q[c] ? wide_t'(32'(remaining_q[c])) <<< BitShift : '0;
     end
   end
 
   always_comb begin
     if (rst_n) begin
       `TUL_ASSUME(max_data_q >= len_t'(MinFabricBytes) && max_data_q <= len_t'(MaxData))
-      `TUL_ASSUME(
-          32'(max_frags_q) * MinFragDataBytes <= 32'(max_data_q) && 32'(max_data_q) < 32'(max_frags_q) * MinFragDataBytes + MinFragDataBytes)
       for (int c = 0; c < Classes; c++) begin
         `TUL_ASSUME(mode_i[c] <= ModeGatedCbs)
         `TUL_ASSUME(

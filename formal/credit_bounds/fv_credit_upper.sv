@@ -125,6 +125,7 @@ module fv_credit_upper
     frag_start.tclass     = Top;
     frag_start.wire_bytes = start_bytes_q;
     frag_start.rate       = Rate10G;
+    frag_start.first      = 1'b1;
   end
 
   // DUT
@@ -141,6 +142,8 @@ module fv_credit_upper
       .head_i       (head),
       .frag_start_i (frag_start),
       .frag_cut_i   ('0),
+      .remainder_valid_i(1'b0),
+      .remainder_class_i('0),
       .credit_o     (credit),
       .eligible_o   (eligible),
       .cqf_overrun_o(cqf_overrun)
