@@ -373,7 +373,9 @@ Shaper charge
 its first word. A cut is not known at that time, so ``frag_cut_o`` reports the fragment's final
 wire bytes in the cycle after the cut is decided. The shaper must replace the planned size by the
 final one. Until the shaper takes ``frag_cut_o`` a cut fragment is charged as if it had run to its
-planned end.
+planned end. Both events carry ``first``, which is set for the first fragment of a frame and for
+an express frame. The output takes it from the sideband start bit of the fragment, and the cut
+takes it from ``tx_start_o``, which is stable while the fragment is on the wire.
 
 Hold advance
 ~~~~~~~~~~~~
@@ -423,15 +425,36 @@ registers into the credit sum, so the credit rises by the new rate's increment a
 the increment of the other rates is not kept, a rate change while a fragment of the class is on
 the wire takes the slope from the registers rather than the one held at the boundary.
 
+We have to take care with a change to 1 Gb/s shortly after an ``IDLE_SLOPE`` write. The slope
+itself is in the registers from cycle a + 1, but its 1 Gb/s increment only from cycle a + 9, so
+the change would load the old slope's increment and hold it up to the next boundary. The bank
+therefore counts ``SlopeStages`` (8) cycles after every change to 1 Gb/s, and in those cycles
+every credit machine takes ``incr_1g`` straight into the credit sum and reloads ``incr_q`` from it,
+as in the cycle of the change. A write completed at or after the change reaches ``incr_1g`` only
+after the window, so it still waits for the class's boundary. The counter is 4 bits for all
+classes, and no copy of the increment is kept.
+
+Queued classes
+~~~~~~~~~~~~~~
+
+A credit machine counts its class as queued when the class has a head frame or when the preemption
+controller reports the class's remainder (``remainder_valid_o``). The remainder is reported from
+the cycle after the cut up to the cycle in which the frame's last word is sent, which covers the
+cycle in which a remainder resumes. That cycle has no head frame, and the shaper sees the start one cycle
+later, so without the remainder the class would be taken as idle and lose its positive credit. A
+new frame needs no such help, because its head frame is popped only in the cycle after its start.
+
 Debit sequence
 ~~~~~~~~~~~~~~
 
-Every fragment's charge starts two cycles after its first word and ends with its wire time, and the
-wire takes one fragment at a time, so one sequence is enough for all classes. It holds the class
-of the fragment, the full cycles left, the tail, the 1 Gb/s phase, the debit still owed and the
-planned length for a cut. The bank passes the debit and the debit owed only to the class that
+Every fragment's charge starts two cycles after its first word and ends by the end of its wire time,
+and the wire takes one fragment at a time, so one sequence is enough for all classes. It holds the
+class of the fragment, the full cycles left, the tail, the 1 Gb/s phase, the debit still owed and
+the planned length for a cut. The bank passes the debit and the debit owed only to the class that
 matches the sequence's class, and every other class sees 0 and is at a frame boundary in every
-cycle.
+cycle. The sequence subtracts the 24 bytes of overhead from the wire bytes of a fragment whose
+``first`` bit is clear, both at its start and at a cut, so a continuation fragment is charged for
+its data only and its charge ends 24 byte times before its wire time.
 
 The sequence is scheduled as follows:
 
@@ -461,7 +484,7 @@ The flop bits below are from Yosys (``read_slang`` of the unit's files, ``proc``
      - after
    * - ``tul_shaper_bank``
      - 2,320
-     - 931
+     - 935
    * - ``tul_regfile`` with ``tul_regfile_slope`` and ``tul_regfile_counters``
      - 4,104
      - 3,480
@@ -976,7 +999,8 @@ tasks prove. Level 5 is proved one class at a time, which is sound because the i
 each class is inductive on its own over the lower levels, although the classes share the debit
 sequence. Every task also asserts the two invariants of ``tul_shaper_debit`` on the debit still
 owed (``RemainingDebit`` and ``DebitTailLegal``). The harness starts a fragment of any class only
-when the debit sequence is idle or in its last debit, as the wire does.
+when the debit sequence is idle or in its last debit, as the wire does. The remainder report is
+a free input, because it can only add gain and keep positive credit.
 
 .. list-table::
    :header-rows: 1
@@ -989,8 +1013,7 @@ when the debit sequence is idle or in its last debit, as the wire does.
        and the fragments still to come of a preempted frame carry at least 60 bytes each
    * - 2
      - the registered lead gain is at most 13 times the 10 Gb/s increment, and the debit owed
-       plus the charge still to come is at most the charge of the largest frame cut into the most
-       fragments
+       plus the charge still to come is at most the charge of the largest frame
    * - 3
      - after an eligible result from a cycle without a start of the class, the credit less the
        debit owed is at least minus the lead gain

@@ -62,8 +62,8 @@ Plan review
      - A lump charge at commit breaks the credit bounds, stalls remainders and misses fragment
        overhead.
      - high
-     - Credit is charged at the port rate as bytes are sent, fragment overhead included, and
-       remainders need no credit. The controller reports every fragment's planned wire bytes at
+     - Credit is charged at the port rate as bytes are sent, with the frame's own overhead on
+       its first fragment and no preemption overhead, and remainders need no credit. The controller reports every fragment's planned wire bytes at
        its start and a cut fragment's final wire bytes when the cut is decided, and the shaper
        charges a cut fragment for its cut length.
      - Shaper unit testbench: every cycle of every class against a credit model, with random

@@ -797,18 +797,25 @@ The increment is 32f, 16f and 8f bits per cycle at 10, 5 and 2.5 Gb/s, and 3.2f 
 rounded to the nearest 2^-20 bit. In every cycle, for a class in a CBS mode:
 
 - While its gate is open at the current time, the credit rises by the increment of the current
-  rate if the class has a head frame, is being charged for a fragment, or has negative credit.
-- Every fragment is charged 8 bits per wire byte, which is its data bytes plus 24 (preamble and
-  SMD, FCS or mCRC, and the gap). A fragment whose first word is transferred in cycle S is
-  charged from cycle S + 2, at 32, 16, 8 or 3.2 bits per cycle for the rate it was sent at, so
-  the charge ends with its wire time. The total is exactly 8 bits per wire byte. Together with the
-  rise this gives sendSlope = idleSlope - portTransmitRate.
-- A fragment that is cut while it is sent keeps its pace and is charged for its length after the
-  cut, overhead included, exactly as if it had started with that length.
+  rate if the class has a frame queued, is being charged for a fragment, or has negative credit.
+  A preempted remainder counts as a queued frame from the cycle after the cut up to the cycle in
+  which the last word of its frame is sent.
+- Every fragment is charged 8 bits per data byte. The first fragment of a frame, which is the
+  whole frame when it is not cut, is also charged the frame's 24 bytes of overhead (preamble and
+  SMD, FCS or mCRC, and the gap). The 24 bytes that every continuation fragment adds are a
+  consequence of preemption and are not charged (IEEE 802.1Q, clause 8.6.8.2 e). A frame of
+  1,500 data bytes cut once is therefore charged 8 x 1,524 = 12,192 bits.
+- A fragment whose first word is transferred in cycle S is charged from cycle S + 2, at 32, 16, 8
+  or 3.2 bits per cycle for the rate it was sent at, until its charge is complete. The charge of
+  a first fragment ends with its wire time, and that of a continuation fragment 24 byte times
+  earlier. Together with the rise this gives sendSlope = idleSlope - portTransmitRate.
+- A fragment that is cut while it is sent keeps its pace and is charged as if it had started with
+  its length after the cut.
 - While the gate is closed the credit does not rise. The charge of a fragment on the wire goes on,
   which happens only after a time step or adjustment.
-- When the gate is open, the class has no head frame and it is not being charged, positive credit
-  is set to 0. Negative credit keeps rising.
+- When the gate is open, the class has no frame queued, is not being charged and started no
+  fragment in this cycle or the cycle before, positive credit is set to 0. Negative credit keeps
+  rising.
 - The credit saturates at -2^19 and 2^19 - 2^-20 bits and never wraps.
 
 A class in a CBS mode is shaper-eligible in the sample of cycle t when C + 13 x g - R >= 0, where C
@@ -822,19 +829,20 @@ Credit bounds
 
 With D = ``MAX_FRAME`` - 4, the largest fabric frame, the credit of a class never falls below
 
-  loCredit = -(8 x (D + 24 x floor(D / 60)) + 13 x 32 x f) bits.
+  loCredit = -(8 x (D + 24) + 13 x 32 x f) bits.
 
-The first term is the charge of the largest frame cut into the most fragments, which carry 60 data
-bytes each. Without preemption a frame is charged at most 8 x (D + 24) bits. The second term is
+The first term is the charge of the largest frame. It is the same whether or not the frame is cut,
+because only the first fragment is charged for overhead. A remainder needs no credit, but no new
+frame of the class can start before it ends, so one frame is charged at a time. The second term is
 the lead: a frame can start with credit down to -13 x 32 x f when its gate closes inside the lead
 and reopens by the release instant. The IEEE 802.1Q value maxFrameSize x sendSlope /
 portTransmitRate would also count the credit earned while the frame is sent. We leave it out,
 because a frame that runs under a closed gate after a time step or adjustment earns none.
 
-Credit rises above 0 only while the class has a head frame that waits with its gate open. The
-upper bound therefore depends on the interference that the class sees. The classes ahead of a
-class are those with a higher number and, while preemption is active, every express class ahead of
-every preemptable one, whatever their numbers. We assume:
+Credit rises above 0 only while the class has a head frame or a preempted remainder that waits with
+its gate open. The upper bound therefore depends on the interference that the class sees. The
+classes ahead of a class are those with a higher number and, while preemption is active, every
+express class ahead of every preemptable one, whatever their numbers. We assume:
 
 - no class in strict, CQF member or gated mode ahead of it, because such a class can hold it off
   without limit and the credit then saturates,
@@ -870,11 +878,11 @@ held off by a lower frame at the opening of a window too short for the rest wait
 whole window and then through the interference of the next one.
 
 The lower bound is the subject of a proof for four classes by k-induction at depth 1
-(``formal/credit_bounds``), for every rate, mode, gate and head sequence and any mix of fragments
-that follows the selection contract: a new frame starts 12 or 13 cycles after a sample in which its
-class was eligible, and every fragment but the last carries at least 60 data bytes. The README
-gives the outcome of the last run. The proof treats a cut fragment as one started with its cut
-length, which the shaper unit testbench checks. The upper bound is not proved. The shaper unit
+(``formal/credit_bounds``), for every rate, mode, gate, head and remainder sequence and any mix of
+fragments that follows the selection contract: a new frame starts 12 or 13 cycles after a sample in
+which its class was eligible, and every fragment but the last carries at least 60 data bytes. The
+README gives the outcome of the last run. The proof treats a cut fragment as one started with its
+cut length, which the shaper unit testbench checks. The upper bound is not proved. The shaper unit
 testbench checks it for the highest CBS class with no strict class above it, and the top-level
 credit monitor for every CBS class wherever the assumptions above hold.
 
@@ -918,7 +926,8 @@ each unit at its own frame boundary:
        too, because a remainder needs no credit. The credit is set to 0 in cycle b + 1 when the
        class enters or leaves a CBS mode. The shaper holds the increment of one rate only, so a
        change of the link rate before b already takes the new ``IDLE_SLOPE``, with the same
-       delays.
+       delays. A change to 1 Gb/s in cycles a + 1 to a + 8 takes the old slope's 1 Gb/s
+       increment, and the credit rises by the new slope's from cycle a + 9.
    * - gate control engine
      - ``MODE`` from cycle a + 1, with no boundary. A class that leaves a gated mode sees its gate
        open at once.

@@ -50,8 +50,8 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
   head frame that fits no window of its class (`DROP_NOWINDOW`).
 - Credit-based shaper on every class with the increment of the current rate held per class, so
   the slopes rescale with the link rate, one debit sequence for the fragment on the wire,
-  per-byte charging with fragment overhead, freeze while the gate is closed, and saturation.
-  Per-class modes (strict, CBS, CQF member, gated, gated with CBS) change at the class's next
+  per-byte charging with the frame's own overhead once, freeze while the gate is closed, and
+  saturation. Per-class modes (strict, CBS, CQF member, gated, gated with CBS) change at the class's next
   frame boundary.
 - CQF on a configured queue pair, with the queue chosen at the first byte and `CQF_OVERRUN`
   counted.
@@ -288,6 +288,10 @@ Found by reasoning or by a proof attempt, with no test yet:
   reachable from reset, and `cell_conservation_bmc` at depth 14 does not reach it.
 - The worst first-row wait of the data RAM, 4 cycles, is argued and asserted (`FirstWait`), not
   proved.
+- hiCredit of a preemptable CBS class is not derived for the time its remainder waits. The class
+  counts as queued then, so its credit rises while express frames hold the remainder off, and the
+  interference of the specification counts only the wait of a head frame. The unit testbench
+  checks hiCredit without preemption, and `credit_bounds_upper_*` hold the remainder low.
 
 We ran `gate_random` and `gate_random_steps` on Verilator on the design of this release, from the
 binary that `make test SIM=verilator` builds, with each test's own arguments (`make test
