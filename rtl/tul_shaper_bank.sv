@@ -42,8 +42,8 @@ module tul_shaper_bank
   assign rate_change = link_rate_i != link_rate_q;
 
   // A change to 1 Gb/s can meet a 1 Gb/s increment that the register file is still working out,
-  // so the credit machines follow incr_1g for SlopeStages cycles after it. A later IDLE_SLOPE
-  // write reaches incr_1g only after this window, at the class's own boundary.
+  // so the credit machines follow incr_1g for SlopeStages cycles after it. A write completed at
+  // or after the change reaches incr_1g only after this window and waits for the boundary.
   localparam int unsigned SettleWidth = $clog2(SlopeStages + 1);
 
   logic [SettleWidth-1:0] settle_q;
