@@ -2096,6 +2096,277 @@ module tb;
     run_ns(5_000);
   endtask
 
+  // GATED CLASSES FOR THE CASES BELOW
+  // The modes are changed with gating disabled, because the model reads them at once. An installed
+  // list is placed again on the enable, so its gates may read closed for 1.5 us.
+  task automatic set_gated(input logic [7:0] gated);
+    gate_cfg.gate_enabled = 1'b0;
+    repeat (40) @(negedge clk);
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg_t cfg;
+      cfg = class_cfg[c];
+      cfg.mode = mode_of(gated[c] ? 3 : 0);
+      class_cfg[c] = cfg;
+    end
+    @(negedge clk);
+    gate_cfg.gate_enabled = 1'b1;
+    m_initial = gate_cfg.admin_gate_states;
+    loose_until = now_instant() + 1_600;
+    check_gates = 1'b1;
+  endtask
+
+  // ENABLE WHILE THE FIRST CHANGE IS LOCKED
+  // With no list installed, a gated class that reads open after the enable must count on the
+  // locked change. EnableOutputCycles is the delay from the enable to the first output that
+  // shows it.
+  localparam int unsigned EnableOutputCycles = 4;
+
+  task automatic enable_while_locked(input int unsigned after_lock, input int unsigned off_cycles);
+    longint unsigned enabled_at;
+    longint unsigned open_checks;
+    gate_cfg.gate_enabled = 1'b0;
+    reset_lists();
+    gate_cfg.admin_gate_states = 8'hFF;
+    set_gated(8'h1A);
+    repeat (50) @(negedge clk);
+    set_entry(0, 8'hFF, 2'd0, 2170);
+    set_entry(1, 8'h3D, 2'd0, 1881);
+    set_entry(2, 8'hFF, 2'd0, 15_207);
+    write_list(3);
+    set_admin(3, 19_258, 0, now_instant() + 100_000);
+    request_change(1'b0);
+    while (!gate_status.list_locked) @(negedge clk);
+    repeat (after_lock) @(negedge clk);
+    if (now_instant() >= m_change) fail("enable case: the change time passed before the disable");
+    gate_cfg.gate_enabled = 1'b0;
+    repeat (off_cycles) @(negedge clk);
+    gate_cfg.gate_enabled = 1'b1;
+    enabled_at = cycle;
+    open_checks = 0;
+    repeat (200) begin
+      @(posedge clk);
+      if (cycle >= enabled_at + EnableOutputCycles) begin
+        logic [7:0] open;
+        bit hold_exp;
+        model_at(longint'(instant_of(cycle, GateLatency)), open, hold_exp);
+        for (int c = 0; c < Classes; c++) begin
+          gate_info_t info;
+          info = gate_info[c];
+          if (class_gated(c) && info.open) begin
+            open_checks++;
+            if (longint'(info.time_left) != left[c]) begin
+              fail($sformatf("%0d cycles after the enable: class %0d time left %0d, expected %0d",
+                             cycle - enabled_at, c, info.time_left, left[c]));
+            end
+          end
+        end
+      end
+    end
+    if (open_checks == 0) fail("enable case: no gated class read open after the enable");
+    while (!list_change_done) @(negedge clk);
+    @(negedge clk);
+    check_after_change(3);
+    run_ns(10_000);
+  endtask
+
+  task automatic reset_lists();
+    check_gates = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    m_valid[0] = 1'b0;
+    m_pend = 0;
+    last_change_time = 0;
+    expected_errors = 0;
+    repeat (30) @(negedge clk);
+    check_gates = 1'b1;
+  endtask
+
+  task automatic test_enable_while_locked();
+    int unsigned after_lock[3] = '{900, 2200, 3500};
+    int unsigned off_cycles[3] = '{10, 97, 300};
+    $display("test: gating enabled again while the first change is locked");
+    foreach (after_lock[i]) enable_while_locked(after_lock[i], off_cycles[i]);
+  endtask
+
+  // STEPS DURING A RESYNC
+  // A list of 23 us in which classes 2 and 5 close for the last 3 us, and class 7 never closes.
+  // Each case runs a whole list cycle after its steps, so a wrong placement reaches the checks.
+  task automatic install_step_list();
+    set_gated(8'hA4);
+    repeat (50) @(negedge clk);
+    set_entry(0, 8'hFF, 2'd0, 20_000);
+    set_entry(1, 8'hDB, 2'd0, 3_000);
+    write_list(2);
+    set_admin(2, 23_000, 0, now_instant() + 60_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    run_ns(5_000);
+  endtask
+
+  // The second step takes the time below a whole second, so the time is invalid while the seconds
+  // are multiplied and the resync of the first step would end on samples without a valid time.
+  task automatic steps_across_second(input int unsigned gap);
+    longint unsigned boundary;
+    @(posedge clk);
+    boundary = next_second(now_ns) + 64'd1_000_000_000;
+    now_ns = boundary + 20_000;
+    loose_until = longint'(now_ns) + LooseNs;
+    repeat (5 * SettleGroups) @(posedge clk);
+    now_ns = now_ns - 4_666;
+    loose_until = longint'(now_ns) + LooseNs;
+    repeat (gap) @(posedge clk);
+
+    // The samples of the first step still reach the outputs for GateLatency cycles, and they lie
+    // above the instants of the second step, so its loose bound is set once they have passed.
+    now_ns = now_ns - 42_952;
+    if (now_ns >= boundary) fail("second step did not cross the second boundary");
+    repeat (GateLatency + 2) @(posedge clk);
+    loose_until = longint'(now_ns) - 16 * (GateLatency + 2) / 5 + LooseNs;
+    repeat (100) @(posedge clk);
+    run_ns(30_000);
+  endtask
+
+  task automatic test_steps_across_second();
+    int unsigned gaps[3] = '{32, 44, 58};
+    $display("test: second step during a resync, across a second boundary");
+    install_step_list();
+    if (short_run) begin
+      foreach (gaps[i]) steps_across_second(gaps[i]);
+    end else begin
+      for (int gap = 30; gap <= 60; gap++) steps_across_second(gap);
+    end
+    loose_until = 0;
+  endtask
+
+  // Two forward steps, the second landing near the end of the resync of the first
+  task automatic forward_steps(input int unsigned gap);
+    jump(3_212);
+    repeat (gap - 1) @(negedge clk);
+    jump(12_539);
+    run_ns(25_000);
+  endtask
+
+  task automatic test_forward_steps_in_resync();
+    int unsigned gaps[6] = '{72, 79, 80, 81, 82, 88};
+    $display("test: two forward steps 60 to 95 cycles apart");
+    install_step_list();
+    for (int pending = 0; pending < 2; pending++) begin
+      if (pending == 1) begin
+        set_admin(2, 23_000, 0, now_instant() + 64'sd2_000_000_000);
+        request_change(1'b0);
+      end
+      if (short_run) begin
+        foreach (gaps[i]) forward_steps(gaps[i]);
+      end else begin
+        for (int gap = 60; gap <= 95; gap++) forward_steps(gap);
+      end
+    end
+    @(posedge clk);
+    now_ns = longint'(m_change) - 40_000;
+    loose_until = longint'(now_ns) + LooseNs;
+    wait_change_done(2);
+    run_ns(10_000);
+    loose_until = 0;
+  endtask
+
+  // HOLD ACROSS A STEP
+  // The hold is set from 2,000 to 9,000 ns of a 12 us cycle by two Set-And-Hold-MAC entries and
+  // carried by a third. While the gated classes are held closed after a step, hold_o must keep
+  // the value of the last sample before the step, and from the first sample in which class 7
+  // reads open it must follow the list.
+  localparam longint signed HoldStartNs = 2_000;
+  localparam longint signed HoldEndNs = 9_000;
+  localparam longint signed StepLatencyNs = 51;  // now_instant() to the sample that steps
+
+  function automatic longint signed cycle_pos();
+    longint signed offset;
+    offset = now_instant() - m_base[0];
+    return offset - floor_div(offset, m_cycle[0]) * m_cycle[0];
+  endfunction
+
+  task automatic step_near_hold(input bit at_start, input bit backward, input longint signed lead);
+    longint signed from_lo;
+    longint signed land;
+    longint signed pos;
+    longint signed prev_t;
+    bit stepped;
+    bit reopened;
+    bit hold_before;
+    int unsigned kept;
+    from_lo = at_start ? 10_000 : 4_000;
+    while (!(cycle_pos() >= from_lo && cycle_pos() < from_lo + 500)) @(negedge clk);
+    pos  = cycle_pos();
+    land = (at_start ? HoldStartNs + m_cycle[0] : HoldEndNs) - lead - (backward ? m_cycle[0] : 0);
+    jump(land - pos - StepLatencyNs);
+    prev_t = 0;
+    stepped = 1'b0;
+    reopened = 1'b0;
+    kept = 0;
+    hold_before = 1'b0;
+    repeat (800) begin
+      longint signed t;
+      @(posedge clk);
+      t = longint'(instant_of(cycle, GateLatency));
+      if (!stepped && prev_t != 0 && (t < prev_t || t > prev_t + 100)) begin
+        logic [7:0] open;
+        stepped = 1'b1;
+        model_at(prev_t, open, hold_before);
+      end
+      if (stepped) begin
+        logic [7:0] open;
+        bit hold_exp;
+        gate_info_t info;
+        info = gate_info[7];
+        model_at(t, open, hold_exp);
+        if (!info.open) begin
+          if (reopened) fail("class 7 closed again after the step");
+          kept++;
+          if (hold !== hold_before) begin
+            fail($sformatf("step to %0d ns before the hold %0s: hold_o %0b while held closed, expected %0b",
+                           lead, at_start ? "start" : "end", hold, hold_before));
+          end
+        end else begin
+          reopened = 1'b1;
+          if (hold !== hold_exp) begin
+            fail($sformatf("step to %0d ns before the hold %0s: hold_o %0b at instant %0d, expected %0b",
+                           lead, at_start ? "start" : "end", hold, t, hold_exp));
+          end
+        end
+      end
+      prev_t = t;
+    end
+    if (!stepped || !reopened || kept == 0) begin
+      fail($sformatf("step to %0d ns before the hold %0s: step %0b, reopened %0b, %0d closed samples",
+                     lead, at_start ? "start" : "end", stepped, reopened, kept));
+    end
+    run_ns(3_000);
+  endtask
+
+  task automatic test_hold_across_step();
+    longint signed leads[5] = '{100, 449, 747, 1_000, 1_100};
+    $display("test: hold kept while the gates are held closed after a step");
+    set_gated(8'hA4);
+    repeat (50) @(negedge clk);
+    set_entry(0, 8'h81, 2'd2, 2_000);
+    set_entry(1, 8'hFF, 2'd1, 3_000);
+    set_entry(2, 8'h8F, 2'd1, 2_000);
+    set_entry(3, 8'h8C, 2'd0, 2_000);
+    set_entry(4, 8'hF0, 2'd2, 3_000);
+    write_list(5);
+    set_admin(5, 12_000, 0, now_instant() + 60_000);
+    request_change(1'b0);
+    wait_change_done(5);
+    run_ns(5_000);
+    for (int kind = 0; kind < 4; kind++) begin
+      foreach (leads[i]) begin
+        if (!short_run || i % 2 == 0) step_near_hold(kind[1], kind[0], leads[i]);
+      end
+    end
+    loose_until = 0;
+  endtask
+
   initial begin
     gate_cfg = '0;
     gate_cfg.admin_gate_states = 8'hFF;
@@ -2170,6 +2441,10 @@ module tb;
     if (!short_run) test_short_after_full();
     if (!short_run) test_short_after_full_off_grid();
     test_reset_mid_schedule();
+    test_enable_while_locked();
+    test_steps_across_second();
+    test_forward_steps_in_resync();
+    test_hold_across_step();
 
     if (time_checks < 400) fail("time base checked too few times");
     if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
