@@ -702,6 +702,25 @@ step in the same way until the change is armed again. The hold ends before the i
 so the closure after a step keeps the 1.5 us bound. A step that starts a multiply starts the resync
 49 samples later, so its closure ends before the instant 1,181 ns after the step.
 
+Enabling the list also drops the arming. With a change pending, the enable sets ``rearm_q`` on both
+paths out of ``ExOff``, the resync of an installed list and the ``ADMIN_GATE_STATES`` of no list,
+so no gate reads open before the change is armed again.
+
+A step can arrive while the resync of an earlier one runs. The step restarts the resync, and the
+result of the earlier one must then never be loaded, because the restart has already moved
+``mode_q`` back to ``ExResync`` and a late load would leave the restarted result unused. We
+therefore drop a result (``resync_load``) when it meets a restart, a disable or a sample that is
+not a plain advance. The delta of such a sample is not the advance, so ``rem_target_q`` and the
+placement could not be moved by it. The first valid sample after it is always flagged as a step and
+starts the resync again, so the executor stays in ``ExResync`` with the gates closed until then.
+
+The hold of the timeleft stage is frozen (``keep_hold_i``) for as long as the gates are held closed
+after a step, in ``ExResync``, during the lead-in, the rearm, the cycle after a late swap and while
+the time is lost. The resync load takes the hold of the entry found up to 1,024 ns before that entry
+starts, and a hold that came into force then could stop a preemptable fragment, or let a remainder
+start, on a hold state that the list does not give yet. The hold of the entry found therefore
+comes into force in the same sample as its gates.
+
 A step that lands less than 1,024 ns before the change time, or past it, would make the resync
 place the old list past the change. The executor therefore compares the change time with the new
 time in the cycle in which the full detector reports the step, requests the lock in the next cycle
@@ -808,6 +827,20 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
    * - fraction of the instant for every ``ptp_frac_i``
      - all 65,536 values under a running list, the rounded fraction against the exact instant
        (``+short`` drives only 6,554, 19,661, 39,322 and 52,429)
+   * - gating disabled 900, 2,200 and 3,500 cycles after the first change locks with no list
+       installed, and enabled again 10, 97 and 300 cycles later
+     - time left of every open gated class counted on the locked change from the first output
+       after the enable
+   * - a step of -4,666 ns and, 30 to 60 cycles later, one of -42,952 ns below a whole second
+       (32, 44 and 58 cycles under ``+short``)
+     - gates back within 1.5 us of the second step and then through a whole list cycle
+   * - steps of +3,212 ns and +12,539 ns 60 to 95 cycles apart, with no change and with one
+       pending 2 s ahead (72, 79 to 82 and 88 cycles under ``+short``)
+     - gates through a whole list cycle after the second step, then the change on time
+   * - steps landing 100 to 1,100 ns before the start and the end of a hold, forward and back
+       (100, 747 and 1,100 ns under ``+short``)
+     - ``hold_o`` as before the step while the gates are held closed, and as the list gives it
+       from the first sample that shows them open
 
 The mutant rows of the engine run in ``make mutants``. m027, m028 and m029 are killed by the unit
 testbench. m025 and m026 have equivalence scripts in ``mutants/equiv``. They use a miter over the

@@ -466,8 +466,9 @@ every sample in which they are open again counts on a pending change.
 The hold state does not follow the new time during this resync. From the first sample instant
 after the step it stays as it was in the last sample before the step, for every class, gated or
 not. The hold of the entry found comes into force in the first sample in which the gated classes
-follow the list again. A step that arrives during the resync of an earlier step keeps the hold
-state of before the earlier step.
+follow the list again. A step that arrives during the resync of an earlier step starts the resync
+again. The gated classes then read closed until at most 1.5 us after the later step, and the hold
+state stays as it was before the earlier step.
 
 A step voids two things that were decided on the time before it, and nothing else:
 
@@ -489,7 +490,9 @@ The list, its change flow and its timing follow IEEE 802.1Q, clause 8.6.9. While
 is 0 (the reset state) every gate is open and a gate never closes. Classes in strict or CBS mode
 see their gate open at all times. Classes in CQF, gated, and gated with CBS mode follow the
 operational list when it is enabled. When the list is enabled before any list has been installed,
-those classes keep the ``ADMIN_GATE_STATES`` value of that moment until the first change.
+those classes keep the ``ADMIN_GATE_STATES`` value of that moment until the first change. When it
+is enabled while a change is pending, they read closed until their time left counts on that
+change, which takes at most 1.5 us.
 
 An admin entry holds the gate states of the eight classes, an operation and an interval in
 nanoseconds. The operations are SetGateStates (0), Set-And-Hold-MAC (1) and Set-And-Release-MAC
@@ -549,8 +552,8 @@ blocks its class.
 The hold state is a property of each entry, carried cyclically from the last hold or release entry
 that runs in a cycle (released if there is none). Entries after the one that reaches the cycle time
 never run, so their operations have no effect on the hold. The hold state is loaded at every entry
-start, at a list change and at the end of the resync after a time step (see Time of day), and
-cleared when the list is disabled.
+start, at a list change and in the first sample that follows the list again after a time step
+(see Time of day), and cleared when the list is disabled.
 
 List change
 ~~~~~~~~~~~

@@ -317,11 +317,16 @@ module tul_gate_executor
 
   // MAIN STATE
   logic                   resync_load_q;
+  logic                   resync_load;
   rem_t                   resync_pos_q;  // instant minus cycle start, for the resync entry
   logic [IntervalWidth:0] first_end;
 
+  // A result is dropped when a restart, a disable or a sample without a plain advance meets it.
+  // The restart that always follows such a sample places the list again, and the delta of that
+  // sample is not the advance, so the placement could not be moved by it.
+  assign resync_load = resync_load_q && mode_q == ExResync && enabled_i && track && !resync_start;
   assign first_end   = {1'b0, first_q.end_offset};
-  assign list_loaded = do_swap || resync_load_q;
+  assign list_loaded = do_swap || resync_load;
   // A new cycle or list invalidates the plan. Arming and disarming keep the old plan usable until
   // the new one is ready, which only matters when the cycle ends within the few cycles of planning.
   logic plan_apply;
@@ -452,13 +457,13 @@ module tul_gate_executor
         cur_close_q <= '1;
         endless_q   <= 1'b1;
         lead_in_q   <= 1'b0;
-      end else if (mode_q == ExResync && resync_done) begin
+      end else if (mode_q == ExResync && resync_done && track) begin
         resync_pos_q  <= to_rem(resync_pos) - rem_target_q + delta;
         resync_load_q <= 1'b1;
       end
 
       // RESYNC LOAD
-      if (resync_load_q && mode_q == ExResync) begin
+      if (resync_load) begin
         mode_q          <= ExRun;
         first_q         <= resync_first;
         cur_gates_q     <= resync_entry.gates;
@@ -478,7 +483,7 @@ module tul_gate_executor
         endless_q       <= list_single_q;
         next_valid_q    <= 1'b0;
       end
-      if (resync_load_q && mode_q == ExResync) begin
+      if (resync_load) begin
         rem_free_cycle_q <= to_rem(list_cycle_q) - resync_pos_q - delta;
       end
 
@@ -769,15 +774,17 @@ module tul_gate_executor
   end
 
   // REARM AFTER A RESYNC
-  // A step drops the arming of a pending change. The gates are held closed after the resync until
-  // the change is armed and planned again, because a time left taken earlier would ignore it.
-  // Before the first list there is no resync, and the admin gates are held closed the same way.
+  // A step or a disable drops the arming of a pending change. The gates are held closed after the
+  // resync until the change is armed and planned again, because a time left taken earlier would
+  // ignore it. Before the first list there is no resync, and the admin gates are held closed the
+  // same way after a step and on enabling.
   logic rearm_q;  // gates held closed
   logic rearm_start;
   logic rearm_done;
 
   assign rearm_start = resync_start
-                    || (step_i && time_valid_i && mode_q == ExNoList && pend_valid_i);
+                    || (step_i && time_valid_i && mode_q == ExNoList && pend_valid_i)
+                    || (enabled_i && mode_q == ExOff && pend_valid_i);
 
   assign rearm_done = !pend_valid_i || do_swap || (armed_q && (plan_current_q || endless_q))
                    || (arm_state_q == ArCheck && track && !distance_near && !distance_past);
@@ -822,6 +829,12 @@ module tul_gate_executor
 
   assign rem_report_end = (stretched_q && cur_cycle_end_q) ? rem_free_cycle_q : rem_end_q;
 
+  // The hold from before a step stays in force while the gates are held closed, so the hold of the
+  // entry found comes into force with the first sample that follows the list.
+  logic held_closed;
+
+  assign held_closed = mode_q == ExResync || lead_in_q || rearm_q || late_swap_q || time_lost_q;
+
   // TIME LEFT
   tul_gate_timeleft #(
       .Classes(Classes)
@@ -831,8 +844,8 @@ module tul_gate_executor
       .gates_i      (cur_gates_q),
       .close_i      (cur_close_q),
       .hold_i       (cur_hold_q && mode_q == ExRun),
-      .closed_i     (mode_q == ExResync || lead_in_q || rearm_q || late_swap_q || time_lost_q),
-      .keep_hold_i  (mode_q == ExResync),
+      .closed_i     (held_closed),
+      .keep_hold_i  (held_closed),
       .rem_end_i    (rem_report_end),
       .endless_i    (endless_q),
       .rem_nominal_i(rem_free_cycle_q),
@@ -887,8 +900,8 @@ module tul_gate_executor
   `TUL_ASSERT_NEVER(change_missed,
                     track && armed_q && !swap_ok_i && rem_change_q <= delta && mode_q == ExRun,
                     clk_i, rst_ni)
-  `TUL_ASSERT(resync_before_target, resync_done && mode_q == ExResync |-> rem_target_q > delta,
-              clk_i, rst_ni)
+  `TUL_ASSERT(resync_before_target,
+              resync_done && mode_q == ExResync && track |-> rem_target_q > delta, clk_i, rst_ni)
   `TUL_ASSERT(rearm_before_target, rearm_q && mode_q == ExRun && track |-> rem_target_q > delta,
               clk_i, rst_ni)
 
