@@ -828,17 +828,17 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
      - all 65,536 values under a running list, the rounded fraction against the exact instant
        (``+short`` drives only 6,554, 19,661, 39,322 and 52,429)
    * - gating disabled 900, 2,200 and 3,500 cycles after the first change locks with no list
-       installed, and enabled again 10, 97 and 300 cycles later
+       installed, and enabled again 10, 97 and 300 cycles later (the first pair under ``+short``)
      - time left of every open gated class counted on the locked change from the first output
        after the enable
    * - a step of -4,666 ns and, 30 to 60 cycles later, one of -42,952 ns below a whole second
-       (32, 44 and 58 cycles under ``+short``)
+       (32 and 45 cycles under ``+short``)
      - gates back within 1.5 us of the second step and then through a whole list cycle
    * - steps of +3,212 ns and +12,539 ns 60 to 95 cycles apart, with no change and with one
-       pending 2 s ahead (72, 79 to 82 and 88 cycles under ``+short``)
+       pending 2 s ahead (79 to 82 cycles under ``+short``)
      - gates through a whole list cycle after the second step, then the change on time
    * - steps landing 100 to 1,100 ns before the start and the end of a hold, forward and back
-       (100, 747 and 1,100 ns under ``+short``)
+       (100 and 747 ns under ``+short``)
      - ``hold_o`` as before the step while the gates are held closed, and as the list gives it
        from the first sample that shows them open
 

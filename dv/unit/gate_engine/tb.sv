@@ -2187,7 +2187,9 @@ module tb;
     int unsigned after_lock[3] = '{900, 2200, 3500};
     int unsigned off_cycles[3] = '{10, 97, 300};
     $display("test: gating enabled again while the first change is locked");
-    foreach (after_lock[i]) enable_while_locked(after_lock[i], off_cycles[i]);
+    foreach (after_lock[i]) begin
+      if (!short_run || i == 0) enable_while_locked(after_lock[i], off_cycles[i]);
+    end
   endtask
 
   // STEPS DURING A RESYNC
@@ -2229,7 +2231,7 @@ module tb;
   endtask
 
   task automatic test_steps_across_second();
-    int unsigned gaps[3] = '{32, 44, 58};
+    int unsigned gaps[2] = '{32, 45};
     $display("test: second step during a resync, across a second boundary");
     install_step_list();
     if (short_run) begin
@@ -2249,7 +2251,7 @@ module tb;
   endtask
 
   task automatic test_forward_steps_in_resync();
-    int unsigned gaps[6] = '{72, 79, 80, 81, 82, 88};
+    int unsigned gaps[4] = '{79, 80, 81, 82};
     $display("test: two forward steps 60 to 95 cycles apart");
     install_step_list();
     for (int pending = 0; pending < 2; pending++) begin
@@ -2361,7 +2363,7 @@ module tb;
     run_ns(5_000);
     for (int kind = 0; kind < 4; kind++) begin
       foreach (leads[i]) begin
-        if (!short_run || i % 2 == 0) step_near_hold(kind[1], kind[0], leads[i]);
+        if (!short_run || i == 0 || i == 2) step_near_hold(kind[1], kind[0], leads[i]);
       end
     end
     loose_until = 0;
