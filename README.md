@@ -288,6 +288,12 @@ Found by reasoning or by a proof attempt, with no test yet:
   reachable from reset, and `cell_conservation_bmc` at depth 14 does not reach it.
 - The worst first-row wait of the data RAM, 4 cycles, is argued and asserted (`FirstWait`), not
   proved.
+- `plan_ready_in_time` of the gate executor fired about 96 cycles after `GATE_ENABLED` was set
+  again in this sequence: a change with its base time in the past cancelled 17 cycles after its
+  `CONFIG_CHANGE`, a step of -32.8 us while the list was enabled, `GATE_ENABLED` cleared, an
+  adjustment of +1.18 ns and a step of -25.25 us while it was disabled. No test has this
+  sequence, and it has not been run on the executor in which a stale resync result is no longer
+  loaded.
 
 We ran `gate_random` and `gate_random_steps` on Verilator on the design of this release, from the
 binary that `make test SIM=verilator` builds, with each test's own arguments (`make test
