@@ -581,11 +581,17 @@ The two clients use it as follows:
 
 A resync always takes the reducer at once, because the gates stay closed until it has placed the
 list. A change request waits while a resync holds the reducer, and a change reduction that a
-resync displaces is started again once the resync has its result. The change time does not move,
-because its sample was taken before the reduction, but it is published up to 131 cycles (about
-420 ns) later for every step that lands in its reduction. That comes out of the 2,048 ns that the
-change margin leaves for loading the new list. A cancel or a restart of the change drops its
-reduction.
+resync displaces is started again once the resync has its result. A cancel or a restart of the
+change drops its reduction.
+
+The change flow takes its time sample in ``ChLimit``. A step that reaches it after that and before
+``ChPublish`` sends it back to ``ChLimit``, which drops its reduction and samples the time after
+the step. The time base reports an invalid time as a step, so a seconds step is handled the same
+way. The result is held in ``earliest_q`` and goes to ``change_q`` only in ``ChPublish``, so
+``CHANGE_TIME`` never shows a change time worked out on the time before a step. From the new sample
+the change flow waits for the resync of that step and then for its own reduction, so the change
+time is published up to 136 cycles (about 435 ns) after its sample. That comes out of the 2,048 ns
+that the change margin leaves for loading the new list.
 
 The resync starts its bisection 73 cycles after its start, whatever the reducer took, so the list
 reads and the reopening of the gates after a step do not depend on the reducer.
@@ -602,7 +608,7 @@ Only these 64-bit registers are left in the change flow and the resync:
      - base time in ns, formed from the snapshot in 4 cycles (seconds times 1,000 three times,
        then the nanoseconds)
    * - ``tul_gate_change.earliest_q``
-     - sample instant plus the change margin
+     - sample instant plus the change margin, then the change time until it is published
    * - ``tul_gate_change.change_q``
      - change time, published
    * - ``tul_gate_modreduce.dividend_q``
@@ -799,6 +805,11 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
        rollover (1, 48, 49 and 60 under ``+short``), with a change pending 1.5 s after it
      - the instant after the multiply, gates back within 1.5 us, no swap on an invalid time or
        before the change time, then the change on time
+   * - one-entry list of 3,472 ns with its base time 10 to 60 cycles in the past, steps of
+       38,414 ns forward and back 0 to 120 cycles after ``CONFIG_CHANGE`` (every eighth cycle,
+       every thirtieth under ``+short``)
+     - change time on the time after a step that reaches the engine before it is published, on
+       the cycle grid and no cycle later than needed, ``CHANGE_ERRORS``, then swap and copy-back
    * - list of 1,024 entries (Verilator only)
      - compile and copy-back time, writes and ``CONFIG_CHANGE`` during the copy-back
    * - time adjustments, with no list and while a list runs

@@ -567,6 +567,10 @@ block then compiles the admin list and computes the change time:
   times to the first instant that is not earlier. ``CHANGE_ERRORS`` counts the change when the base
   time was in the past while a list was running. A frame admitted under the old list can therefore
   never run through a gate that the new list closes.
+- A step that arrives before the end of the calculation, or a time that becomes invalid after a
+  seconds step, makes the block sample the time again once it is valid, so the change time is
+  computed on the time after the step. It is published at most 136 cycles after that sample.
+  ``CHANGE_TIME`` keeps its previous value until the change time is published.
 - ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the change time.
 
 The old list runs its cycles as usual until the first cycle, starting at s, for which the change

@@ -11,6 +11,7 @@ module tul_gate_change
     input logic      admin_write_i,
     input time_ns_t  time_i,           // transmit instant
     input logic      time_valid_i,
+    input logic      step_i,           // step, or time invalid until now
 
     // COMPILER
     output logic                          compile_start_o,
@@ -90,6 +91,7 @@ module tul_gate_change
   logic                             cancellable;
   logic                             restart;
   logic                             cancel;
+  logic                             resample;
 
   // The admin gate states are read by the executor
   logic                             unused_cfg;
@@ -99,6 +101,12 @@ module tul_gate_change
   assign cancellable = state_q != ChIdle && state_q != ChSwap && state_q != ChCopy;
   assign restart = config_change_i && (state_q == ChIdle || cancellable);
   assign cancel = !restart && cancellable && (admin_write_i || gate_cfg_i.admin_write);
+
+  // A step, or a time lost to a seconds step, after the time was sampled voids the calculation,
+  // so it starts again from a new sample. The executor handles steps only once the change is
+  // pending.
+  assign resample = step_i && (state_q == ChCompare || state_q == ChStart || state_q == ChReduce
+                            || state_q == ChPublish);
 
   // BASE TIME IN NANOSECONDS
   // Seconds times 1000 three times, as x * 1024 - x * 16 - x * 8, then the nanoseconds.
@@ -128,7 +136,7 @@ module tul_gate_change
   end
 
   // CHANGE TIME
-  time_ns_t                     earliest_q;
+  time_ns_t                     earliest_q;  // earliest allowed, then the result
   time_ns_t                     change_q;
   logic                         future_q;
   logic                         past_q;
@@ -214,6 +222,8 @@ module tul_gate_change
         snap_nsec_q  <= gate_cfg_i.admin_base_nsec;
       end else if (cancel) begin
         state_q <= ChIdle;
+      end else if (resample) begin
+        state_q <= ChLimit;
       end else begin
         unique case (state_q)
           ChIdle: ;
@@ -244,8 +254,8 @@ module tul_gate_change
 
           ChStart: begin
             if (future_q) begin
-              change_q <= base_q;
-              state_q  <= ChPublish;
+              earliest_q <= base_q;
+              state_q    <= ChPublish;
             end else begin
               state_q <= ChReduce;
             end
@@ -254,12 +264,14 @@ module tul_gate_change
           // The remainder of base minus earliest is the distance to the next cycle start.
           ChReduce: begin
             if (reduce_rsp_i.done) begin
-              change_q <= earliest_q + TimeWidth'(reduce_rsp_i.remainder);
-              state_q  <= ChPublish;
+              earliest_q <= earliest_q + TimeWidth'(reduce_rsp_i.remainder);
+              state_q    <= ChPublish;
             end
           end
 
+          // CHANGE_TIME shows the result only from here, once no step has voided it.
           ChPublish: begin
+            change_q <= earliest_q;
             if (past_q && oper_valid_q && gate_cfg_i.gate_enabled) begin
               errors_q <= errors_q + 1'b1;
             end
@@ -349,7 +361,9 @@ module tul_gate_change
 
   // ASSERTIONS
   `TUL_ASSERT_NEVER(swap_unarmed, exec_swap_i && state_q != ChSwap, clk_i, rst_ni)
-  `TUL_ASSERT(change_not_early, state_q == ChPublish |-> change_q >= earliest_q || future_q, clk_i,
-              rst_ni)
+  `TUL_ASSERT(change_not_before_base, state_q == ChPublish |-> earliest_q >= base_q, clk_i, rst_ni)
+  `TUL_ASSERT(change_after_frames,
+              state_q == ChPublish && !step_i |-> earliest_q >= time_i + TimeWidth'(MaxFrameWireNs),
+              clk_i, rst_ni)
 
 endmodule

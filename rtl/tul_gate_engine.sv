@@ -153,6 +153,7 @@ module tul_gate_engine
       .admin_write_i      (admin_write),
       .time_i             (time_ns),
       .time_valid_i       (time_valid),
+      .step_i             (time_step),
       .compile_start_o    (compile_start),
       .compile_abort_o    (compile_abort),
       .compile_len_o      (compile_len),

@@ -610,9 +610,13 @@ package tul_tb_gate_model_pkg;
     pending_max_frame   = max_frame;
   endfunction
 
-  // Earliest change time the rules allow: the margin after the end of the calculation
+  // Earliest change time the rules allow: the margin after the end of the calculation. A step back
+  // after CONFIG_CHANGE can come before that end, and the block then works on the time after it.
   function automatic longint earliest_change();
-    return pending_write_ps + ChangeMarginNs * 1000;
+    longint sample = pending_write_ps;
+    for (int s = step_count - 1; s >= 0 && step_cycle[s] > pending_write_cycle; s--)
+      if (gm_time_at(step_cycle[s]) < sample) sample = gm_time_at(step_cycle[s]);
+    return sample + ChangeMarginNs * 1000;
   endfunction
 
   // Latest instant the change time must not lie a whole cycle beyond: the margin after the

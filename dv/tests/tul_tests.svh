@@ -153,6 +153,7 @@ endfunction
 `include "test_gate_lock_last_entry.svh"
 `include "test_gate_time_adjust.svh"
 `include "test_gate_step_past_change.svh"
+`include "test_gate_step_in_calculation.svh"
 `include "test_gate_step_seconds_rollover.svh"
 `include "test_gate_hold_only_window.svh"
 `include "test_gate_cancel_lock_edge.svh"
@@ -239,6 +240,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_lock_last_entry)
 `TUL_TEST_PROCESS(gate_time_adjust)
 `TUL_TEST_PROCESS(gate_step_past_change)
+`TUL_TEST_PROCESS(gate_step_in_calculation)
 `TUL_TEST_PROCESS(gate_step_seconds_rollover)
 `TUL_TEST_PROCESS(gate_hold_only_window)
 `TUL_TEST_PROCESS(gate_cancel_lock_edge)

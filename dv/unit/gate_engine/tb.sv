@@ -14,7 +14,7 @@ module tb;
   localparam longint unsigned StepUnits = longint'(3200 + 8000) * 65536 / 1000;
   localparam longint unsigned PeriodMilliUnits = 3200 * 65536;
   localparam longint unsigned ToleranceMilliUnits = 256 * 1000;
-  localparam longint unsigned Watchdog = 4_000_000;
+  localparam longint unsigned Watchdog = 5_000_000;
   localparam int unsigned ReleaseSlack = 64;  // lock release after the first new-list cycle
 
   // CLOCK AND RESET
@@ -2096,6 +2096,135 @@ module tb;
     run_ns(5_000);
   endtask
 
+  // STEPS DURING THE CHANGE TIME CALCULATION
+  // A one-entry list of 3,472 ns with its base time 10 to 60 cycles in the past, and a step of
+  // 38,414 ns forward or back driven `offset` cycles after CONFIG_CHANGE. A step that reaches the
+  // engine before the change time is published must leave a change time on the time after it.
+  localparam longint signed CalcCycleNs = 3472;
+  localparam longint signed CalcStepNs = 38_414;
+  localparam longint signed ChangeMarginNs = 18_592;
+
+  function automatic bit published();
+    return longint'(gate_status.config_change_time) != last_change_time
+        && gate_status.config_pending;
+  endfunction
+
+  task automatic step_in_calculation(input int unsigned offset, input longint signed jump_ns,
+                                     input int unsigned cycles_past);
+    longint signed base;
+    longint signed request_at;
+    longint signed after_step;
+    longint unsigned jumped_at;
+    longint unsigned published_at;
+    longint signed published_instant;
+    int waited;
+
+    published_at = 0;
+    set_entry(0, 8'h0F, 2'd0, CalcCycleNs);
+    write_list(1);
+    base = now_instant() - longint'(cycles_past) * CalcCycleNs - 123;
+    set_admin(1, CalcCycleNs, 0, base);
+    compile_slot(1, base, CalcCycleNs, 0, 1);
+
+    // request, then the step
+    @(negedge clk);
+    config_change = 1'b1;
+    request_at = now_instant();
+    m_pend = 1;
+    @(negedge clk);
+    config_change = 1'b0;
+    repeat (offset) begin
+      @(negedge clk);
+      if (published_at == 0 && published()) begin
+        published_at = cycle;
+        published_instant = now_instant();
+      end
+    end
+    @(posedge clk);
+    #1;
+    pending_jump = jump_ns;
+    @(negedge clk);
+    #1;
+    jumped_at = cycle;
+    after_step = longint'(instant_of(jumped_at + GateLatency, GateLatency));
+    loose_until = after_step + 40 + 1024 + 400;
+
+    // publication
+    waited = 0;
+    while (!published()) begin
+      @(negedge clk);
+      if (++waited > 40000) begin
+        fail("step in the calculation: change time never published");
+        $fatal(1);
+      end
+    end
+    if (published_at == 0) begin
+      published_at = cycle;
+      published_instant = now_instant();
+    end
+    m_change = longint'(gate_status.config_change_time);
+    m_pend = 3;
+    last_change_time = m_change;
+    if (m_change < base || (m_change - base) % CalcCycleNs != 0) begin
+      fail($sformatf("change time %0d not base %0d plus whole cycles", m_change, base));
+    end
+    if (published_at > jumped_at + TimeLatency + 3) begin
+      if (m_change < after_step + ChangeMarginNs) begin
+        fail($sformatf("step of %0d ns at offset %0d: change time %0d less than the margin after %0d",
+                       jump_ns, offset, m_change, after_step));
+      end
+    end else if (published_at + 2 <= jumped_at + TimeLatency) begin
+      if (m_change < request_at + ChangeMarginNs) begin
+        fail($sformatf("change time %0d earlier than the margin after the request at %0d",
+                       m_change, request_at));
+      end
+    end
+    // Either side of the step reaching the engine, the sample may be taken on either time
+    if ((published_at > jumped_at + TimeLatency + 3 || published_at + 2 <= jumped_at + TimeLatency)
+        && m_change - CalcCycleNs >= published_instant + ChangeMarginNs + 1000) begin
+      fail($sformatf("step of %0d ns at offset %0d: change time %0d moved further than needed",
+                     jump_ns, offset, m_change));
+    end
+    expected_errors++;
+    if (int'(gate_status.config_change_error) != expected_errors) begin
+      fail($sformatf("change errors %0d, expected %0d", gate_status.config_change_error,
+                     expected_errors));
+    end
+    $display("  step of %0d ns %0d cycles after the request, published %0d cycles after it, %0d ns ahead",
+             jump_ns, offset, longint'(published_at) - longint'(jumped_at),
+             m_change - published_instant);
+    repeat (30) @(negedge clk);
+    m_pend = 2;
+
+    // swap and copy-back
+    waited = 0;
+    while (!list_change_done) begin
+      @(negedge clk);
+      if (++waited > 200_000) begin
+        fail("step in the calculation: the copy-back never finished");
+        $fatal(1);
+      end
+    end
+    @(negedge clk);
+    check_after_change(1);
+    run_ns(5_000);
+    loose_until = 0;
+  endtask
+
+  task automatic test_steps_in_calculation();
+    $display("test: time steps during the change time calculation");
+    set_entry(0, 8'hF0, 2'd0, 2500);
+    set_entry(1, 8'h0F, 2'd0, 2500);
+    write_list(2);
+    set_admin(2, 5000, 0, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(2);
+    for (int unsigned offset = 0; offset <= 120; offset += short_run ? 30 : 8) begin
+      step_in_calculation(offset, CalcStepNs, 10 + offset % 51);
+      step_in_calculation(offset, -CalcStepNs, 60 - offset % 51);
+    end
+  endtask
+
   initial begin
     gate_cfg = '0;
     gate_cfg.admin_gate_states = 8'hFF;
@@ -2170,6 +2299,7 @@ module tb;
     if (!short_run) test_short_after_full();
     if (!short_run) test_short_after_full_off_grid();
     test_reset_mid_schedule();
+    test_steps_in_calculation();
 
     if (time_checks < 400) fail("time base checked too few times");
     if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
