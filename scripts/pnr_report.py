@@ -4,9 +4,11 @@ import re
 import sys
 from pathlib import Path
 
-KEYS = ("design", "cells", "macros", "area_um2", "nets", "unrouted",
-        "setup_wc_worst_ps", "setup_wc_failing", "setup_wc_endpoints", "setup_wc_start", "setup_wc_end",
-        "hold_bc_worst_ps", "hold_bc_failing", "hold_bc_endpoints", "hold_bc_start", "hold_bc_end")
+CHECKS = (("setup_wc", "setup at WC"), ("setup_bc", "setup at BC"),
+          ("hold_wc", "hold at WC"), ("hold_bc", "hold at BC"))
+KEYS = ("design", "cells", "macros", "area_um2", "nets", "unrouted") + tuple(
+    f"{name}_{field}" for name, _ in CHECKS
+    for field in ("worst_ps", "failing", "endpoints", "start", "end"))
 
 
 class ReportError(Exception):
@@ -52,11 +54,20 @@ def step_minutes(log_dir):
     return steps
 
 
+def constraint_problems(path):
+    """The constraint check must exist and be empty."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    return path.read_text().strip()
+
+
 def layout_result(pnr_dir):
     design = "tul_sched_top"
-    values = read_summary(pnr_dir / "reports" / "asap7" / design / "base" / "pnr_summary.txt")
+    reports = pnr_dir / "reports" / "asap7" / design / "base"
+    values = read_summary(reports / "pnr_summary.txt")
     if values["design"] != design:
         raise ReportError(f"{pnr_dir}: summary of {values['design']}, expected {design}")
+    values["check"] = constraint_problems(reports / "pnr_check_setup.rpt")
     log_dir = pnr_dir / "logs" / "asap7" / design / "base"
     values["drc"] = route_violations(log_dir / "5_2_route.log")
     values["steps"] = step_minutes(log_dir)
@@ -73,15 +84,16 @@ def main():
     except ReportError as error:
         print(f"pnr: {error}")
         return 1
-    passed = (int(item["unrouted"]) == 0 and item["drc"] == 0
-              and float(item["setup_wc_worst_ps"]) >= 0
-              and float(item["hold_bc_worst_ps"]) >= 0)
+    passed = (int(item["unrouted"]) == 0 and item["drc"] == 0 and not item["check"]
+              and all(float(item[f"{name}_worst_ps"]) >= 0 for name, _ in CHECKS))
     print(f"cells {item['cells']}, macros {item['macros']}, area {float(item['area_um2']):.0f} um2")
     print(f"unrouted nets {item['unrouted']}, router DRC violations {item['drc']}")
-    print(f"setup at WC {float(item['setup_wc_worst_ps']):.1f} ps, {item['setup_wc_failing']} of "
-          f"{item['setup_wc_endpoints']} endpoints failing, {item['setup_wc_start']} -> {item['setup_wc_end']}")
-    print(f"hold at BC {float(item['hold_bc_worst_ps']):.1f} ps, {item['hold_bc_failing']} of "
-          f"{item['hold_bc_endpoints']} endpoints failing, {item['hold_bc_start']} -> {item['hold_bc_end']}")
+    for name, title in CHECKS:
+        print(f"{title} {float(item[f'{name}_worst_ps']):.1f} ps, {item[f'{name}_failing']} of "
+              f"{item[f'{name}_endpoints']} endpoints failing, "
+              f"{item[f'{name}_start']} -> {item[f'{name}_end']}")
+    if item["check"]:
+        print(f"constraint problems:\n{item['check']}")
     for step, minutes in item["steps"].items():
         print(f"  {step:32} {minutes:6.1f} min")
     print(f"pnr: {'pass' if passed else 'FAIL'}")

@@ -176,6 +176,8 @@ def main():
 
         checks = []
         for title, name, margin in (("setup at WC", "synth_setup_wc.rpt", args.margin),
+                                    ("setup at BC", "synth_setup_bc.rpt", args.margin),
+                                    ("hold at WC", "synth_hold_wc.rpt", None),
                                     ("hold at BC", "synth_hold_bc.rpt", None)):
             path = args.reports / name
             checks.append((title, parse_timing(read_report(path), path), margin))

@@ -2,6 +2,14 @@
 set clk_period 3200
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
+# CLOCK UNCERTAINTY
+# Setup takes 50 ps of cycle-to-cycle jitter from the clock source plus 100 ps for the skew of a
+# clock tree that is still ideal. Hold compares launch and capture on the same edge, so it takes
+# no jitter, only 30 ps of that skew and a 10 ps margin. The layout check replaces both once the
+# clock is propagated.
+set_clock_uncertainty -setup 150 [get_clocks clk_i]
+set_clock_uncertainty -hold 40 [get_clocks clk_i]
+
 # PORT GROUPS
 set data_in {}
 foreach port [all_inputs] {
@@ -38,6 +46,19 @@ set output_min -20
 
 set_output_delay -clock clk_i -max $output_max $data_out
 set_output_delay -clock clk_i -min $output_min $data_out
+
+# DRIVE AND LOAD
+# Every input but the clock and the reset is driven by a small ASAP7 buffer, as a partner flop or
+# its repeater would, so the input nets have a real slew. Every output drives 4 fF, a few partner
+# inputs of about 0.5 fF plus the route to them.
+set driven_in {}
+foreach port $data_in {
+  if {[get_name $port] ne "rst_ni"} {
+    lappend driven_in $port
+  }
+}
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_in
+set_load 4 $data_out
 
 # RESET
 # rst_ni only clears the two synchronizer flops, whose first stage may go metastable on release

@@ -2,6 +2,11 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
 
+# The propagated clock carries the skew of the built tree, so the uncertainty of constraints.sdc
+# drops to its jitter for setup and its margin for hold.
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 10 [all_clocks]
+
 # PARASITICS
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
@@ -73,12 +78,13 @@ proc check_timing {stream name scene min_max} {
   puts $stream "${name}_end [get_full_name [get_property $worst endpoint]]"
 }
 
-check_timing $summary setup_wc WC max
-check_timing $summary hold_bc BC min
+# After the tree is built the skew differs per corner, so both checks run at both corners.
+foreach {name scene min_max} {setup_wc WC max setup_bc BC max hold_wc WC min hold_bc BC min} {
+  check_timing $summary $name $scene $min_max
+  report_checks -scenes $scene -path_delay $min_max -group_path_count 5 -endpoint_path_count 1 \
+    -format full_clock_expanded -fields {fanout cap slew} > $::env(REPORTS_DIR)/pnr_$name.rpt
+}
 close $summary
 
-report_checks -scenes WC -path_delay max -group_path_count 5 -endpoint_path_count 1 \
-  -format full_clock_expanded -fields {fanout cap slew} > $::env(REPORTS_DIR)/pnr_setup_wc.rpt
-report_checks -scenes BC -path_delay min -group_path_count 5 -endpoint_path_count 1 \
-  -format full_clock_expanded -fields {fanout cap slew} > $::env(REPORTS_DIR)/pnr_hold_bc.rpt
+# CONSTRAINT CHECK
 check_setup -verbose > $::env(REPORTS_DIR)/pnr_check_setup.rpt

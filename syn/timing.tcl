@@ -35,7 +35,10 @@ proc write_timing {file_name scene min_max} {
     -endpoint_path_count 1 -format full -fields {fanout} >> $file_path
 }
 
+# BOTH CHECKS AT BOTH CORNERS
 write_timing synth_setup_wc.rpt WC max
+write_timing synth_setup_bc.rpt BC max
+write_timing synth_hold_wc.rpt WC min
 write_timing synth_hold_bc.rpt BC min
 
 # CONSTRAINT CHECK

@@ -154,13 +154,18 @@ reaches.
 
 `make synth` runs the stock OpenROAD flow on `syn/config.mk` and `syn/constraints.sdc` in a
 copy under `build/syn`. Yosys with the slang frontend maps the full-size design onto ASAP7 RVT
-cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clock, setup at the
-slow corner (WC) and hold at the fast corner (BC). The seven units keep their own hierarchy so
+cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clock, setup and
+hold at both the slow corner (WC) and the fast corner (BC). The constraints give the ideal clock a
+setup and a hold uncertainty, every data input the drive of a `BUFx2` and every output a 4 fF
+load, each with its reason in `syn/constraints.sdc`. The seven units keep their own hierarchy so
 that cells can be counted per unit. The run takes about 9 minutes on an idle machine and took 35
-with a load of 15 to 35 on the 8 cores. It fails on negative slack or on a report that is missing
-or cannot be parsed.
+with a load of 15 to 35 on the 8 cores. It fails on negative slack, on a constraint problem, or on
+a report that is missing or cannot be parsed.
 
 The figures below are from a run of `make synth` on a clone of the design of this release. The netlist that `make gatesim` runs is older (below).
+That run had no clock uncertainty, input drive or output load, and timed setup at WC and hold at
+BC only, so its timing figures must be measured again. The 40 ps hold uncertainty alone would
+take the hold figure of +14 ps below zero.
 The run before the row buffer and reducer changes gave 146,096 cells, and the one before the
 shaper, register file and time base changes 155,164.
 
@@ -213,11 +218,12 @@ less than 1 ns of slack (worst +1,419 ps, from the held-cell counts into the enq
 `syn/config.mk` and `syn/constraints.sdc` as `make synth`. The flow's macro placer places the 21
 macros with the halo of the config, and the core is sized for 40% utilization. Every run goes
 through floorplan, placement, clock tree, global and detailed routing on `PNR_CORES` threads (3
-unless given). `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup and
-recovery at WC and hold and removal at BC, and `scripts/pnr_report.py` prints the result with the
-run time of every step. The layout passes with every net routed, no router DRC violation and no
-negative slack, and the script fails on anything else, including a report that is missing or
-cannot be parsed.
+unless given). `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup,
+recovery, hold and removal at both corners on the propagated clock, whose uncertainty then drops to
+the jitter for setup and the margin for hold. `scripts/pnr_report.py` prints the result with the
+run time of every step. The layout passes with every net routed, no router DRC violation, no
+negative slack and an empty constraint check, and the script fails on anything else, including a
+report that is missing or cannot be parsed.
 
 The block has not been laid out whole. One run was made on the design of this release, apart from
 the last changes of the time-left stage, on two threads of the shared machine under a memory limit
