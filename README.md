@@ -280,6 +280,12 @@ or one seed of it as `name@seed`):
   its first calibration it never sees `CHANGE_TIME` change, a testbench fault that is not
   understood.
 
+- `cbs_bandwidth_preempt`: the top-level credit monitor and the bandwidth window still count 24
+  bytes of overhead for every fragment. The shaper now charges a cut frame its own overhead once,
+  as the specification's credit rules require, so at seed 37 on Verilator the monitor sees frames
+  start with credit down to -1,108 bits, and the measured shares of classes 4 to 6 are 0.22% to
+  0.26% above idleSlope against the 0.1% requirement. Icarus was not run.
+
 Found by reasoning or by a proof attempt, with no test yet:
 
 - A k-induction attempt on cell conservation gave a state in which the return queue of the free
