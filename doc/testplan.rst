@@ -738,6 +738,68 @@ set back to strict before the final drain.
        the sample instant has reached the end is not judged. Prints the publication offset of
        each change.
      - List change
+   * - ``gate_double_step``
+     - Classes 2 and 5 gated in a 23 us cycle that closes them for the last 3 us, a 194-byte
+       class 5 frame waiting there. A step of -4,666 ns in the closed entry, then one of
+       -42,952 ns 30 to 60 cycles later that takes the time below a whole second.
+     - The class 5 frame leaves no later than the first instant from 1.5 us after the second step
+       at which its window holds it, plus 2 cycles, and a frame stored in the next closed entry
+       meets the opening.
+     - Time of day
+   * - ``gate_step_resync_end``
+     - The list of ``gate_time_step`` with three 200-byte class 2 frames waiting. A step from 7 us
+       into the cycle back to 3 us, measured alone first, then again with a second step of -2 us
+       swept from 36 cycles before to 4 cycles after the first release of the lone step, less the
+       selection lead (every sixth cycle on Icarus, ``+quick``).
+     - The first frame still waiting at the last step leaves within 1.5 us and 2 cycles of it,
+       and a frame stored in the next closed stretch meets the opening.
+     - Time of day
+   * - ``gate_two_forward_steps``
+     - Class 2 open from 1 us to 8 us of a 10 us cycle and backlogged with 1,000-byte frames.
+       Steps of +3,212 ns and then +12,539, +5,000, +21,000 or +29,800 ns 80, 75, 86 or 90
+       cycles later, the second landing 2.6 to 4.8 us before an instant 6 us into a cycle. Each
+       pair runs once with a change to the same list pending there, which closes class 2 for
+       1 us, and once with none.
+     - The first waiting frame leaves no later than the first window from 1.5 us after the second
+       step that holds it, plus 2 cycles. The gate model judges every frame against the change,
+       the operational registers show the new base, and the next opening is met.
+     - Time of day, List change
+   * - ``gate_step_during_change_calc``
+     - Classes 0 to 3 gated. Changes alternate between a 10 us list that closes them for 9 us and
+       a one-entry 3,472 ns list, each with a base time 10 to 60 cycles in the past. The
+       publication latency is measured without a step, then a step of +38,414 ns or -38,414 ns
+       is swept over 24 points from the cycle after CONFIG_CHANGE to 8 cycles past the
+       publication (3 points on Icarus, ``+quick``). CHANGE_TIME is read every other cycle for
+       1,500 cycles.
+     - Every new CHANGE_TIME value whose read before it came more than 4 cycles after the step
+       lies at least 18,592 ns after the sample instant of the later of the cycle after the step
+       and 64 cycles before that read, and less than a cycle time beyond the margin after its own
+       read. CONFIG_PENDING reads 1 500 ns before the change time and 0 500 ns after it (0 2 us
+       after a step that lands past it), and a class 3 frame held by the old list meets the
+       change time.
+     - List change, Time of day
+   * - ``gate_step_hold_boundary``
+     - Preemption active with ``ADD_FRAG_SIZE`` 0, class 0 strict, preemptable and backlogged
+       with 1,500-byte frames, class 5 express and gated. A 15,707 ns cycle holds from 1,681 ns
+       to 12,270 ns through two Set-And-Hold-MAC entries and a third that carries the hold, and
+       opens class 5 only there. Steps forward and back land 100, 300, 449, 600, 747, 900 and
+       1,100 ns before the end of the hold with a remainder waiting, and before its start with a
+       fragment on the wire and a class 5 frame waiting (449 and 747 ns on Icarus, ``+quick``).
+     - The remainder starts no earlier than the first sample at the end of the hold, and no
+       later than that or 1.5 us after the step, plus 2 cycles. No preemptable fragment that
+       starts after the step is cut more than 8 cycles before the hold start, and the class 5
+       frame leaves at most 8 cycles after the cut fragment it follows, or when the wire is free.
+     - Time of day, Yield, Resume
+   * - ``gate_reenable_locked``
+     - 5 Gb/s, classes 1, 3 and 4 gated. The list is enabled with no list installed, and the
+       first list (0xFF for 2,170 ns, 0x3D for 1,881 ns, 0xFF for 15,207 ns) is installed 100 us
+       ahead with class 1 backlogged with 1,500-byte frames. GATE_CTRL is written 0 from 900 to
+       3,500 cycles after LIST_LOCKED rises and 1 from 10 to 300 cycles later, each case from
+       reset (two cases on Icarus, ``+quick``).
+     - STATUS shows the change pending and locked after enabling again, the gate model judges
+       every frame against the list, and the class 1 frame waiting at the first close meets the
+       opening 4,051 ns into the first cycle.
+     - Gate control list, List change
 
 Cover points
 ~~~~~~~~~~~~

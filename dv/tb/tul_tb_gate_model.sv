@@ -610,15 +610,34 @@ package tul_tb_gate_model_pkg;
     pending_max_frame   = max_frame;
   endfunction
 
+  // Lowest and highest offset from a steady advance since CONFIG_CHANGE, set by steps and
+  // adjustments during the calculation
+  longint      step_offset_low;
+  longint      step_offset_high;
+
+  function automatic void pending_offsets();
+    longint offset;
+    step_offset_low  = 0;
+    step_offset_high = 0;
+    for (int s = segment_count - 1; s >= 0; s--) begin
+      if (segment_cycle[s] <= pending_write_cycle) break;
+      offset = segment_ps[s] - pending_write_ps - (segment_cycle[s] - pending_write_cycle) * ClockPs;
+      if (offset < step_offset_low) step_offset_low = offset;
+      if (offset > step_offset_high) step_offset_high = offset;
+    end
+  endfunction
+
   // Earliest change time the rules allow: the margin after the end of the calculation
   function automatic longint earliest_change();
-    return pending_write_ps + ChangeMarginNs * 1000;
+    pending_offsets();
+    return pending_write_ps + step_offset_low + ChangeMarginNs * 1000;
   endfunction
 
   // Latest instant the change time must not lie a whole cycle beyond: the margin after the
   // sample instant of the latest end of the calculation
   function automatic longint latest_threshold();
-    return pending_write_ps + (CompileBoundNs + ChangeMarginNs) * 1000 + LeadPs;
+    pending_offsets();
+    return pending_write_ps + step_offset_high + (CompileBoundNs + ChangeMarginNs) * 1000 + LeadPs;
   endfunction
 
   function automatic void gm_take_change_time(input longint change_ns, input longint now_ps);
@@ -626,7 +645,8 @@ package tul_tb_gate_model_pkg;
     longint base;
     longint period;
     if (!list_valid[SlotPending] || pending_known) return;
-    if (now_ps < pending_write_ps + CompileBoundNs * 1000) return;
+    // counted in cycles, because a step during the calculation moves the time of day
+    if ((tick_cycle - pending_write_cycle) * ClockPs < CompileBoundNs * 1000) return;
     change = change_ns * 1000;
     base   = list_base[SlotPending];
     period = list_cycle[SlotPending];

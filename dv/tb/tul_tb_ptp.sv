@@ -13,7 +13,7 @@ module tul_tb_ptp
   localparam longint UnitsPerNs    = 64'd327680;
   localparam longint UnitsPerCycle = 64'd1048576;
   localparam longint UnitsPerSec   = 64'd1000000000 * UnitsPerNs;
-  localparam int     MaxSteps      = 64;
+  localparam int     MaxSteps      = 256;
   localparam longint PartsPerMillion = 64'd1000000;
 
   longint unsigned seconds = 0;

@@ -158,6 +158,12 @@ endfunction
 `include "test_gate_cancel_lock_edge.svh"
 `include "test_gate_late_arm.svh"
 `include "test_preempt_express_prefetch.svh"
+`include "test_gate_double_step.svh"
+`include "test_gate_step_resync_end.svh"
+`include "test_gate_two_forward_steps.svh"
+`include "test_gate_step_during_change_calc.svh"
+`include "test_gate_step_hold_boundary.svh"
+`include "test_gate_reenable_locked.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -244,6 +250,12 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_cancel_lock_edge)
 `TUL_TEST_PROCESS(gate_late_arm)
 `TUL_TEST_PROCESS(preempt_express_prefetch)
+`TUL_TEST_PROCESS(gate_double_step)
+`TUL_TEST_PROCESS(gate_step_resync_end)
+`TUL_TEST_PROCESS(gate_two_forward_steps)
+`TUL_TEST_PROCESS(gate_step_during_change_calc)
+`TUL_TEST_PROCESS(gate_step_hold_boundary)
+`TUL_TEST_PROCESS(gate_reenable_locked)
 
 task automatic run_test(input string name);
   -> test_start;
