@@ -279,6 +279,22 @@ or one seed of it as `name@seed`):
   an earlier version. The version in the regression stops earlier on both simulators, because in
   its first calibration it never sees `CHANGE_TIME` change, a testbench fault that is not
   understood.
+- `gate_double_step`: after a backward step and a second one 30 to 60 cycles later that lowers
+  the seconds field, the gated classes never follow the list again, so the waiting class 5 frame
+  never leaves (Icarus). The executor loads the stale placement of the first resync over the
+  restarted one.
+- `gate_step_during_change_calc`: a step of 38,414 ns 30 or 59 cycles after `CONFIG_CHANGE` leaves
+  `CHANGE_TIME` computed on the time before the step (Icarus). After a forward step it lies 37 us
+  short of the margin, after a backward one it is a cycle later than needed. The change logic
+  samples the time before it waits for the shared reducer and does not see a step in between.
+- `gate_step_hold_boundary`: the hold of the entry found after a step comes into force up to about
+  1 us before the gated classes follow the list again (Icarus). A remainder starts 81 ns before
+  the hold ends, and a fragment that started after the step is cut 40 cycles before the hold
+  starts.
+- `gate_reenable_locked`: with no list installed, enabling the list again while the first change
+  is locked shows the admin gates open with a saturated time left for a few cycles. At 5 Gb/s no
+  frame chosen then can reach the close that the change makes, so the test sees the fault only
+  through the block's `gate_exclusion` assertion, on Verilator. Icarus passes it.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
