@@ -282,7 +282,12 @@ or one seed of it as `name@seed`):
 - `gate_double_step`: after a backward step and a second one 30 to 60 cycles later that lowers
   the seconds field, the gated classes never follow the list again, so the waiting class 5 frame
   never leaves (Icarus). The executor loads the stale placement of the first resync over the
-  restarted one.
+  restarted one. With the executor change that lets a restarted resync win, the frame still has
+  not left by the first window from 1.5 us after the second step in any of the eight cases, but
+  leaves later. Not traced.
+- `gate_two_forward_steps` and `gate_step_resync_end` have not been run to the end. The present
+  design is expected to trip the block's `plan_ready_in_time` and `resync_before_target`
+  assertions in them on Verilator.
 - `gate_step_during_change_calc`: a step of 38,414 ns 30 or 59 cycles after `CONFIG_CHANGE` leaves
   `CHANGE_TIME` computed on the time before the step (Icarus). After a forward step it lies 37 us
   short of the margin, after a backward one it is a cycle later than needed. The change logic
