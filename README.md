@@ -285,9 +285,10 @@ or one seed of it as `name@seed`):
   restarted one. With the executor change that lets a restarted resync win, the frame still has
   not left by the first window from 1.5 us after the second step in any of the eight cases, but
   leaves later. Not traced.
-- `gate_two_forward_steps` and `gate_step_resync_end` have not been run to the end. The present
-  design is expected to trip the block's `plan_ready_in_time` and `resync_before_target`
-  assertions in them on Verilator.
+- `gate_two_forward_steps` has not been run to the end, and `gate_step_resync_end` only on Icarus
+  with `+quick`, where it passes. The present design is expected to trip the block's
+  `plan_ready_in_time` and `resync_before_target` assertions in them on Verilator, and a second
+  step at the end of a resync shows no fault at the ports.
 - `gate_step_during_change_calc`: a step of 38,414 ns 30 or 59 cycles after `CONFIG_CHANGE` leaves
   `CHANGE_TIME` computed on the time before the step (Icarus). After a forward step it lies 37 us
   short of the margin, after a backward one it is a cycle later than needed. The change logic
