@@ -285,6 +285,28 @@ or one seed of it as `name@seed`):
   an earlier version. The version in the regression stops earlier on both simulators, because in
   its first calibration it never sees `CHANGE_TIME` change, a testbench fault that is not
   understood.
+- `gate_double_step`: after a backward step and a second one 30 to 60 cycles later that lowers
+  the seconds field, the gated classes never follow the list again, so the waiting class 5 frame
+  never leaves (Icarus). The executor loads the stale placement of the first resync over the
+  restarted one. With the executor change that lets a restarted resync win, the frame still has
+  not left by the first window from 1.5 us after the second step in any of the eight cases, but
+  leaves later. Not traced.
+- `gate_two_forward_steps` has not been run to the end, and `gate_step_resync_end` only on Icarus
+  with `+quick`, where it passes. The present design is expected to trip the block's
+  `plan_ready_in_time` and `resync_before_target` assertions in them on Verilator, and a second
+  step at the end of a resync shows no fault at the ports.
+- `gate_step_during_change_calc`: a step of 38,414 ns 30 or 59 cycles after `CONFIG_CHANGE` leaves
+  `CHANGE_TIME` computed on the time before the step (Icarus). After a forward step it lies 37 us
+  short of the margin, after a backward one it is a cycle later than needed. The change logic
+  samples the time before it waits for the shared reducer and does not see a step in between.
+- `gate_step_hold_boundary`: the hold of the entry found after a step comes into force up to about
+  1 us before the gated classes follow the list again (Icarus). A remainder starts 81 ns before
+  the hold ends, and a fragment that started after the step is cut 40 cycles before the hold
+  starts.
+- `gate_reenable_locked`: with no list installed, enabling the list again while the first change
+  is locked shows the admin gates open with a saturated time left for a few cycles. At 5 Gb/s no
+  frame chosen then can reach the close that the change makes, so the test sees the fault only
+  through the block's `gate_exclusion` assertion, on Verilator. Icarus passes it.
 
 - `cbs_bandwidth_preempt`: the top-level credit monitor and the bandwidth window still count 24
   bytes of overhead for every fragment. The shaper now charges a cut frame its own overhead once,
