@@ -111,10 +111,11 @@ id in their first word, which the fabric model makes unique in a run.
      - Reset, Fabric input
    * - credit
      - A credit machine per class follows the shaper rules from the port events: the rise while
-       the gate is open and the class has a stored frame, is owed charge or is in debt, the charge
-       of 8 bits per wire byte from two cycles after each first word, the zeroing on an empty
-       queue and on entering or leaving a CBS mode, and the boundary at which a mode or slope
-       write applies. Every cycle the credit of each CBS class must lie within loCredit and
+       the gate is open and the class has a stored frame or a waiting remainder, is owed charge or
+       is in debt, the charge of 8 bits per data byte from two cycles after each first word, with
+       24 bytes more for the first fragment of a frame only, the zeroing on an empty queue and on
+       entering or leaving a CBS mode, the boundary at which a mode or slope write applies, and
+       the new slope's increment after a rate change before that boundary. Every cycle the credit of each CBS class must lie within loCredit and
        hiCredit, every frame of a CBS class must start with credit of at least 0, and every read
        of CREDIT_HI, CREDIT_LO and CREDIT_HI with equal high halves must match the machine. The
        allowance is 256 bits plus 20 cycles of the 10 Gb/s increment, because the block sees a
@@ -282,7 +283,7 @@ Shaper, CQF, modes and configuration
 
 These tests set classes into CBS, CQF member and gated modes, and the credit and CQF monitors
 check them throughout. A window measures a class from its first to its last frame start while
-the class stays backlogged, and counts (D + 24) x 8 bits for every fragment. Its share of the
+the class stays backlogged, and counts (D + 24) x 8 bits for every frame, however it is cut. Its share of the
 port rate is compared with the idle slope, and the test prints ``MEASURED`` with the error and
 fails above 0.1%. With the class alone on the port every start follows its credit back to zero,
 so 40 frames are enough. With competing classes the error is bounded by hiCredit over the window,
@@ -342,6 +343,35 @@ so the bandwidth test runs 10,000 frames.
      - The new share after each change, the debt kept into gated with CBS, the credit 0 and the
        starts back to back after strict.
      - Mode changes
+   * - ``cbs_head_drop_credit``
+     - 5 Gb/s, class 5 gated with CBS at 0.2 and class 7 strict and backlogged. A 1,500-byte and a
+       100-byte frame of class 5 wait under a list with every gate open, then a list opens class 5
+       for 1,000 ns in 10,000 ns and the 1,500-byte frame is dropped at the head.
+     - The credit across the drop rises by exactly the increment per cycle while the gate is
+       open, and is kept (within one increment) once the gate closes. DROP_NOWINDOW and the fates.
+     - Credit-based shaper and CQF, Eligibility
+   * - ``cbs_slope_rate_change``
+     - Class 5 in CBS at 0.45 sends a 1,500-byte frame at 2.5 Gb/s. During the charge IDLE_SLOPE
+       is written to 0.1 in cycle a and the rate falls to 1 Gb/s in a + 2. The credit is read
+       every 6 cycles.
+     - Between reads, exactly the per-cycle change of the rule in force: 3.6 - 8 bits before the
+       change, 0.32 - 8 bits from a + 9 to the end of the charge, 0.32 bits after it. Reads
+       within 2 cycles of a change of rule are not paired.
+     - Mode changes
+   * - ``cbs_remainder_zeroing``
+     - Class 1 CBS and preemptable at 0.25 earns credit behind a 1,500-byte express frame sent
+       at 2.5 Gb/s, and its only frame (1,500 bytes) is cut once by a 60-byte express frame, at
+       10 Gb/s (the rate raised while the express frame is on the wire) and at 2.5 Gb/s.
+     - Positive credit while the remainder waits, and the credit after the frame equal to the
+       read before it plus the increments less 8 x 1,524 bits, within 4 increments for the two
+       cycles between each start and its charge.
+     - Credit-based shaper and CQF, Resume
+   * - ``cbs_preempt_overhead``
+     - Class 1 CBS and preemptable at 0.25, three frames queued, the second (1,500 bytes) cut
+       once and twice by 60-byte express frames, at 10 and 2.5 Gb/s.
+     - The charge of the cut frame, from credit reads in debt before and after it, is exactly
+       8 x 1,524 bits.
+     - Credit-based shaper and CQF, Preemption
    * - ``config_errors``
      - Refused writes to a running CBS class, to every read-only class register, of CELL_LIMITS,
        MAX_FRAME, CQF_PAIR and the gate list registers and entries, and unmapped accesses.

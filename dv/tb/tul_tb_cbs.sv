@@ -53,7 +53,7 @@ module tul_tb_cbs
   localparam real    SlackBits     = 256.0;
   localparam int     SlackCycles   = 20;   // store latency and pipeline of the shaper inputs
   localparam int     ChargeDelay   = 2;
-  localparam int     SlopeDelay    = 9;
+  localparam int     SlopeDelay1g  = 9;    // IDLE_SLOPE reaches the 1 Gb/s increment later
   localparam int     LeadBits      = 13 * 32;
   localparam longint ResyncCycles  = 27 + 490;  // old time through the lead, then up to 1.5 us closed
 
@@ -67,7 +67,7 @@ module tul_tb_cbs
   int          mode_written [ClassCount];   // waits for the shaper's frame boundary, -1 when none
   int          slope_written [ClassCount];
   longint      mode_due [ClassCount];       // first cycle the boundary may fall in
-  longint      slope_due [ClassCount];
+  longint      slope_written_at [ClassCount];  // access cycle of the pending IDLE_SLOPE write
   longint      last_change [ClassCount];
   int          max_frame;
   bit          class_sent [ClassCount];
@@ -139,6 +139,7 @@ module tul_tb_cbs
   longint     cycle;
   longint     now_ns;
   logic [1:0] rate_previous;
+  longint     rate_changed_at;
 
   // REPORTING
   function automatic void report(input string message);
@@ -157,9 +158,27 @@ module tul_tb_cbs
   endfunction
 
   // 32f, 16f and 8f bits exactly, 3.2f rounded to the nearest 2^-20 bit
+  function automatic longint slope_increment(input logic [19:0] fraction, input int rate);
+    if (rate == 0) return ((longint'(fraction) * 32 + 5) / 10) * 10;
+    return longint'(fraction) * longint'(units_per_cycle(rate)) * 8;
+  endfunction
+
   function automatic longint increment(input int class_index, input int rate);
-    if (rate == 0) return ((longint'(slope[class_index]) * 32 + 5) / 10) * 10;
-    return longint'(slope[class_index]) * longint'(units_per_cycle(rate)) * 8;
+    return slope_increment(slope[class_index], rate);
+  endfunction
+
+  function automatic int slope_delay(input int rate);
+    return rate == 0 ? SlopeDelay1g : 1;
+  endfunction
+
+  // The shaper keeps the increment of one rate only. A rate change after an IDLE_SLOPE write and
+  // before the class takes it at its boundary loads the new slope's increment, from the cycle the
+  // written value reaches that rate.
+  function automatic longint increment_now(input int class_index, input int rate);
+    if (slope_written[class_index] >= 0 && rate_changed_at > slope_written_at[class_index] &&
+        cycle >= slope_written_at[class_index] + slope_delay(rate))
+      return slope_increment(20'(slope_written[class_index]), rate);
+    return increment(class_index, rate);
   endfunction
 
   function automatic real to_bits(input longint fine);
@@ -300,7 +319,7 @@ module tul_tb_cbs
   function automatic void update_bounds();
     real frame_bits;
     real fit_bits;
-    real cut_bits;
+    real charge_bits;
     real interference;
     real run;
     bit  open_ended;
@@ -309,9 +328,9 @@ module tul_tb_cbs
     int  cls;
     int  order [ClassCount];
     largest = max_frame - FcsBytes;
-    frame_bits = real'(32 * ((largest + WireExtraBytes + 3) / 4));  // wire held to a whole slot
-    fit_bits   = real'(8 * (largest + 12));
-    cut_bits   = real'(8 * (largest + WireExtraBytes * (largest / 60)));
+    frame_bits  = real'(32 * ((largest + WireExtraBytes + 3) / 4));  // wire held to a whole slot
+    fit_bits    = real'(8 * (largest + 12));
+    charge_bits = real'(8 * (largest + WireExtraBytes));  // cut or not, the overhead counts once
 
     lists_seen = lists_now();
 
@@ -329,7 +348,7 @@ module tul_tb_cbs
 
     for (int i = 0; i < ClassCount; i++) begin
       cls = order[i];
-      lo_bits[cls] = -(cut_bits + real'(LeadBits) * slope_fraction(cls));
+      lo_bits[cls] = -(charge_bits + real'(LeadBits) * slope_fraction(cls));
       hi_bits[cls] = -1.0;
       short_run_bits[cls] = 0.0;
       if (!is_cbs(cls)) continue;
@@ -364,7 +383,7 @@ module tul_tb_cbs
       mode_written[c]     = -1;
       slope_written[c]    = -1;
       mode_due[c]         = 0;
-      slope_due[c]        = 0;
+      slope_written_at[c] = 0;
       charge_from[c]      = 0;
       starting[c]         = 1'b0;
       high_waived[c]      = 1'b0;
@@ -408,7 +427,8 @@ module tul_tb_cbs
       mode_written[class_index] = -1;
       changed = 1'b1;
     end
-    if (slope_written[class_index] >= 0 && cycle >= slope_due[class_index]) begin
+    if (slope_written[class_index] >= 0 &&
+        cycle >= slope_written_at[class_index] + slope_delay(int'(mac_link_rate_i))) begin
       slope[class_index] = 20'(slope_written[class_index]);
       slope_written[class_index] = -1;
       changed = 1'b1;
@@ -447,8 +467,8 @@ module tul_tb_cbs
           mode_due[class_index]     = cycle + 1;
         end
         RegIdleSlope: begin
-          slope_written[class_index] = int'(data[19:0]);
-          slope_due[class_index]     = cycle + SlopeDelay;
+          slope_written[class_index]    = int'(data[19:0]);
+          slope_written_at[class_index] = cycle;
         end
         default: ;
       endcase
@@ -573,12 +593,14 @@ module tul_tb_cbs
         measure_frames[class_index]++;
       end
       measure_last[class_index] = cycle;
-      measure_pending_bits[class_index] = 0;
+      measure_pending_bits[class_index] = 8 * WireExtraBytes;
       if (int'(mac_link_rate_i) != measure_rate[class_index]) measure_rate_moved[class_index] = 1'b1;
     end
 
+    // The overhead of a frame is charged with its first fragment only. A continuation's preamble,
+    // mCRC and gap are overhead of preemption, which IEEE 802.1Q keeps out of the reserved rate.
     if (wire_left[class_index] == 0) charge_from[class_index] = cycle + ChargeDelay;
-    wire_left[class_index] += OverheadUnits;
+    if (tx_start_o) wire_left[class_index] += OverheadUnits;
     wire_rate[class_index] = int'(mac_link_rate_i);
     starting[class_index]  = 1'b1;
   endfunction
@@ -600,7 +622,6 @@ module tul_tb_cbs
     if (frag_class >= 0) begin
       wire_left[frag_class] += 10 * bytes;
       if (measuring[frag_class]) measure_pending_bits[frag_class] += 8 * bytes;
-      if (tx_last_o && measuring[frag_class]) measure_pending_bits[frag_class] += 8 * WireExtraBytes;
     end
     if (tx_last_o) begin
       frag_active = 1'b0;
@@ -725,7 +746,7 @@ module tul_tb_cbs
   function automatic longint credit_after(input int class_index, input longint value,
                                           input bit open, input bit waiting, input bit owed,
                                           input longint drained, input int rate);
-    if (open && (waiting || owed || value < 0)) value += increment(class_index, rate);
+    if (open && (waiting || owed || value < 0)) value += increment_now(class_index, rate);
     value -= drained * FinePerUnit;
     if (open && !waiting && wire_left[class_index] == 0 && value > 0) value = 0;
     return value;
@@ -862,6 +883,7 @@ module tul_tb_cbs
     cqf_late = 0;
     cqf_late_allowed = 1'b0;
     rate_previous = 2'd3;
+    rate_changed_at = 0;
     for (int i = 0; i < TagDepth; i++) cqf_tag_valid[i] = 1'b0;
     cbs_model_active = 1'b1;
     reset_state();
@@ -882,6 +904,7 @@ module tul_tb_cbs
       // A fragment of the old rate is charged slower than the new increment rises, which the
       // interference behind hiCredit leaves out.
       if (mac_link_rate_i != rate_previous) begin
+        rate_changed_at = cycle;
         for (int c = 0; c < ClassCount; c++) begin
           last_change[c] = cycle;
           if (wire_left[c] > 0) high_waived[c] = 1'b1;

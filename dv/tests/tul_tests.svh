@@ -158,6 +158,11 @@ endfunction
 `include "test_gate_cancel_lock_edge.svh"
 `include "test_gate_late_arm.svh"
 `include "test_preempt_express_prefetch.svh"
+`include "test_cbs_credit_common.svh"
+`include "test_cbs_head_drop_credit.svh"
+`include "test_cbs_slope_rate_change.svh"
+`include "test_cbs_remainder_zeroing.svh"
+`include "test_cbs_preempt_overhead.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -244,6 +249,10 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_cancel_lock_edge)
 `TUL_TEST_PROCESS(gate_late_arm)
 `TUL_TEST_PROCESS(preempt_express_prefetch)
+`TUL_TEST_PROCESS(cbs_head_drop_credit)
+`TUL_TEST_PROCESS(cbs_slope_rate_change)
+`TUL_TEST_PROCESS(cbs_remainder_zeroing)
+`TUL_TEST_PROCESS(cbs_preempt_overhead)
 
 task automatic run_test(input string name);
   -> test_start;

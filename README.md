@@ -409,9 +409,10 @@ Deviations and weaknesses:
   517 cycles after a step, and while a list change may already be in force but its change time
   has not been read back, it keeps the credit as a range, which closes only when the class goes
   idle, so its checks are weaker there.
-- The credit monitor applies an `IDLE_SLOPE` write 9 cycles late at every rate, while the
-  specification applies it from the cycle after the access at 2.5, 5 and 10 Gb/s. The monitor's
-  allowance of 256 bits and 20 cycles hides the difference.
+- The specification does not say whether a class with positive credit and no frame queued gains
+  the increment in the two cycles between a fragment's first word and the start of its charge.
+  The credit monitor lets it gain, and `cbs_remainder_zeroing` allows two increments for each
+  fragment start.
 - The preemption monitor accepts an express start after a cut anywhere from the free wire to 8
   cycles after the cut's last word, the latest release instant the specification allows. At
   10 Gb/s it therefore cannot catch a block that starts such a frame one cycle late.
