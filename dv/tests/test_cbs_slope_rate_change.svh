@@ -18,19 +18,32 @@ longint slope_read_cycle [SlopeReads];
 
 // Stretch of the rules that a read in `at_cycle` falls in, -1 near a boundary. The rule in force
 // changes when the charge begins, at the rate change, at a + 9 and at the end of the charge.
+function automatic bit near_boundary(input longint at_cycle, input longint boundary);
+  return at_cycle > boundary - SlopeEdgeCycles && at_cycle <= boundary + SlopeEdgeCycles;
+endfunction
+
 function automatic int slope_stretch(input longint at_cycle, input longint charge_start,
                                      input longint rate_cycle, input longint slope_cycle,
                                      input longint charge_end);
-  longint edges [4];
-  edges = '{charge_start, rate_cycle, slope_cycle, charge_end};
-  foreach (edges[i])
-    if (at_cycle > edges[i] - SlopeEdgeCycles && at_cycle <= edges[i] + SlopeEdgeCycles) return -1;
+  if (near_boundary(at_cycle, charge_start) || near_boundary(at_cycle, rate_cycle) ||
+      near_boundary(at_cycle, slope_cycle) || near_boundary(at_cycle, charge_end))
+    return -1;
   if (at_cycle < charge_start) return -1;
   if (at_cycle < rate_cycle) return 0;
   if (at_cycle < slope_cycle) return 1;
   if (at_cycle < charge_end) return 2;
   return 3;
 endfunction
+
+// Icarus loses task outputs written straight into array elements, so they go through locals.
+task automatic read_slope_credit(inout int reads);
+  longint value;
+  longint at_cycle;
+  read_credit_at(SlopeClass, value, at_cycle);
+  slope_read_value[reads] = value;
+  slope_read_cycle[reads] = at_cycle;
+  reads++;
+endtask
 
 task automatic test_cbs_slope_rate_change();
   int unsigned tag;
@@ -64,8 +77,7 @@ task automatic test_cbs_slope_rate_change();
   // WRITE, THEN THE RATE
   reads = 0;
   while (u_monitors.cycle < start + SlopeWriteOffset - 40 && reads < SlopeReads) begin
-    read_credit_at(SlopeClass, slope_read_value[reads], slope_read_cycle[reads]);
-    reads++;
+    read_slope_credit(reads);
   end
   gate_write_at(start + SlopeWriteOffset, class_register(SlopeClass, RegIdleSlope),
                 {12'h0, slope_q20(SlopeAfter)}, 1'b0);
@@ -81,8 +93,7 @@ task automatic test_cbs_slope_rate_change();
 
   // READS
   while (u_monitors.cycle < reads_until && reads < SlopeReads) begin
-    read_credit_at(SlopeClass, slope_read_value[reads], slope_read_cycle[reads]);
-    reads++;
+    read_slope_credit(reads);
   end
 
   // CHANGE PER CYCLE IN EACH STRETCH
@@ -91,7 +102,7 @@ task automatic test_cbs_slope_rate_change();
   change_per_cycle[1] = rule_increment(slope_q20(SlopeBefore), 0) - charge;
   change_per_cycle[2] = rule_increment(slope_q20(SlopeAfter), 0) - charge;
   change_per_cycle[3] = rule_increment(slope_q20(SlopeAfter), 0);
-  pairs = '{0, 0, 0, 0};
+  foreach (pairs[k]) pairs[k] = 0;
   for (int i = 1; i < reads; i++) begin
     stretch = slope_stretch(slope_read_cycle[i - 1], start + 2, rate_cycle, slope_cycle, charge_end);
     if (stretch < 0 ||
@@ -105,6 +116,8 @@ task automatic test_cbs_slope_rate_change();
                     slope_read_value[i], slope_read_value[i - 1] +
                         change_per_cycle[stretch] * (slope_read_cycle[i] - slope_read_cycle[i - 1]), 0);
   end
+  tb_info($sformatf("%0d reads, the first in cycle %0d, the last in cycle %0d", reads, slope_read_cycle[0],
+                    slope_read_cycle[reads - 1]));
   tb_info($sformatf("read pairs checked: %0d at 2.5 Gb/s, %0d with the old slope at 1 Gb/s, %0d with the new slope while charged, %0d after the charge",
                     pairs[0], pairs[1], pairs[2], pairs[3]));
   if (pairs[0] == 0 || pairs[2] == 0 || pairs[3] == 0) tb_error("a stretch of the charge had no pair of reads");
