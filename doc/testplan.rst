@@ -362,9 +362,8 @@ so the bandwidth test runs 10,000 frames.
      - Class 1 CBS and preemptable at 0.25 earns credit behind a 1,500-byte express frame sent
        at 2.5 Gb/s, and its only frame (1,500 bytes) is cut once by a 60-byte express frame, at
        10 Gb/s (the rate raised while the express frame is on the wire) and at 2.5 Gb/s.
-     - Positive credit while the remainder waits, and the credit after the frame equal to the
-       read before it plus the increments less 8 x 1,524 bits, within 4 increments for the two
-       cycles between each start and its charge.
+     - Positive credit while the remainder waits, and the credit after the frame exactly equal to
+       the read before it plus the increments less 8 x 1,524 bits.
      - Credit-based shaper and CQF, Resume
    * - ``cbs_preempt_overhead``
      - Class 1 CBS and preemptable at 0.25, three frames queued, the second (1,500 bytes) cut

@@ -4,7 +4,8 @@
 // frame cuts it once it has started. Nothing else of class 1 is queued, and the credit is still
 // positive when the remainder resumes. A waiting remainder counts as a queued frame, and its start
 // is a fragment start, so the credit is never zeroed from the first read to the second, taken
-// once the whole frame has been charged.
+// once the whole frame has been charged. The class is taken to gain the increment also in the two
+// cycles between each fragment start and its charge, as the credit monitor does.
 localparam int     ZeroingClass = 1;
 localparam real    ZeroingSlope = 0.25;
 localparam int     ZeroingLength = 1500;
@@ -25,15 +26,20 @@ task automatic zeroing_case(input int rate);
   longint      later_cycle;
   longint      increment;
   longint      expected;
-  longint      tolerance;
   int          timeout;
   what = $sformatf("cbs_remainder_zeroing rate %0d", rate);
   timeout = 40 * frame_wire_cycles(ZeroingLength, rate);
   increment = rule_increment(slope_q20(ZeroingSlope), rate);
 
-  // The rules leave open whether the credit rises in the two cycles between a fragment's start
-  // and its charge when the class then has no frame queued, so each start may lose two increments.
-  tolerance = 4 * increment;
+
+  // The debt of the case before is paid off first
+  for (int i = 0; i < 200; i++) begin
+    read_credit_at(ZeroingClass, earlier, earlier_cycle);
+    if (earlier == 0) break;
+    wait_cycles(100);
+  end
+  if (earlier != 0) tb_error($sformatf("%s: credit %0.1f bits with the class idle, expected 0", what,
+                                       credit_to_bits(earlier)));
 
   // CREDIT EARNED BEHIND AN EXPRESS FRAME
   // The fabric runs at 10 Gb/s, so a frame can only wait long behind another sent at 2.5 Gb/s. For
@@ -83,7 +89,7 @@ task automatic zeroing_case(input int rate);
     tb_error($sformatf("%s: the rules predict %0.1f bits after the frame, which must be in debt",
                        what, credit_to_bits(expected)));
   expect_credit($sformatf("%s: credit after the cut frame (fragments %s)", what,
-                          fragment_sizes(cut_tag, from)), later, expected, tolerance);
+                          fragment_sizes(cut_tag, from)), later, expected, 0);
   wait_drain(10 * timeout);
 endtask
 

@@ -411,8 +411,7 @@ Deviations and weaknesses:
   idle, so its checks are weaker there.
 - The specification does not say whether a class with positive credit and no frame queued gains
   the increment in the two cycles between a fragment's first word and the start of its charge.
-  The credit monitor lets it gain, and `cbs_remainder_zeroing` allows two increments for each
-  fragment start.
+  The credit monitor and `cbs_remainder_zeroing` take it to gain, as the block does in that test.
 - The preemption monitor accepts an express start after a cut anywhere from the free wire to 8
   cycles after the cut's last word, the latest release instant the specification allows. At
   10 Gb/s it therefore cannot catch a block that starts such a frame one cycle late.
