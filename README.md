@@ -280,6 +280,12 @@ or one seed of it as `name@seed`):
   its first calibration it never sees `CHANGE_TIME` change, a testbench fault that is not
   understood.
 
+- `cbs_slope_rate_change`, `cbs_preempt_overhead` and `cbs_remainder_zeroing` fail on the
+  design of this release and pass with the mended shaper. The shaper reloads its 1 Gb/s increment
+  at a rate change from a value that takes eight cycles to follow an `IDLE_SLOPE` write, charges
+  every continuation fragment its 24 bytes of overhead, and zeroes the positive credit of a class
+  in the cycle its remainder resumes, because the fragment start reaches it one cycle later.
+
 Found by reasoning or by a proof attempt, with no test yet:
 
 - A k-induction attempt on cell conservation gave a state in which the return queue of the free
@@ -411,7 +417,7 @@ Deviations and weaknesses:
   idle, so its checks are weaker there.
 - The specification does not say whether a class with positive credit and no frame queued gains
   the increment in the two cycles between a fragment's first word and the start of its charge.
-  The credit monitor and `cbs_remainder_zeroing` take it to gain, as the block does in that test.
+  The credit monitor and `cbs_remainder_zeroing` take it to gain.
 - The preemption monitor accepts an express start after a cut anywhere from the free wire to 8
   cycles after the cut's last word, the latest release instant the specification allows. At
   10 Gb/s it therefore cannot catch a block that starts such a frame one cycle late.
