@@ -285,6 +285,9 @@ or one seed of it as `name@seed`):
   at a rate change from a value that takes eight cycles to follow an `IDLE_SLOPE` write, charges
   every continuation fragment its 24 bytes of overhead, and zeroes the positive credit of a class
   in the cycle its remainder resumes, because the fragment start reaches it one cycle later.
+- `cbs_head_drop_credit` fails on the design of this release and passes with the mended buffer
+  manager. While a head drop is pending the buffer manager shows the shaper no head for the
+  class, so the shaper zeroes its positive credit although a frame is still queued behind.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
