@@ -279,7 +279,6 @@ or one seed of it as `name@seed`):
   an earlier version. The version in the regression stops earlier on both simulators, because in
   its first calibration it never sees `CHANGE_TIME` change, a testbench fault that is not
   understood.
-
 - `cbs_slope_rate_change`, `cbs_preempt_overhead` and `cbs_remainder_zeroing` fail on the
   design of this release and pass with the mended shaper. The shaper reloads its 1 Gb/s increment
   at a rate change from a value that takes eight cycles to follow an `IDLE_SLOPE` write, charges
