@@ -165,6 +165,11 @@ endfunction
 `include "test_gate_step_during_change_calc.svh"
 `include "test_gate_step_hold_boundary.svh"
 `include "test_gate_reenable_locked.svh"
+`include "test_cbs_credit_common.svh"
+`include "test_cbs_head_drop_credit.svh"
+`include "test_cbs_slope_rate_change.svh"
+`include "test_cbs_remainder_zeroing.svh"
+`include "test_cbs_preempt_overhead.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -258,6 +263,10 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_step_during_change_calc)
 `TUL_TEST_PROCESS(gate_step_hold_boundary)
 `TUL_TEST_PROCESS(gate_reenable_locked)
+`TUL_TEST_PROCESS(cbs_head_drop_credit)
+`TUL_TEST_PROCESS(cbs_slope_rate_change)
+`TUL_TEST_PROCESS(cbs_remainder_zeroing)
+`TUL_TEST_PROCESS(cbs_preempt_overhead)
 
 task automatic run_test(input string name);
   -> test_start;

@@ -313,6 +313,14 @@ or one seed of it as `name@seed`):
   as the specification's credit rules require, so at seed 37 on Verilator the monitor sees frames
   start with credit down to -1,108 bits, and the measured shares of classes 4 to 6 are 0.22% to
   0.26% above idleSlope against the 0.1% requirement. Icarus was not run.
+- `cbs_slope_rate_change`, `cbs_preempt_overhead` and `cbs_remainder_zeroing` fail on the
+  design of this release and pass with the mended shaper. The shaper reloads its 1 Gb/s increment
+  at a rate change from a value that takes eight cycles to follow an `IDLE_SLOPE` write, charges
+  every continuation fragment its 24 bytes of overhead, and zeroes the positive credit of a class
+  in the cycle its remainder resumes, because the fragment start reaches it one cycle later.
+- `cbs_head_drop_credit` fails on the design of this release and passes with the mended buffer
+  manager. While a head drop is pending the buffer manager shows the shaper no head for the
+  class, so the shaper zeroes its positive credit although a frame is still queued behind.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
@@ -459,9 +467,9 @@ Deviations and weaknesses:
   517 cycles after a step, and while a list change may already be in force but its change time
   has not been read back, it keeps the credit as a range, which closes only when the class goes
   idle, so its checks are weaker there.
-- The credit monitor applies an `IDLE_SLOPE` write 9 cycles late at every rate, while the
-  specification applies it from the cycle after the access at 2.5, 5 and 10 Gb/s. The monitor's
-  allowance of 256 bits and 20 cycles hides the difference.
+- The specification does not say whether a class with positive credit and no frame queued gains
+  the increment in the two cycles between a fragment's first word and the start of its charge.
+  The credit monitor and `cbs_remainder_zeroing` take it to gain.
 - The preemption monitor accepts an express start after a cut anywhere from the free wire to 8
   cycles after the cut's last word, the latest release instant the specification allows. At
   10 Gb/s it therefore cannot catch a block that starts such a frame one cycle late.
