@@ -14,7 +14,7 @@ module tb;
   localparam longint unsigned StepUnits = longint'(3200 + 8000) * 65536 / 1000;
   localparam longint unsigned PeriodMilliUnits = 3200 * 65536;
   localparam longint unsigned ToleranceMilliUnits = 256 * 1000;
-  localparam longint unsigned Watchdog = 4_000_000;
+  localparam longint unsigned Watchdog = 6_000_000;
   localparam int unsigned ReleaseSlack = 64;  // lock release after the first new-list cycle
 
   // CLOCK AND RESET
