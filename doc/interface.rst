@@ -356,8 +356,8 @@ A head frame that no window of its class can hold is dropped, so that it does no
 behind it. At the selection sample of cycle t, the head frame of class c with D fabric bytes is
 dropped when all of these hold:
 
-- (8 + D + 4) byte times at the link rate of cycle t are longer than the window of class c, as
-  the gate engine reports it for that sample (in ns, saturated at 2^18 - 1),
+- (D + 12) x q > 10 x W - 33, where W is the window of class c in ns as the gate engine reports
+  it for that sample (saturated at 2^18 - 1) and q is taken at the link rate of cycle t,
 - the frame is not eligible at t, was not eligible at the sample of cycle t - 1, and was not the
   candidate chosen from the sample of cycle t - 2,
 - its class has no reserved frame and had no start or cancelled start in the three cycles before t.
@@ -370,6 +370,12 @@ hold is in force. A preemptable head frame that is longer than its released wind
 counted like any frame that fits no window, so no head frame waits forever. This includes a class
 that is not gated under a list whose every entry is under a hold. While the gate list is disabled
 every window is saturated and nothing is dropped.
+
+The 3.3 ns taken off the window is one time advance of up to 3.2039 ns (see Time of day), rounded
+up to a tenth of a ns. The first sample instant of an opening can fall that far after it, so a frame
+that is kept fits at a sample of every opening of its window, whatever the phase of the time of
+day. A frame that ends within 3.3 ns of its window is dropped, also where the phase would let it
+fit.
 
 At most one frame is dropped per cycle, the highest class first, and the others follow in later
 samples. The drop is reported in cycle t + 1 with reason ``DropNoWindow`` and counted
@@ -753,7 +759,7 @@ A waiting remainder is discarded when, in a sample t, the window that the head d
 class (see Eligibility, 0 when the gate never opens) cannot hold the shortest legal next fragment
 at the link rate of that sample. The shortest fragment is
 60 + 64 x ``ADD_FRAG_SIZE`` bytes when preemption is active and R >= 120 + 64 x ``ADD_FRAG_SIZE``,
-and R bytes otherwise. It fits when 8 + bytes + 4 byte times are no longer than the window.
+and R bytes otherwise. It fits when (8 + bytes + 4) x q <= 10 x W - 33, with W the window in ns.
 
 The discard takes effect in cycle t + 2. The read channel drops the rest of the frame and its cells
 return to the free pool, the class's ``DROP_REMAINDER`` counter counts it, the frame count advances,

@@ -44,15 +44,24 @@ module tul_pc_frag
   localparam int unsigned RoomWidth = TimeLeftWidth + 3;
   typedef logic [RoomWidth-1:0] room_t;
 
-  // Whole bytes of wire time in a span of nanoseconds: ns x 10 / (tenths of a ns per byte)
-  function automatic room_t bytes_in(time_left_t span, link_rate_e rate);
+  // Whole bytes of a window, less the 3.3 ns by which the first sample of an opening can follow it
+  // (17 units of 0.2 ns, 4 ns at 1 Gb/s, rounded up), so that a remainder that is kept fits at
+  // some sample of every opening.
+  localparam int unsigned WindowMarginFifths = 17;
+  localparam int unsigned WindowMargin1GNs = 4;
+
+  function automatic room_t window_bytes(time_left_t span, link_rate_e rate);
     room_t five;
+    room_t whole;
     five = (room_t'(span) << 2) + room_t'(span);
+    five = (five > room_t'(WindowMarginFifths)) ? five - room_t'(WindowMarginFifths) : '0;
+    whole = (room_t'(span) > room_t'(WindowMargin1GNs)) ? room_t'(span) - room_t'(WindowMargin1GNs) :
+        '0;
     case (rate)
       Rate10G: return five >> 2;
       Rate5G:  return five >> 3;
       Rate2G5: return five >> 4;
-      default: return room_t'(span) >> 3;
+      default: return whole >> 3;
     endcase
   endfunction
 
@@ -151,7 +160,7 @@ module tul_pc_frag
   assign gate    = gate_info_i[class_q];
   assign held_o  = active_i & hold_i;
   assign room    = bytes_left(gate.time_left, gate.frac_tenths, gate.tenths_left, link_rate_i);
-  assign longest = bytes_in(active_i ? gate.released : gate.longest, link_rate_i);
+  assign longest = window_bytes(active_i ? gate.released : gate.longest, link_rate_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
