@@ -669,7 +669,7 @@ set back to strict before the final drain.
    * - ``gate_fit_fraction``
      - A 60 ns window whose first selection instant lies 0.6 ns after the opening, and a 63-byte
        fabric frame that needs 60.0 ns at 10 Gb/s.
-     - The frame does not leave in the window and is not dropped.
+     - The frame does not leave in the window, and it is dropped and counted once.
      - Eligibility
    * - ``gate_random``
      - Twelve phases (two short ones on Icarus), each with a random link rate, random modes (strict, CBS,

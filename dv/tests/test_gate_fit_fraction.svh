@@ -1,6 +1,6 @@
 // A 60 ns window whose first selection instant lies 0.6 ns after its opening. At 10 Gb/s a 63-byte
-// frame needs 75 byte times (60.0 ns), so it does not fit the time left and waits without being
-// dropped.
+// frame needs 75 byte times (60.0 ns), so it does not fit the time left. It ends within 3.3 ns of
+// its window, so it is dropped and counted.
 task automatic test_gate_fit_fraction();
   localparam longint CycleNs = 20000;
   localparam longint ClosedNs = 5000;
@@ -13,6 +13,7 @@ task automatic test_gate_fit_fraction();
   longint open;
   longint instant;
   int unsigned tag;
+  logic [31:0] drops;
 
   tb_set_budget(200000);
   mac_ready_always();
@@ -52,7 +53,9 @@ task automatic test_gate_fit_fraction();
     tb_error($sformatf("63 bytes (60.0 ns) left at cycle %0d with only %0d ps of the window left",
                        gate_port_of(tag), WindowNs * 1000 - (instant - open)));
   else
-    $display("MEASURED gate_fit_fraction: 63-byte frame held for 3 cycles of the list");
+    $display("MEASURED gate_fit_fraction: 63-byte frame not sent in 3 cycles of the list");
+  apb_read(class_register(3, RegDropNowindow), drops);
+  expect_equal("DROP_NOWINDOW of class 3", drops, 1);
 
   gate_release_all();
   finish_test();
