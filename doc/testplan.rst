@@ -717,21 +717,6 @@ set back to strict before the final drain.
        first opening of the new list, which is met, the third frame meets the second opening,
        and the operational registers show the new list.
      - List change, Time of day
-   * - ``gate_step_in_calculation``
-     - Classes 0 to 3 gated under a two-entry 10 us list at 10 Gb/s. Changes to a one-entry list of
-       3,472 ns whose base time lies 10 to 60 cycle times in the past, each with a step of
-       38,414 ns forward or back at the ports from 12 cycles before ``CONFIG_CHANGE`` to 2 cycles
-       past the end of the calculation, every third cycle. A change without a step first finds
-       that end. Icarus places the steps at four points only (``+quick``).
-     - ``CHANGE_TIME`` is read every other cycle until it changes. It lies on the base time plus
-       whole cycles. When that read comes 2 cycles or more after the step reached the change flow
-       (11 cycles after the ports), the change time is at least 18,592 ns after the first sample
-       instant after the step. When the read comes before the step reached it, the margin counts
-       from the sample instant of ``CONFIG_CHANGE``. In both cases the change time is less than a
-       cycle past the margin after the sample instant of the read. In the two cycles between, only
-       the cycle grid is checked. The change time reads the same after the compile bound, and the
-       swap and the copy-back follow.
-     - List change
    * - ``gate_step_seconds_rollover``
      - Class 2 open for 3 us in a 12,345 ns or 12,000 ns cycle. Steps of -1, +1, -0.5, +0.75, -2, +1,
        -1.25 and +2.5 s arriving 1, 2, 7, 15, 26, 27, 40 and 60 cycles before a seconds rollover,

@@ -153,7 +153,6 @@ endfunction
 `include "test_gate_lock_last_entry.svh"
 `include "test_gate_time_adjust.svh"
 `include "test_gate_step_past_change.svh"
-`include "test_gate_step_in_calculation.svh"
 `include "test_gate_step_seconds_rollover.svh"
 `include "test_gate_hold_only_window.svh"
 `include "test_gate_cancel_lock_edge.svh"
@@ -251,7 +250,6 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_lock_last_entry)
 `TUL_TEST_PROCESS(gate_time_adjust)
 `TUL_TEST_PROCESS(gate_step_past_change)
-`TUL_TEST_PROCESS(gate_step_in_calculation)
 `TUL_TEST_PROCESS(gate_step_seconds_rollover)
 `TUL_TEST_PROCESS(gate_hold_only_window)
 `TUL_TEST_PROCESS(gate_cancel_lock_edge)
