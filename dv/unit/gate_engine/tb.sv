@@ -2484,15 +2484,17 @@ module tb;
     loose_until = 0;
   endtask
 
-  task automatic test_steps_in_calculation();
-    $display("test: time steps during the change time calculation");
+  // Steps up to 72 cycles after the request land before the change time is published, and later
+  // ones (80 to 120 cycles, a case of its own) land while the published change is pending.
+  task automatic test_steps_in_calculation(input int unsigned first, input int unsigned last);
+    $display("test: time steps %0d to %0d cycles after a change request", first, last);
     set_entry(0, 8'hF0, 2'd0, 2500);
     set_entry(1, 8'h0F, 2'd0, 2500);
     write_list(2);
     set_admin(2, 5000, 0, now_instant() + 40_000);
     request_change(1'b0);
     wait_change_done(2);
-    for (int unsigned offset = 0; offset <= 120; offset += short_run ? 30 : 8) begin
+    for (int unsigned offset = first; offset <= last; offset += short_run ? 30 : 8) begin
       step_in_calculation(offset, CalcStepNs, 10 + offset % 51);
       step_in_calculation(offset, -CalcStepNs, 60 - offset % 51);
     end
@@ -2524,11 +2526,12 @@ module tb;
 
     // The lock-edge strobes of an extended cycle and the late arming run alone
     if ($test$plusargs("test=lock_edge_extension") || $test$plusargs("test=lock_edge_last_entry")
-        || $test$plusargs("test=arm_near_end"))
+        || $test$plusargs("test=arm_near_end") || $test$plusargs("test=step_after_publish"))
     begin
       test_reset_state();
       test_single_entry();
       if ($test$plusargs("test=arm_near_end")) test_arm_near_end();
+      else if ($test$plusargs("test=step_after_publish")) test_steps_in_calculation(80, 120);
       else test_lock_edge_strobes(1'b1, $test$plusargs("test=lock_edge_last_entry"));
       if (errors == 0) $display("TEST PASSED");
       else $display("ERROR %0d checks failed", errors);
@@ -2576,7 +2579,7 @@ module tb;
     test_steps_across_second();
     test_forward_steps_in_resync();
     test_hold_across_step();
-    test_steps_in_calculation();
+    test_steps_in_calculation(0, 72);
 
     if (time_checks < 400) fail("time base checked too few times");
     if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));
