@@ -491,6 +491,9 @@ package tul_tb_gate_model_pkg;
   // Head frame of `length` fabric bytes that no window of its class in `slot` can hold. A
   // preemptable class while preemption is active is judged on its released window, also when it
   // is not gated, and a class that is not gated otherwise has a saturated window.
+  // The window is shortened by one sample step, because the first sample instant of an opening
+  // can fall up to 3.2 ns after it. A frame within that step of its window is dropped even where
+  // the phase of the time would let it fit.
   function automatic bit unfit_in(input int slot, input int cls, input int length,
                                   input logic [1:0] rate, input bit released_only);
     longint window;
@@ -501,7 +504,7 @@ package tul_tb_gate_model_pkg;
     else window = gm_longest_window(cls, slot);
     if (window == NeverPs) return 1'b0;
     byte_ps = ClockPs * 10 / longint'(wire_units_per_cycle(rate));
-    return window < longint'(8 + length + FcsBytes) * byte_ps;
+    return longint'(8 + length + FcsBytes) * byte_ps > window - ClockPs;
   endfunction
 
   function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate,

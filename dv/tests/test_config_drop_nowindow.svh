@@ -1,7 +1,7 @@
 // HEAD FRAME WITH NO WINDOW
-// Class 3 is gated with a 1 us window in every 10 us. At 10 Gb/s a frame fits when
-// (8 + D + 4) x 0.8 ns <= 1000 ns, so up to 1238 bytes. At 1 Gb/s, 8 ns a byte, up to 113 bytes.
-// A longer head frame is dropped and counted in DROP_NOWINDOW, and the frames behind it leave.
+// Class 3 is gated with a 1 us window in every 10 us. At 10 Gb/s a head frame is kept when
+// (D + 12) x 0.8 ns <= 1000 ns - 3.2 ns, so up to 1234 bytes. At 1 Gb/s, 8 ns a byte, up to 112
+// bytes. A longer head frame is dropped and counted in DROP_NOWINDOW, and the frames behind it leave.
 // The frames that fit keep a few cycles of margin, because the window opens between two clock
 // edges and the first word may follow it by up to 2 cycles.
 

@@ -1,6 +1,6 @@
 // A 60 ns window whose first selection instant lies 0.6 ns after its opening. At 10 Gb/s a 63-byte
-// frame needs 75 byte times (60.0 ns), so it does not fit the time left and waits without being
-// dropped.
+// frame needs 75 byte times (60.0 ns), so it does not fit the time left of that instant. It lies
+// within one sample step of the window as well, so it is dropped at the head and counted.
 task automatic test_gate_fit_fraction();
   localparam longint CycleNs = 20000;
   localparam longint ClosedNs = 5000;
@@ -51,8 +51,8 @@ task automatic test_gate_fit_fraction();
   if (gate_port_of(tag) >= 0)
     tb_error($sformatf("63 bytes (60.0 ns) left at cycle %0d with only %0d ps of the window left",
                        gate_port_of(tag), WindowNs * 1000 - (instant - open)));
-  else
-    $display("MEASURED gate_fit_fraction: 63-byte frame held for 3 cycles of the list");
+  expect_equal("63-byte frame fate", model_fate(tag), FateDropUnfit);
+  expect_read(class_register(3, RegDropNowindow), 32'd1, "DROP_NOWINDOW of class 3");
 
   gate_release_all();
   finish_test();
