@@ -640,8 +640,37 @@ set back to strict before the final drain.
    * - ``gate_fit_fraction``
      - A 60 ns window whose first selection instant lies 0.6 ns after the opening, and a 63-byte
        fabric frame that needs 60.0 ns at 10 Gb/s.
-     - The frame does not leave in the window and is not dropped.
+     - The frame does not leave in the window. It lies within one sample step of the window, so
+       it is dropped and counted in DROP_NOWINDOW.
      - Eligibility
+   * - ``gate_fit_window_edge``
+     - Sample instants 0.05 ns off the 0.2 ns grid. Class 3 opens for 1,040 ns and class 2 for
+       1,042 ns in a 20 us cycle. At each rate a frame that needs exactly 1,040 ns to its FCS in
+       each class (1,288, 638, 313 and 118 bytes), each followed by a 60-byte frame.
+     - Both long frames are dropped and counted in DROP_NOWINDOW, and each short frame leaves
+       within the accuracy target of the opening of its class.
+     - Eligibility
+   * - ``drop_refill_sender_above``
+     - 10 Gb/s. Thirty frames of 60 to 600 bytes each in classes 3 and 4 and a 61, a 1,510 and a
+       124-byte frame in class 7 wait under a closed gate. A change to a list that never opens
+       classes 3 and 4 and keeps class 7 open, so two classes drop in turn while class 7 sends.
+     - Every class 7 frame leaves exactly once and in order, no frame of classes 3 and 4 leaves,
+       and DROP_NOWINDOW is 30 in both.
+     - Store and forward, Eligibility
+   * - ``drop_refill_sender_below``
+     - As ``drop_refill_sender_above``, with class 1 sending.
+     - As ``drop_refill_sender_above``.
+     - Store and forward, Eligibility
+   * - ``drop_refill_timing``
+     - 2.5 Gb/s. Classes 4 and 3 hold four 700-byte frames and a 100-byte frame each, classes 2
+       and 1 twenty 700-byte frames each. A change opens all four for 2,000 ns, too short for
+       700 bytes. CELLS_HELD of class 4 is read every other cycle from 24 cycles before the first
+       sample t0 of the change.
+     - With each class 4 drop sampled 2 to 4 cycles after the one before, starting at t0, every
+       drop returns its 6 cells by 33 cycles after its latest sample, no cells return before t0,
+       and the class 4 short frame leaves in t0 + 20 to t0 + 28. DROP_NOWINDOW is 4, 4, 20 and
+       20. Prints the cycles at which CELLS_HELD fell and both short frames left.
+     - Store and forward, Eligibility
    * - ``gate_random``
      - Twelve phases (two short ones on Icarus), each with a random link rate, random modes (strict, CBS,
        gated, gated with CBS) and a random list: 1 to 32 entries, one phase with 1,024, intervals

@@ -158,6 +158,11 @@ endfunction
 `include "test_gate_cancel_lock_edge.svh"
 `include "test_gate_late_arm.svh"
 `include "test_preempt_express_prefetch.svh"
+`include "test_drop_refill_common.svh"
+`include "test_drop_refill_sender_above.svh"
+`include "test_drop_refill_sender_below.svh"
+`include "test_drop_refill_timing.svh"
+`include "test_gate_fit_window_edge.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -244,6 +249,10 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_cancel_lock_edge)
 `TUL_TEST_PROCESS(gate_late_arm)
 `TUL_TEST_PROCESS(preempt_express_prefetch)
+`TUL_TEST_PROCESS(drop_refill_sender_above)
+`TUL_TEST_PROCESS(drop_refill_sender_below)
+`TUL_TEST_PROCESS(drop_refill_timing)
+`TUL_TEST_PROCESS(gate_fit_window_edge)
 
 task automatic run_test(input string name);
   -> test_start;
