@@ -315,6 +315,12 @@ package tul_tb_model_pkg;
     if (!gm_pending() && longint'(tb_now()) > since + gm_doubt_limit_cycles()) take_unfit_head(cls);
   endfunction
 
+  // The block may have returned the cells of an open head already
+  function automatic bit any_head_open();
+    for (int c = 0; c < ClassCount; c++) if (queue_count[c] > 0 && open_ahead(c, 1)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Frames ahead of `position` that the block may have dropped
   function automatic bit open_ahead(input int cls, input int position);
     for (int k = 0; k < position; k++) if (!fr_open[queue_at(cls, k)]) return 1'b0;
@@ -571,7 +577,7 @@ package tul_tb_model_pkg;
       default: ;
     endcase
     if (addr == RegIrqStatus && !config_change_seen) return {1'b1, 30'd0, irq_status};
-    if (addr == RegFreeCells && quiet) return {1'b1, 32'(free_cells)};
+    if (addr == RegFreeCells && quiet && !any_head_open()) return {1'b1, 32'(free_cells)};
     if (addr == RegOrphanWords && quiet) return {1'b1, orphan_words};
     if (addr == RegGateCtrl) return {1'b1, 31'd0, gate_enabled};
     if (!config_change_seen) begin
@@ -597,7 +603,7 @@ package tul_tb_model_pkg;
       endcase
       if (quiet) begin
         case (offset)
-          RegCellsHeld:   return {1'b1, 32'(held[cls])};
+          RegCellsHeld:   if (queue_count[cls] == 0 || !open_ahead(cls, 1)) return {1'b1, 32'(held[cls])};
           RegTxFrames:    return {1'b1, counters[CntTxFrames][cls]};
           RegDropShort:   return {1'b1, counters[CntDropShort][cls]};
           RegDropLong:    return {1'b1, counters[CntDropLong][cls]};

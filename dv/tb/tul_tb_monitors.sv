@@ -859,7 +859,7 @@ module tul_tb_monitors (
       case (address[5:0])
         6'h0C: begin
           expected = 32'(held[class_index]);
-          check = quiet;
+          check = quiet && !head_open(class_index);
         end
         6'h10, 6'h14: check = 1'b0;
         6'h18: begin
@@ -899,6 +899,7 @@ module tul_tb_monitors (
         16'h0024: begin
           expected = 32'(free_cells);
           check = quiet;
+          for (int c = 0; c < NumClasses; c++) if (head_open(c)) check = 1'b0;
         end
         16'h0028, 16'h002C: begin
           mask = 32'hFFFF_0000;
@@ -926,6 +927,12 @@ module tul_tb_monitors (
   endtask
 
   // HEAD DROP
+  // The cells of a head whose verdict is open may already be back in the block, so the cell
+  // counts of its class are not compared until the verdict is settled.
+  function automatic bit head_open(input int class_index);
+    return stored_count[class_index] > 0 && stored_open[class_index][stored_head[class_index]];
+  endfunction
+
   function automatic void drop_head(input int class_index);
     returned[class_index] += stored_cells[class_index][stored_head[class_index]];
     stored_head[class_index] = (stored_head[class_index] + 1) % RingDepth;

@@ -23,8 +23,10 @@ function automatic int timing_cells(input int length);
 endfunction
 
 function automatic string timing_offset(input longint cycle, input longint first_sample);
-  longint offset = cycle - first_sample;
-  return offset < 0 ? $sformatf("t0 - %0d", -offset) : $sformatf("t0 + %0d", offset);
+  string text;
+  if (cycle < first_sample) text = $sformatf("t0 - %0d", first_sample - cycle);
+  else text = $sformatf("t0 + %0d", cycle - first_sample);
+  return text;
 endfunction
 
 task automatic test_drop_refill_timing();
