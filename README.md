@@ -270,6 +270,22 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
+- `gate_fit_window_edge`: a head frame that needs exactly its longest window, or a fraction of a
+  sample step less, is not dropped when no sample instant falls on a whole ns. On Icarus the
+  1,040 ns frame of class 3 is never sent or dropped and blocks its 60-byte frame, and at 10 Gb/s
+  the class 2 frame 2 ns shorter than its window is sent, where the drop condition drops it.
+- `drop_refill_timing`: while four classes drop at 2.5 Gb/s, class 4 drops a head only every 6 to
+  8 samples, where the next frame must be judged 2 to 4 samples after a drop. Its cells fall in
+  t0 + 4, 10, 18 and 26, within the 32-cycle bound, but its 100-byte frame leaves in t0 + 37
+  instead of t0 + 20 to t0 + 28 (Icarus, with the bounded refill of the frame after the head). The
+  design before that refill also holds the cells of the third and fourth drops past the bound.
+- `gate_fit_fraction`: the reference model now drops its 63-byte frame, which needs 60.0 ns of a
+  60 ns window, and the design before the new drop condition holds it. This follows from the
+  condition and was not run.
+- `drop_refill_sender_above`: on the design before the bounded refill, the 1,510-byte class 7
+  frame is sent twice while classes 3 and 4 drop in turn, and the 124-byte frame behind it never
+  leaves (Icarus).
+
 - `unit:gate_engine/arm_near_end` and `gate_late_arm`: a change armed 3 cycles or less before the
   nominal end of the cycle it extends does not extend that cycle. The planner applies the extended
   length four cycles after arming, so the executor has already started another cycle of the old
