@@ -284,7 +284,7 @@ or one seed of it as `name@seed`):
   condition and was not run.
 - `drop_refill_sender_above`: on the design before the bounded refill, the 1,510-byte class 7
   frame is sent twice while classes 3 and 4 drop in turn, and the 124-byte frame behind it never
-  leaves (Icarus).
+  leaves (Icarus). It passes on Icarus with the bounded refill.
 
 - `unit:gate_engine/arm_near_end` and `gate_late_arm`: a change armed 3 cycles or less before the
   nominal end of the cycle it extends does not extend that cycle. The planner applies the extended
