@@ -26,6 +26,7 @@ package tul_tb_gate_model_pkg;
   localparam int     VerdictDrop = 1;
   localparam int     VerdictOpen = 2;
   localparam longint DoubtPs     = 100 * ClockPs;
+  localparam longint DropMarginPs = 3300;  // window margin of the head drop
   localparam longint DoubtCycles = StepSwapCycles + 100;
 
   // Lists: the one before the last change, the operational one and the pending one
@@ -491,6 +492,9 @@ package tul_tb_gate_model_pkg;
   // Head frame of `length` fabric bytes that no window of its class in `slot` can hold. A
   // preemptable class while preemption is active is judged on its released window, also when it
   // is not gated, and a class that is not gated otherwise has a saturated window.
+  // The window is shortened by 3.3 ns, one time advance of up to 3.2039 ns rounded up to a tenth,
+  // because the first sample instant of an opening can fall that far after it. A frame within
+  // that margin of its window is dropped even where the phase of the time would let it fit.
   function automatic bit unfit_in(input int slot, input int cls, input int length,
                                   input logic [1:0] rate, input bit released_only);
     longint window;
@@ -501,7 +505,7 @@ package tul_tb_gate_model_pkg;
     else window = gm_longest_window(cls, slot);
     if (window == NeverPs) return 1'b0;
     byte_ps = ClockPs * 10 / longint'(wire_units_per_cycle(rate));
-    return window < longint'(8 + length + FcsBytes) * byte_ps;
+    return longint'(8 + length + FcsBytes) * byte_ps > window - DropMarginPs;
   endfunction
 
   function automatic bit gm_head_unfit(input int cls, input int length, input logic [1:0] rate,

@@ -169,6 +169,11 @@ endfunction
 `include "test_cbs_slope_rate_change.svh"
 `include "test_cbs_remainder_zeroing.svh"
 `include "test_cbs_preempt_overhead.svh"
+`include "test_drop_refill_common.svh"
+`include "test_drop_refill_sender_above.svh"
+`include "test_drop_refill_sender_below.svh"
+`include "test_drop_refill_timing.svh"
+`include "test_gate_fit_window_edge.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -265,6 +270,10 @@ bit   test_done;
 `TUL_TEST_PROCESS(cbs_slope_rate_change)
 `TUL_TEST_PROCESS(cbs_remainder_zeroing)
 `TUL_TEST_PROCESS(cbs_preempt_overhead)
+`TUL_TEST_PROCESS(drop_refill_sender_above)
+`TUL_TEST_PROCESS(drop_refill_sender_below)
+`TUL_TEST_PROCESS(drop_refill_timing)
+`TUL_TEST_PROCESS(gate_fit_window_edge)
 
 task automatic run_test(input string name);
   -> test_start;
