@@ -849,7 +849,7 @@ rounded to the nearest 2^-20 bit. In every cycle, for a class in a CBS mode:
 - While the gate is closed the credit does not rise. The charge of a fragment on the wire goes on,
   which happens only after a time step or adjustment.
 - When the gate is open, the class has no frame queued, is not being charged and started no
-  fragment in this cycle or the cycle before, positive credit is set to 0. Negative credit keeps
+  fragment, new or remainder, in this cycle or the cycle before, positive credit is set to 0. Negative credit keeps
   rising.
 - The credit saturates at -2^19 and 2^19 - 2^-20 bits and never wraps.
 
