@@ -695,7 +695,8 @@ module tb;
   endtask
 
   // The remainder's gate stays closed and its class's longest window shrinks. A window that just
-  // holds a 60-byte fragment keeps it, one nanosecond less discards it, and another preemptable
+  // holds a 60-byte fragment with the 3.3 ns margin (61 ns at 10 Gb/s) keeps it, one nanosecond
+  // less discards it, and another preemptable
   // class sends afterwards with the next frame count. With held_only the open window stays long and
   // only the released window shrinks, because a remainder starts only where no hold is in force
   // while preemption is active.
@@ -710,12 +711,12 @@ module tb;
     e = push(6, 60);
     while (!remainder_valid) idle(1);
     gate_open[2] = 1'b0;
-    if (!held_only) longest[2] = TimeLeftWidth'(58);
-    released[2] = TimeLeftWidth'(58);
+    if (!held_only) longest[2] = TimeLeftWidth'(61);
+    released[2] = TimeLeftWidth'(61);
     idle(300);
     if (!remainder_valid) fail("remainder discarded although a window holds a 60-byte fragment");
-    if (!held_only) longest[2] = TimeLeftWidth'(57);
-    released[2] = TimeLeftWidth'(57);
+    if (!held_only) longest[2] = TimeLeftWidth'(60);
+    released[2] = TimeLeftWidth'(60);
     idle(10);
     if (remainder_valid) fail("remainder kept with no usable window");
     if (!frame_discarded[p]) fail("channel not told to discard the remainder");

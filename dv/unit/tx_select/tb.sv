@@ -116,13 +116,16 @@ module tb;
     return longint'(PreambleBytes + length + FcsBytes) * ps_per_byte;
   endfunction
 
+  // A head frame is kept when it fits the window less the drop margin of 3.3 ns
+  localparam longint DropMarginPs = 3300;
+
   function automatic bit fits_window(int length, int window_ns, link_rate_e rate);
-    return wire_ps(length, rate) <= longint'(window_ns) * 1000;
+    return wire_ps(length, rate) <= longint'(window_ns) * 1000 - DropMarginPs;
   endfunction
 
   // Longest window, in ns, that a frame of this length at this rate just fails to fit
   function automatic int miss_window(int length, link_rate_e rate);
-    return int'((wire_ps(length, rate) + 999) / 1000) - 1;
+    return int'((wire_ps(length, rate) + DropMarginPs + 999) / 1000) - 1;
   endfunction
 
   // BOUNDARY TRIALS
