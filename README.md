@@ -109,8 +109,8 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 5 cycles worst over seeds 1, 2, 3, 7, 11, 19, 23 and 31, and every first word valid 3 cycles before its planned start in the 10 Gb/s lead case | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 97.0% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow corner | no negative slack | +389 ps setup at WC, +14 ps hold at BC, synthesized netlist only | `make synth` |
-| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 135,368 cells and 19,964 timing endpoints, synthesized netlist (not met) | `make synth` |
+| 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | setup +214 ps at WC and +358 ps at BC; hold -19.7 ps at WC and -26.2 ps at BC before any hold repair (not met), synthesized netlist only | `make synth` |
+| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 135,224 cells and 19,971 timing endpoints, synthesized netlist (not met) | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -162,50 +162,50 @@ that cells can be counted per unit. The run takes about 9 minutes on an idle mac
 with a load of 15 to 35 on the 8 cores. It fails on negative slack, on a constraint problem, or on
 a report that is missing or cannot be parsed.
 
-The figures below are from a run of `make synth` on a clone of the design of this release. The netlist that `make gatesim` runs is older (below).
-That run had no clock uncertainty, input drive or output load, and timed setup at WC and hold at
-BC only, so its timing figures must be measured again. The 40 ps hold uncertainty alone would
-take the hold figure of +14 ps below zero.
+The figures below are from one run of `make synth` on this release's design before its last
+change, the 3.3 ns margin of the head drop and remainder discard (two constant adds in selection
+and the preemption controller). The run fails, because hold is negative at both corners. Hold is
+repaired only after clock tree synthesis in the layout flow, which has not been run on this
+release, so the hold figures below are the unrepaired netlist against a 40 ps hold uncertainty.
 The run before the row buffer and reducer changes gave 146,096 cells, and the one before the
 shaper, register file and time base changes 155,164.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 6,175 | |
-| buffer manager | 22,928 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 64,046 | 8 `fakeram7_256x256` |
-| shaper | 17,338 | |
-| selection | 6,278 | |
-| preemption controller | 5,702 | |
-| register file | 12,896 | 1 `fakeram7_256x32` |
+| enqueue | 6,195 | |
+| buffer manager | 23,484 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
+| gate engine | 63,720 | 8 `fakeram7_256x256` |
+| shaper | 17,039 | |
+| selection | 5,931 | |
+| preemption controller | 5,754 | |
+| register file | 13,096 | 1 `fakeram7_256x32` |
 | top level | 5 | |
-| total | 135,368 | 21 |
+| total | 135,224 | 21 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +389 ps | 0 of 19,964 |
-| hold | BC | +14 ps | 0 of 19,964 |
+| setup | WC | +214 ps | 0 of 19,971 |
+| setup | BC | +358 ps | 0 of 19,971 |
+| hold | WC | -19.7 ps | 132 of 19,971 |
+| hold | BC | -26.2 ps | 2,472 of 19,971 |
 
-The two read channels of two rows and the two enqueue row buffers took 6,632 cells from the
-buffer manager and 1,868 from the enqueue. The shared modular reducer and the narrower per-class
-sums of the time-left stage took 1,951 from the gate engine. The elaborated flop counts (Yosys `stat` after `proc` and `flatten`, outside the
-flow) went from 3,678 to 2,604 in the buffer manager, from 1,066 to 790 in the enqueue, and from
-9,983 to 9,275 in the gate engine, of which the change logic went from 1,058 to 697 and the
-resync from 1,054 to 566. The gate engine is still 64,046 cells, mostly in the executor, which
-holds whole list entries in several registers, and in the compiler.
+The worst hold paths run from input ports straight into a flop (`s_axis_tdata_i` into the
+enqueue's word register, `ptp_nsec_i` into the time base) and between flops with no cell between
+them, which is what hold buffering in the layout fixes.
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
-a share of every margin, and we therefore also count the setup endpoints with less than 1 ns of
-slack, which hold more than about two adder delays of logic:
+a share of every margin, and we therefore also count the setup endpoints at WC with less than 1 ns
+of slack, which hold more than about two adder delays of logic:
 
-- Register file, 670 endpoints, worst +748 ps from `paddr_i`. Most of them lie behind the
+- Register file, 727 endpoints, worst +616 ps from `paddr_i`. Most of them lie behind the
   counter RAM, whose address comes from the APB address in the setup cycle.
-- Buffer manager, 21 endpoints in the two read channels, worst +692 ps on a path from
+- Shaper, 359 endpoints, worst +846 ps from `mac_link_rate_i` into the credit registers.
+- Preemption controller, 134 endpoints, worst +710 ps from `tx_ready_i`.
+- Buffer manager, 22 endpoints in the two read channels, worst +565 ps on a path from
   `tx_ready_i`, which the constraints let arrive at half the period.
-- Preemption controller, 14 endpoints, worst +879 ps from `tx_ready_i`.
-- Gate engine, 2 endpoints, worst +955 ps from `ptp_sec_i` into the time base.
-- Two port paths, worst `psel_i` to `pslverr_o` with +389 ps.
+- Gate engine, 11 endpoints, worst +764 ps from `ptp_frac_i` into the time base.
+- Five port paths, worst `psel_i` to `pslverr_o` with +214 ps.
 
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
@@ -383,7 +383,7 @@ the regression seeds and pass.
 
 Targets and checks not met or not run:
 
-- Area. `make synth` gives 135,368 standard cells against the architecture's 50,000 (table
+- Area. `make synth` gives 135,224 standard cells against the architecture's 50,000 (table
   under Synthesis). Two rounds of reduction were made: the shaper, register file and time base
   first, then the read channel and enqueue row buffers and one modular reducer shared by the
   change logic and the resync. The executor's list entries (each held whole in several
