@@ -660,3 +660,76 @@ extended cycle. Each row names the run that showed it.
      - high if reachable
      - Open. Back-pressure on the returns or a stated bound with a deeper queue.
      - None yet. ``cell_conservation_bmc`` (depth 14) does not reach it.
+   * - F18
+     - Two classes drop heads in turn while a higher class sends: every refill of the frame after a
+       head goes to the lowest class, the sending class is popped with that frame unknown, and a
+       1,510-byte frame is sent twice. A higher class that drops holds its cells for over 100
+       cycles.
+     - high
+     - The refill can start in any cycle without a descriptor write, the classes take turns from
+       the one after the last read, and pending head drops take turns at least two cycles apart.
+       The frame after a popped head is known within 11 cycles.
+     - ``drop_refill_sender_above``, ``drop_refill_sender_below``, ``drop_refill_timing`` (known
+       failing, see the README) and ``unit:buffer_mgr/drop_storm``.
+   * - F19
+     - A head drop of a CBS class with a frame queued behind it zeroed its positive credit, because
+       the shaper saw no head while the drop was pending.
+     - medium
+     - The shaper takes a head signal of its own that stays set while a frame is queued behind a
+       dropped head.
+     - ``cbs_head_drop_credit`` and the buffer manager unit testbench.
+   * - F20
+     - A head frame whose wire time equals its window is never dropped and never sent when no
+       sample instant falls on the opening, and blocks its class. With the time running fast the
+       same holds up to 3.2039 ns below the window.
+     - high
+     - A head frame or a waiting remainder is kept only when it fits its longest window less
+       3.3 ns, one time advance, so it fits at a sample of every opening.
+     - ``gate_fit_window_edge``, ``gate_fit_fraction``, ``config_drop_nowindow``, the selection and
+       preemption unit testbenches.
+   * - F21
+     - A second step during the resync of a first, the second across a second boundary: the stale
+       result of the first resync was loaded over the restarted one and the gated classes stayed
+       closed for good. Two executor assertions fired on legal steps.
+     - high
+     - A resync result is taken only on a plain advance and loaded only when no restart meets it.
+       The assertion on the resync target is limited to plain advances.
+     - ``gate_double_step``, ``gate_step_resync_end``, ``gate_two_forward_steps`` and the gate
+       engine unit cases for steps in a resync.
+   * - F22
+     - A step during the change-time calculation left the change time on the time before the step,
+       up to 37 us short of the margin.
+     - high
+     - A step or an invalid time during the calculation sends the change flow back to sample the
+       time again, and ``CHANGE_TIME`` shows the result only once it is final.
+     - ``gate_step_during_change_calc`` and the gate engine unit case of steps in the calculation.
+       A step after the change time is published reports a short time left in the unit case
+       ``unit:gate_engine/step_after_publish`` (known failing).
+   * - F23
+     - After a step near a hold boundary the hold of the entry found came into force up to 1 us
+       before the gated classes followed the list again, so a remainder started under a hold.
+     - medium
+     - The hold from before the step stays in force while the gates are held closed for any reason.
+     - ``gate_step_hold_boundary`` and the gate engine unit case of steps around a hold.
+   * - F24
+     - Enabling the list again with no list installed while the first change was locked reported
+       the admin gates open with a saturated time left for a few cycles.
+     - medium
+     - Enabling with a change pending holds the gated classes closed until the change is armed.
+     - ``gate_reenable_locked`` and the gate engine unit case of enabling while locked.
+   * - F25
+     - An ``IDLE_SLOPE`` write shortly before a change to 1 Gb/s left the old slope's 1 Gb/s
+       increment in force until the class's next frame boundary.
+     - low
+     - For eight cycles after a change to 1 Gb/s the credit machines follow the register file's
+       1 Gb/s increment.
+     - ``cbs_slope_rate_change`` and the shaper unit testbench.
+   * - F26
+     - The credit of a preemptable CBS class was zeroed in the cycle its remainder resumed, and
+       every continuation fragment was charged its 24 bytes of overhead, against IEEE 802.1Q,
+       clause 8.6.8.2.
+     - medium
+     - A waiting remainder counts as a queued frame, and a continuation fragment is charged for
+       its data only.
+     - ``cbs_remainder_zeroing``, ``cbs_preempt_overhead``, ``cbs_bandwidth_preempt``, the shaper
+       unit testbench and the credit-bounds proofs.
