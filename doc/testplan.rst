@@ -628,8 +628,9 @@ set back to strict before the final drain.
      - Reset
    * - ``gate_cancel_boundary``
      - A pending change that would cut the next 20 us cycle 17,008 ns in is cancelled 1 to 8 cycles
-       before its start (1 and 8 on Icarus), while a frame waits that fits exactly from the first
-       instant. A last change is left to run.
+       before its start (1 and 8 on Icarus), while a frame waits that fits the 62 ns window of
+       class 2 exactly from the first instant. A second window of 200 ns keeps it from the head
+       drop. A last change is left to run.
      - The cancel is accepted and the frame leaves in exactly that cycle. STATUS shows the last
        change pending and unlocked 200 ns before the swap begins (16,800 ns before the change
        time), locked 200 ns after it, and an admin write then is refused.

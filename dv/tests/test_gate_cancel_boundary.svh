@@ -26,9 +26,13 @@ task automatic test_gate_cancel_boundary();
   // Multiples of 16 ns lie on the 3.2 ns grid of the time of day, so the boundaries at 2 ns past
   // them have their first instant 1.2 ns in
   base_ns = (gate_now_ns() + 100000) / 16000 * 16000 + 2;
-  gate_list(2, CycleNs, 0, base_ns);
+  // The second window of class 2, 5 us into the cycle, is its longest, so the head drop keeps a
+  // frame that fits the 62 ns window exactly
+  gate_list(4, CycleNs, 0, base_ns);
   gate_entry(0, 8'hFF, 62);
-  gate_entry(1, 8'hFB, CycleNs - 62);
+  gate_entry(1, 8'hFB, 5000 - 62);
+  gate_entry(2, 8'hFF, 200);
+  gate_entry(3, 8'hFB, CycleNs - 5200);
   gate_change_at(base_ns, "running list");
   gate_wait_unlocked("running list");
 
