@@ -276,22 +276,6 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `gate_fit_window_edge`: a head frame that needs exactly its longest window, or a fraction of a
-  sample step less, is not dropped when no sample instant falls on a whole ns. On Icarus the
-  1,040 ns frame of class 3 is never sent or dropped and blocks its 60-byte frame, and at 10 Gb/s
-  the class 2 frame 2 ns shorter than its window is sent, where the drop condition drops it.
-- `drop_refill_timing`: while four classes drop at 2.5 Gb/s, class 4 drops a head only every 6 to
-  8 samples, where the next frame must be judged 2 to 4 samples after a drop. Its cells fall in
-  t0 + 4, 10, 18 and 26, within the 32-cycle bound, but its 100-byte frame leaves in t0 + 37
-  instead of t0 + 20 to t0 + 28 (Icarus, with the bounded refill of the frame after the head). The
-  design before that refill also holds the cells of the third and fourth drops past the bound.
-- `gate_fit_fraction`: the reference model now drops its 63-byte frame, which needs 60.0 ns of a
-  60 ns window, and the design before the new drop condition holds it. This follows from the
-  condition and was not run.
-- `drop_refill_sender_above`: on the design before the bounded refill, the 1,510-byte class 7
-  frame is sent twice while classes 3 and 4 drop in turn, and the 124-byte frame behind it never
-  leaves (Icarus). It passes on Icarus with the bounded refill.
-
 - `unit:gate_engine/arm_near_end` and `gate_late_arm`: a change armed 3 cycles or less before the
   nominal end of the cycle it extends does not extend that cycle. The planner applies the extended
   length four cycles after arming, so the executor has already started another cycle of the old
@@ -301,42 +285,29 @@ or one seed of it as `name@seed`):
   an earlier version. The version in the regression stops earlier on both simulators, because in
   its first calibration it never sees `CHANGE_TIME` change, a testbench fault that is not
   understood.
+- `unit:gate_engine/step_after_publish`: a step of 38,414 ns forward, 16 cycles after the change
+  time of a one-entry list is published, makes the block report classes 2 and 3 with a time left
+  of 89,422 ns, where the new list never closes them. The reported close is earlier than the true
+  one, so no byte runs past a close, but a frame that fits the true time left can be refused or
+  dropped. Steps 80 and 88 cycles after the request pass. Not traced.
 - `gate_double_step`: after a backward step and a second one 30 to 60 cycles later that lowers
-  the seconds field, the gated classes never follow the list again, so the waiting class 5 frame
-  never leaves (Icarus). The executor loads the stale placement of the first resync over the
-  restarted one. With the executor change that lets a restarted resync win, the frame still has
-  not left by the first window from 1.5 us after the second step in any of the eight cases, but
-  leaves later. Not traced.
-- `gate_two_forward_steps` has not been run to the end, and `gate_step_resync_end` only on Icarus
-  with `+quick`, where it passes. The present design is expected to trip the block's
-  `plan_ready_in_time` and `resync_before_target` assertions in them on Verilator, and a second
-  step at the end of a resync shows no fault at the ports.
-- `gate_step_during_change_calc`: a step of 38,414 ns 30 or 59 cycles after `CONFIG_CHANGE` leaves
-  `CHANGE_TIME` computed on the time before the step (Icarus). After a forward step it lies 37 us
-  short of the margin, after a backward one it is a cycle later than needed. The change logic
-  samples the time before it waits for the shared reducer and does not see a step in between.
-- `gate_step_hold_boundary`: the hold of the entry found after a step comes into force up to about
-  1 us before the gated classes follow the list again (Icarus). A remainder starts 81 ns before
-  the hold ends, and a fragment that started after the step is cut 40 cycles before the hold
-  starts.
-- `gate_reenable_locked`: with no list installed, enabling the list again while the first change
-  is locked shows the admin gates open with a saturated time left for a few cycles. At 5 Gb/s no
-  frame chosen then can reach the close that the change makes, so the test sees the fault only
-  through the block's `gate_exclusion` assertion, on Verilator. Icarus passes it.
-
-- `cbs_bandwidth_preempt`: the top-level credit monitor and the bandwidth window still count 24
-  bytes of overhead for every fragment. The shaper now charges a cut frame its own overhead once,
-  as the specification's credit rules require, so at seed 37 on Verilator the monitor sees frames
-  start with credit down to -1,108 bits, and the measured shares of classes 4 to 6 are 0.22% to
-  0.26% above idleSlope against the 0.1% requirement. Icarus was not run.
-- `cbs_slope_rate_change`, `cbs_preempt_overhead` and `cbs_remainder_zeroing` fail on the
-  design of this release and pass with the mended shaper. The shaper reloads its 1 Gb/s increment
-  at a rate change from a value that takes eight cycles to follow an `IDLE_SLOPE` write, charges
-  every continuation fragment its 24 bytes of overhead, and zeroes the positive credit of a class
-  in the cycle its remainder resumes, because the fragment start reaches it one cycle later.
-- `cbs_head_drop_credit` fails on the design of this release and passes with the mended buffer
-  manager. While a head drop is pending the buffer manager shows the shaper no head for the
-  class, so the shaper zeroes its positive credit although a frame is still queued behind.
+  the seconds field, the waiting class 5 frame leaves, but not by the first window that holds it
+  from 1.5 us after the second step, in all eight cases on both simulators. Before the executor
+  mend of this release the frame never left. Not traced to the block or the test's due cycle.
+- `gate_step_during_change_calc`: on Verilator every step is seen one cycle after the cycle the
+  test aims it at, and steps 70 and 73 cycles after `CONFIG_CHANGE` give a change time 37 us
+  short of the margin after the step. Those steps reach the change flow after the change time is
+  published. The test allows 4 cycles from the ports to the change flow where the block takes
+  about 11, and the specification does not give that delay. Not classified.
+- `gate_step_hold_boundary`: a preemptable fragment that started after a step is reported cut
+  11 cycles before a hold starts, and an express frame leaving 11 cycles after the cut made for it
+  is reported too. The first matches the yield rule, which sees the hold 12 cycles ahead of its
+  instant, so at least that check is a test fault. Not classified.
+- `drop_refill_timing`: while four classes drop heads at 2.5 Gb/s, class 4 drops only every 6 to 8
+  samples, because the buffer manager takes pending drops in turns at least two cycles apart.
+  Its 100-byte frame leaves in t0 + 37, where the rule that the frame behind a drop is judged 2 to
+  4 samples later (Eligibility) gives t0 + 20 to t0 + 28. Every drop returns its cells within the
+  32-cycle bound.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
@@ -357,7 +328,7 @@ Found by reasoning or by a proof attempt, with no test yet:
   sequence, and it has not been run on the executor in which a stale resync result is no longer
   loaded.
 
-We ran `gate_random` and `gate_random_steps` on Verilator on the design of this release, from the
+We ran `gate_random` and `gate_random_steps` on Verilator on the design of the previous release, from the
 binary that `make test SIM=verilator` builds, with each test's own arguments (`make test
 TEST=gate_random SEED=n SIM=verilator` runs one). The drain after each phase now fails only once
 no frame has left for 400,000 cycles, because a gated class with CBS at a low idle slope and
@@ -378,8 +349,9 @@ no frame has left for 400,000 cycles, because a gated class with CBS at a low id
 None of the `gate_random_steps` failures has been classified as a block or testbench fault. The
 gate exclusion reports at seeds 2, 3 and 19, and at `gate_random` seed 24, are the most serious,
 because the specification forbids any byte of a class while its gate is closed, and they must be
-traced before a release. Seed 11 of `gate_random_steps` and seeds 7 and 14 of `gate_random` are
-the regression seeds and pass.
+traced before a release. The sweeps were not repeated on this release, whose head drop, fit
+margin, resync, hold and credit changes may move these outcomes. On this release the regression
+seeds (11 of `gate_random_steps`, 7 and 14 of `gate_random`) pass on Verilator.
 
 Targets and checks not met or not run:
 
