@@ -327,6 +327,20 @@ Found by reasoning or by a proof attempt, with no test yet:
   adjustment of +1.18 ns and a step of -25.25 us while it was disabled. No test has this
   sequence, and it has not been run on the executor in which a stale resync result is no longer
   loaded.
+- From reading the executor only: a resync result loaded within a few cycles of a cycle boundary
+  might reach the boundary before the cut plan of the new position is ready. No test shows it.
+- After a burst of returned chains, the link reads of the read channels can wait behind up to 8
+  appends in a row at the free list. No test has shown a starved read channel from it.
+- The refill bound of 11 cycles and the drop bound are argued and checked by the buffer manager
+  unit testbench (`unit:buffer_mgr/drop_storm`), not proved, and no test drops in all eight
+  classes at once at the top level.
+- The top-level reference model accepts every discard of a remainder, so the 3.3 ns margin of the
+  discard is checked only by the preemption unit testbench. While a head-drop verdict is open the
+  monitor and the model do not compare `CELLS_HELD` and `FREE_CELLS`, and `drop_refill_timing`
+  accepts a drop's cells at the first read at or after 33 cycles after its sample.
+- A head frame or remainder that ends within 3.3 ns of its longest window is dropped even where the
+  phase of the time of day would let it fit. This is the specification's rule (Eligibility), and
+  it makes the drop independent of that phase.
 
 We ran `gate_random` and `gate_random_steps` on Verilator on the design of the previous release, from the
 binary that `make test SIM=verilator` builds, with each test's own arguments (`make test
