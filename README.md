@@ -376,6 +376,9 @@ Targets and checks not met or not run:
   registers), the shared narrow time-left datapath, and the streaming of list entries through the
   compiler, copy-back and list window are not built. The gate engine remains the largest unit.
 - The block has not been laid out whole (Layout, below).
+- `make synth` fails on hold, -19.7 ps at WC and -26.2 ps at BC against a hold uncertainty of
+  40 ps, because hold is repaired only after clock tree synthesis in the layout, which was not
+  run on this release. Setup is met at both corners (Synthesis, above).
 - The buffer proofs and every other proof except the credit lower bound are bounded, and the
   README's proof table gives each depth. k-induction of cell conservation and class order was
   tried and did not close (the return queue bound and the contents of the descriptor and link
