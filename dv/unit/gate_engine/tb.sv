@@ -2500,6 +2500,15 @@ module tb;
     end
   endtask
 
+  // Icarus runs these cases as a test of their own, so that neither run nears the time limit
+  task automatic test_steps_and_enable();
+    test_enable_while_locked();
+    test_steps_across_second();
+    test_forward_steps_in_resync();
+    test_hold_across_step();
+    test_steps_in_calculation(0, 72);
+  endtask
+
   initial begin
     gate_cfg = '0;
     gate_cfg.admin_gate_states = 8'hFF;
@@ -2526,12 +2535,14 @@ module tb;
 
     // The lock-edge strobes of an extended cycle and the late arming run alone
     if ($test$plusargs("test=lock_edge_extension") || $test$plusargs("test=lock_edge_last_entry")
-        || $test$plusargs("test=arm_near_end") || $test$plusargs("test=step_after_publish"))
+        || $test$plusargs("test=arm_near_end") || $test$plusargs("test=step_after_publish")
+        || $test$plusargs("test=steps_and_enable"))
     begin
       test_reset_state();
       test_single_entry();
       if ($test$plusargs("test=arm_near_end")) test_arm_near_end();
       else if ($test$plusargs("test=step_after_publish")) test_steps_in_calculation(80, 120);
+      else if ($test$plusargs("test=steps_and_enable")) test_steps_and_enable();
       else test_lock_edge_strobes(1'b1, $test$plusargs("test=lock_edge_last_entry"));
       if (errors == 0) $display("TEST PASSED");
       else $display("ERROR %0d checks failed", errors);
@@ -2575,11 +2586,7 @@ module tb;
     if (!short_run) test_short_after_full();
     if (!short_run) test_short_after_full_off_grid();
     test_reset_mid_schedule();
-    test_enable_while_locked();
-    test_steps_across_second();
-    test_forward_steps_in_resync();
-    test_hold_across_step();
-    test_steps_in_calculation(0, 72);
+    if (!short_run) test_steps_and_enable();
 
     if (time_checks < 400) fail("time base checked too few times");
     if (steps_seen < 9) fail($sformatf("only %0d steps seen", steps_seen));

@@ -523,7 +523,7 @@ Deviations and weaknesses:
   entry writes around the release cycle, without the register writes), `gate_random` and
   `gate_random_steps` (two phases with cycles of at most 20 us and no 1,024-entry list, against
   twelve) and the gate engine unit
-  testbench (`+short`, design notes). The two `gate_copyback_short_` tests run on Verilator only,
+  testbench (`+short`, design notes), whose cases of steps during a resync, the hold after a step, enabling while locked and steps in the change-time calculation run on Icarus as `unit:gate_engine/steps_and_enable`, so that neither run nears the time limit. The two `gate_copyback_short_` tests run on Verilator only,
   because the 1,024-entry changes before them take over 20 minutes on Icarus, and
   `gate_copyback_short_alone` runs the four-entry changes on both. `gate_lock_edge_write` places
   the writes in W - 4 to W + 1 on Icarus, against W - 8 to W + 4. On Icarus `gate_step_past_change`
