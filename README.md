@@ -85,7 +85,7 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 last CI run on record, on the design before the row buffer and reducer changes, took 78 minutes
 and failed in `make mutants`, where the equivalence run of m026 fails on that design (m026 is now
 killed by a test). On a clean clone with an empty HOME, on this 8-core machine with nothing else running, `.ci/run`
-took 67 minutes (4,016 s) on this release and passed. `make formal` took about 14 minutes and
+took 67 minutes (4,016 s) on the previous release and passed. On this release it was not run to the end, because the machine was shared with other runs. `make formal` took about 14 minutes and
 `make mutants` about 7, and most of the rest was `make test`.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
