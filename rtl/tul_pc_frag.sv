@@ -47,15 +47,12 @@ module tul_pc_frag
   // Whole bytes of a window, less the 3.3 ns by which the first sample of an opening can follow it
   // (17 units of 0.2 ns, 4 ns at 1 Gb/s, rounded up), so that a remainder that is kept fits at
   // some sample of every opening.
-  localparam int unsigned WindowMarginFifths = 17;
-  localparam int unsigned WindowMargin1GNs = 4;
-
   function automatic room_t window_bytes(time_left_t span, link_rate_e rate);
     room_t five;
     room_t whole;
     five = (room_t'(span) << 2) + room_t'(span);
-    five = (five > room_t'(WindowMarginFifths)) ? five - room_t'(WindowMarginFifths) : '0;
-    whole = (room_t'(span) > room_t'(WindowMargin1GNs)) ? room_t'(span) - room_t'(WindowMargin1GNs) :
+    five = (five > room_t'(DropMarginFifths)) ? five - room_t'(DropMarginFifths) : '0;
+    whole = (room_t'(span) > room_t'(DropMargin1GNs)) ? room_t'(span) - room_t'(DropMargin1GNs) :
         '0;
     case (rate)
       Rate10G: return five >> 2;

@@ -41,6 +41,11 @@ package tul_pkg;
   localparam int unsigned PreambleBytes = 8;
   localparam int unsigned IfgBytes = 12;
   localparam int unsigned OverheadBytes = PreambleBytes + FcsBytes + IfgBytes;
+
+  // Head drop and remainder discard margin of 3.3 ns, one time advance rounded up, in units of
+  // 0.2 ns and in whole ns for 1 Gb/s
+  localparam int unsigned DropMarginFifths = 17;
+  localparam int unsigned DropMargin1GNs = 4;
   localparam int unsigned MinFragDataBytes = 60;
   localparam int unsigned FragStepBytes = 64;
   typedef logic [LenWidth-1:0] len_t;

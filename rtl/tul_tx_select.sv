@@ -28,11 +28,9 @@ module tul_tx_select
   // A frame fits the longest window when (length + 12) x deci_ns_per_byte(rate) <= 10 x longest
   // - 33. The first sample of an opening can fall up to one time advance (3.2039 ns) after it, so
   // only such a frame fits at some sample of every opening. Both sides are divided by 2, and by 10
-  // at 1 Gb/s, with the margin rounded up (17 halves, 4 ns), so that the compare holds two adders
-  // and a constant shift.
+  // at 1 Gb/s, with the margin rounded up (17 units of 0.2 ns, 4 ns), so that the compare holds two
+  // adders and a constant shift.
   localparam int unsigned FitWidth = TimeLeftWidth + 3;
-  localparam int unsigned FitMarginHalves = 17;
-  localparam int unsigned FitMargin1GNs = 4;
   typedef logic [FitWidth-1:0] fit_t;
 
   function automatic logic frame_fits(time_left_t time_left, len_t length, link_rate_e rate);
@@ -43,10 +41,10 @@ module tul_tx_select
     time_scaled = (rate == Rate1G) ? fit_t'(time_left) :
         (fit_t'(time_left) << 2) + fit_t'(time_left);
     case (rate)
-      Rate1G:  frame_scaled = (frame_bytes << 3) + fit_t'(FitMargin1GNs);
-      Rate2G5: frame_scaled = (frame_bytes << 4) + fit_t'(FitMarginHalves);
-      Rate5G:  frame_scaled = (frame_bytes << 3) + fit_t'(FitMarginHalves);
-      default: frame_scaled = (frame_bytes << 2) + fit_t'(FitMarginHalves);
+      Rate1G:  frame_scaled = (frame_bytes << 3) + fit_t'(DropMargin1GNs);
+      Rate2G5: frame_scaled = (frame_bytes << 4) + fit_t'(DropMarginFifths);
+      Rate5G:  frame_scaled = (frame_bytes << 3) + fit_t'(DropMarginFifths);
+      default: frame_scaled = (frame_bytes << 2) + fit_t'(DropMarginFifths);
     endcase
     return time_scaled >= frame_scaled;
   endfunction
