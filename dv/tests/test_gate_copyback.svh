@@ -58,7 +58,7 @@ task automatic test_gate_copyback(input int short_after = 0);
   longint done_cycle;
   longint release_delay;
   longint release_cycle;
-  int first_attempt;
+  int last_attempt;
   longint first_base;
   longint index;
   int unsigned tag;
@@ -131,9 +131,9 @@ task automatic test_gate_copyback(input int short_after = 0);
   // THE CYCLE BEFORE AND THE CYCLE OF THE RELEASE
   // The same list four more times (short_after times when a short list follows), with an admin
   // register write and then an admin entry write whose access phase is in cycle R - 1 (refused)
-  // and in R (accepted). +entry_writes_only leaves out the register writes.
-  first_attempt = $test$plusargs("entry_writes_only") ? 2 : 0;
-  for (int attempt = first_attempt; attempt < (short_after > 0 ? short_after : 4); attempt++) begin
+  // and in R (accepted). +no_repeats leaves them out.
+  last_attempt = $test$plusargs("no_repeats") ? 0 : (short_after > 0 ? short_after : 4);
+  for (int attempt = 0; attempt < last_attempt; attempt++) begin
     base_ns = base_ns + ((gate_now_ns() + 110000 - base_ns) / CycleNs + 1) * CycleNs;
     apb_write(RegAdminBaseNsec, 32'(base_ns % 64'd1000000000));
     apb_write(RegAdminBaseSecLo, 32'(base_ns / 64'd1000000000));

@@ -519,8 +519,8 @@ Deviations and weaknesses:
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
-  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the admin
-  entry writes around the release cycle, without the register writes), `gate_random` and
+  `gate_cancel_boundary` (cancels 1 and 8 cycles before the boundary), `gate_copyback` (the first
+  change and its refused writes, without the four repeats around the release cycle), `gate_random` and
   `gate_random_steps` (two phases with cycles of at most 20 us and no 1,024-entry list, against
   twelve) and the gate engine unit
   testbench (`+short`, design notes), whose cases of steps during a resync, the hold after a step, enabling while locked and steps in the change-time calculation run on Icarus as `unit:gate_engine/steps_and_enable`, so that neither run nears the time limit. The two `gate_copyback_short_` tests run on Verilator only,
