@@ -511,9 +511,11 @@ Deviations and weaknesses:
   the whole gate engine did not finish within the limit). The rows were not drawn again over the
   changed lines of this release, and the gate engine rows do not reach the time-left stage, the
   compiler or the shared reducer. m013 and m016 change reset values that are never
-  read before they are loaded and are waived as equivalent (`mutants/waivers.tsv`), because a
-  miter proof from reset did not finish reliably within the CI limit. The lines of m017, m021 and
-  m030 are gone, and m031, m032 and m033 were drawn for their units.
+  read before they are loaded, and each is proved equivalent by its script in `mutants/equiv/`
+  with one-step induction from reset, in a few seconds. m013 is proved on the read channel
+  together with the wire and cut stages that read its wire units, and m016 on the transmit port
+  stage alone. The lines of m017, m021 and m030 are gone, and m031, m032 and m033 were drawn for
+  their units.
 - Icarus runs shorter loads, because the full ones take well over ten minutes there:
   `random_traffic` (300 frames a phase), `preempt_random` (60 frames a rate), `cbs_bandwidth` and
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
