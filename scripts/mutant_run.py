@@ -86,7 +86,7 @@ def mutate(row, test, jobs, timeout):
         except subprocess.TimeoutExpired:
             return "TIMEOUT", f"equivalence check not finished after {timeout} s"
         if result.returncode == 0:
-            return "PROVED", "equal to the original (Yosys equivalence, mutants/equiv)"
+            return "PROVED", "equal to the original (its proof in mutants/equiv)"
         return "SURVIVED", result.stdout.strip().splitlines()[-1]
     ok, log = run_tests.build(root, root / "build", SIM, test.bench, jobs)
     if not ok:
