@@ -575,6 +575,17 @@ The prefetched next entry is kept through every replan. Whether it ends the cycl
 again in every cycle against the length the cycle will have next, so a cancel that lands at the end
 of a short entry still finds the successor ready.
 
+The arming takes six cycles and the replan four more, so a change published just before the end of
+a cycle that it extends would reach the plan only after the executor had started the next cycle.
+The executor therefore keeps the start of the running cycle and its planned and longest ends in
+absolute time (``start_at_q``, ``end_at_q``, ``ext_end_at_q``), built from the previous instant and
+``pos_q`` in three stages, and compares the published change time with the two ends in the cycle
+after publication (``stretch_due_q``). Each stage is one 64-bit add or compare. While that compare
+holds and the change stays published, the executor does not cross the cycle end. The last entry
+then runs past the nominal end with its gates as in any extended cycle before the change is final,
+until the plan stretches the cycle. A cancel releases the crossing at once. The absolute times
+follow a new cycle three clock cycles late, which is harmless because no cycle is that short.
+
 In a cycle that the change extends, the stored close of an entry counts the last entry at its
 nominal length. The first time-left stage therefore also compares each close with the nominal end
 of the cycle (``rem_free_cycle_q``). The subtraction of the entry end from the nominal end is shared
@@ -849,9 +860,9 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
    * - a change armed 3, 2, 1 and 0 cycles before and 1 cycle after the first executor instant at
        the nominal end of the cycle it extends (``+test=arm_near_end``, Verilator only)
      - the extension of that cycle, and the gates of its last entry past the nominal end before
-       the change is final, closed unless their close moves to the change. The block fails the
-       first case, because the plan that extends the cycle is applied four cycles after the arming
-       and the cycle has ended at its nominal end by then
+       the change is final, closed unless their close moves to the change. The block extends the
+       cycle, and the first case stops on ``GateExclusion`` for classes 0 and 1, which are open in
+       the last entry and in entry 0 (review row F7)
    * - change time 1.6 ns from the sample instants on both sides, on a list of four entries and
        after two changes of the list of 1,024
      - the lock release cycle off the clock grid (the second case left out by ``+short``)

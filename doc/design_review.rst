@@ -567,10 +567,13 @@ extended cycle. Each row names the run that showed it.
        a gate of the last entry shown open with a time left of 0 past that end until the change is
        final. Found by reasoning.
      - low
-     - Fixed. Past the nominal end, the gates of the last entry read closed unless their close is
-       moved to the change, so an open gate never reports a time left of 0.
-     - ``unit:gate_engine/arm_near_end`` aims at the state, but it stops earlier on F14, so no
-       test reaches it yet.
+     - Fixed for the time left of 0. Past the nominal end, the gates of the last entry read closed
+       unless their close is moved to the change, so an open gate never reports a time left of 0.
+       Open again, because this rule breaks gate exclusion for a gate that is open in the last
+       entry and in entry 0. Such a gate is open past the nominal end whatever the change does, and
+       it was reported open before that end with its close in entry 0.
+     - ``unit:gate_engine/arm_near_end`` reaches the state since F14 was fixed, and
+       ``GateExclusion`` fires at the nominal end for classes 0 and 1 in its first case.
    * - F8
      - ``gate_time_adjust`` seed 103: after the largest time adjustment the remainder of a cut
        preemptable frame starts 29 cycles after the adjustment, where the specification gives 30.
@@ -632,9 +635,14 @@ extended cycle. Each row names the run that showed it.
        executor has already started a new cycle of the old list at the nominal end, and classes
        open in entry 0 read open where the specification keeps the last entry.
      - medium
-     - Open. Either the executor takes a late arm into the cycle it runs, or the specification
-       states the latest arming that extends the cycle in progress.
-     - ``unit:gate_engine/arm_near_end`` and ``gate_late_arm`` (both known failing).
+     - Fixed. One cycle after publication the executor compares the change time with the running
+       cycle in absolute time, and while the change would stretch that cycle it holds the
+       crossing of the nominal end until the plan has stretched it. A change published later than
+       that cannot be taken, and List change now states that a cycle is extended only when the
+       change is published at least three cycles before the first sample instant at or past its
+       nominal end.
+     - ``unit:gate_engine/arm_near_end`` (the cycle is extended, then the case stops on F7) and
+       ``gate_late_arm`` (changes published on both sides of the limit).
    * - F15
      - After a step, the hold state during the resync was not specified, and the preemption
        monitor judged the hold of the new time while the block kept the old one.

@@ -598,7 +598,12 @@ block then compiles the admin list and computes the change time:
 The old list runs its cycles as usual until the first cycle, starting at s, for which the change
 time c satisfies c - s <= ``OPER_CYCLE_TIME`` + ``OPER_CYCLE_EXT``. That cycle ends at c, so the
 cycle that contains c is truncated there, or the cycle before it is extended to c when c falls
-within ``OPER_CYCLE_EXT`` of that cycle's end. The new list starts its first cycle at c. From 30
+within ``OPER_CYCLE_EXT`` of that cycle's end. A cycle is extended only when ``CHANGE_TIME`` is
+published at least three cycles before the first cycle whose sample instant is at or past the
+nominal end of that cycle, because the executor ends a cycle on its own instant, which runs two
+cycles ahead of the sample, and needs one cycle to compare the change time with the cycle. A change
+published later leaves that cycle at its nominal end, and the next cycle ends at c. The new list
+starts its first cycle at c. From 30
 cycles after ``CHANGE_TIME`` is published, the time left of a class whose close falls at or after c
 is the time to c plus the time the class stays open without a break from the start of the new
 list. In a cycle that is
@@ -616,7 +621,8 @@ lies 16,800 ns or less before the change time (the wire time of a 2,048-byte fra
 sample. In a
 cycle that the change extends it begins earlier, one cycle after the first sample instant in an
 entry with a gate that stays open to the nominal end of the cycle, and at the latest two cycles
-before the first cycle whose sample instant lies in the last entry. From then on the change can no
+before the first cycle whose sample instant lies in the last entry, or 14 cycles after
+``CHANGE_TIME`` is published when that is later. From then on the change can no
 longer be cancelled, because a frame that was found to fit on the strength of the change could
 still be on the wire.
 ``LIST_LOCKED`` stays set until the release cycle, and in that

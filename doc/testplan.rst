@@ -788,14 +788,17 @@ set back to strict before the final drain.
        past a nominal cycle end. CONFIG_CHANGE is placed so that CHANGE_TIME is published from 5
        cycles before to 2 cycles after the cycle in which the executor's instant, two cycles ahead
        of the sample instant, reaches that end (3 to 0 cycles before it on Icarus). Two cancelled
-       changes first measure the publication latency. A 1,000-byte class 2 frame waits for the
-       last entry and a class 4 frame for the change time.
-     - The class 2 frame starts in the extended last entry, after the change was published and
-       no later than 30 cycles after CHANGE_TIME reads the new value, plus the selection lead.
-       The class 4 frame meets the opening at the change time and OPER_BASE_NSEC follows. Some
-       change must be published 3, 2, 1 and 0 cycles before the end, and a change published once
-       the sample instant has reached the end is not judged. Prints the publication offset of
-       each change.
+       changes aimed one cycle apart first measure the publication latency. A 1,000-byte class 2
+       frame waits for the last entry and a class 4 frame for the change time.
+     - A change published at least one cycle before the executor reaches the end extends the
+       cycle. The class 2 frame then starts in the extended last entry, after the change was
+       published and no later than 30 cycles after CHANGE_TIME reads the new value, plus the
+       selection lead, and the class 4 frame meets the opening at the change time. A change
+       published later leaves the cycle at its nominal end, where the class 4 frame meets the
+       opening of entry 0, and the class 2 frame meets the opening of entry 1 after it.
+       OPER_BASE_NSEC follows every change. Some change must be published 3, 2, 1 and 0 cycles
+       before the end, and a change whose publication cycle the polls and the latency do not place
+       on one side of the limit is not judged. Prints the publication offset of each change.
      - List change
    * - ``gate_double_step``
      - Classes 2 and 5 gated in a 23 us cycle that closes them for the last 3 us, a 194-byte

@@ -122,6 +122,20 @@ module tul_gate_executor
   logic plan_current_q;  // the plan above saw the arming state now in force
   logic use_cut;
 
+  // Change published near the end of a cycle it extends
+  // The arming and the planner take ten cycles to move the end of the cycle in progress, so a
+  // change published just before that end is compared here with the cycle in absolute time, and
+  // the executor holds the crossing until the plan has stretched the cycle. The ends follow a new
+  // cycle three clock cycles late, which is harmless because no cycle is that short.
+  time_ns_t time_prev_q;
+  time_ns_t start_at_q;  // start of the cycle in progress
+  time_ns_t end_at_q;  // its end as planned
+  time_ns_t ext_end_at_q;  // its end with the full extension
+  logic stretch_due_q;  // the published change lies between the two
+  logic hold_end;
+
+  assign hold_end = stretch_due_q && pend_valid_i;
+
   // PENDING CHANGE
   logic armed_q;
   rem_t rem_change_q;
@@ -156,7 +170,7 @@ module tul_gate_executor
   assign cross_start = rem_start_q <= delta;
 
   assign do_swap = track && (mode_q == ExRun || mode_q == ExNoList) && cross_change && swap_ok_i;
-  assign do_cycle = track && mode_q == ExRun && !do_swap && cross_cycle;
+  assign do_cycle = track && mode_q == ExRun && !do_swap && cross_cycle && !hold_end;
   assign do_next  = track && mode_q == ExRun && !do_swap && !do_cycle && !endless_q
                 && !cur_cycle_end_q && !lead_in_q && cross_end;
 
@@ -626,6 +640,11 @@ module tul_gate_executor
       plan_first_end_q    <= 1'b0;
       plan_cut_q          <= 1'b0;
       plan_current_q      <= 1'b0;
+      time_prev_q         <= '0;
+      start_at_q          <= '0;
+      end_at_q            <= '0;
+      ext_end_at_q        <= '0;
+      stretch_due_q       <= 1'b0;
     end else begin
       rem_change_q     <= rem_change_q - delta;
       rem_swap_cycle_q <= rem_swap_cycle_q - delta;
@@ -637,6 +656,13 @@ module tul_gate_executor
       if (unplanned) begin
         plan_cut_q <= 1'b0;
       end
+
+      // CYCLE IN ABSOLUTE TIME
+      time_prev_q   <= time_i;
+      start_at_q    <= time_prev_q - time_ns_t'(pos_q);
+      end_at_q      <= start_at_q + time_ns_t'(cycle_len_q);
+      ext_end_at_q  <= start_at_q + time_ns_t'(list_cycle_ext_q);
+      stretch_due_q <= pend_valid_i && pend_time_i > end_at_q && pend_time_i <= ext_end_at_q;
 
       // ARM
       if (disarm || do_swap) begin

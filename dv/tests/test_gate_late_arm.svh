@@ -58,11 +58,14 @@ task automatic test_gate_late_arm();
   longint edge_cycle;
   longint stale;
   longint seen;
+  longint first_publish;
+  longint last_publish;
   longint latency_low;
   longint latency_high;
   longint port;
   int     covered[4];
   bit     judged;
+  bit     stretched;
   int unsigned tag_last;
   int unsigned tag_next;
   string  what;
@@ -87,8 +90,10 @@ task automatic test_gate_late_arm();
   // from the CONFIG_CHANGE access phase to CHANGE_TIME.
   latency_low = 0;
   latency_high = 1000000;
+  // The second change is aimed one cycle later, because a change time equal to the one published
+  // last would never show in CHANGE_TIME.
   for (int parity = 0; parity < 2; parity++) begin
-    nominal_ns = late_arm_nominal_end(running_ns, 200000);
+    nominal_ns = late_arm_nominal_end(running_ns, 200000 + parity * LateArmCycleNs);
     late_arm_program(nominal_ns + LateArmStretchNs);
     write_cycle = u_monitors.cycle + 16 + parity;
     late_arm_change(published_ns, write_cycle, stale, seen);
@@ -120,21 +125,32 @@ task automatic test_gate_late_arm();
     write_cycle = edge_cycle - offset - latency_low;
     late_arm_change(published_ns, write_cycle, stale, seen);
     published_ns = change_ns;
-    $display("MEASURED gate_late_arm: %s, CHANGE_TIME published %0d to %0d cycles before the executor reaches it",
-             what, edge_cycle - seen, edge_cycle - stale - 1);
-    for (int k = 0; k < 4; k++)
-      if (edge_cycle - seen <= k && k <= edge_cycle - stale - 1) covered[k]++;
 
-    // A change computed once the sample instant has reached the nominal end is left unjudged.
-    judged = seen < edge_cycle + 2;
+    // Publication cycle, from the polls and from the latency of the calibration
+    first_publish = (write_cycle + latency_low > stale + 1) ? write_cycle + latency_low : stale + 1;
+    last_publish = (write_cycle + latency_high < seen) ? write_cycle + latency_high : seen;
+    $display("MEASURED gate_late_arm: %s, CHANGE_TIME published %0d to %0d cycles before the executor reaches it",
+             what, edge_cycle - last_publish, edge_cycle - first_publish);
+    for (int k = 0; k < 4; k++)
+      if (edge_cycle - last_publish <= k && k <= edge_cycle - first_publish) covered[k]++;
+
+    // The cycle is extended when the change is published at least one cycle before the executor
+    // reaches the nominal end, and ends there when it is published later.
+    stretched = last_publish <= edge_cycle - 1;
+    judged = stretched || first_publish >= edge_cycle;
     if (!judged)
-      $display("MEASURED gate_late_arm: %s, published once the sample instant reached the nominal end, not judged", what);
+      $display("MEASURED gate_late_arm: %s, publication cycle not known closely enough, not judged", what);
+    else if (!stretched)
+      $display("MEASURED gate_late_arm: %s, published too late to extend the cycle", what);
 
     // The class 2 frame fits only once the extension is final. That is at most 30 cycles after
     // CHANGE_TIME is published, because the lock is overdue by then.
     gate_wait_until((nominal_ns + 4000) * 1000);
     port = gate_port_of(tag_last);
-    if (judged) begin
+    if (judged && !stretched) begin
+      gate_expect_opening(tag_next, nominal_ns * 1000, {what, ": class 4 frame at entry 0 of the cycle after the nominal end"});
+      gate_expect_opening(tag_last, (nominal_ns + LateArmFirstNs) * 1000, {what, ": class 2 frame at entry 1 of the cycle after the nominal end"});
+    end else if (judged) begin
       if (port < 0 || port >= gate_cycle_of(change_ns * 1000))
         tb_error($sformatf("%s: the class 2 frame did not start in the extended last entry (cycle %0d)", what, port));
       else if (port <= stale + TxLeadCycles)
@@ -152,7 +168,7 @@ task automatic test_gate_late_arm();
     gate_read_change_time(read_ns);
     expect_equal({what, ": change time"}, read_ns, change_ns);
     gate_wait_until((change_ns + 3000) * 1000);
-    if (judged) gate_expect_opening(tag_next, change_ns * 1000, {what, ": class 4 frame at entry 0 of the new list"});
+    if (judged && stretched) gate_expect_opening(tag_next, change_ns * 1000, {what, ": class 4 frame at entry 0 of the new list"});
     gate_wait_unlocked(what);
     expect_read(GateRegOperBaseNsec, 32'(change_ns % 64'd1000000000), {what, ": OPER_BASE_NSEC after the change"});
     running_ns = change_ns;
