@@ -573,7 +573,8 @@ extended cycle. Each row names the run that showed it.
        entry and in entry 0. Such a gate is open past the nominal end whatever the change does, and
        it was reported open before that end with its close in entry 0.
      - ``unit:gate_engine/arm_near_end`` reaches the state since F14 was fixed, and
-       ``GateExclusion`` fires at the nominal end for classes 0 and 1 in its first case.
+       ``GateExclusion`` and ``TimeLeftSteady`` fire at the nominal end for classes 0 and 1 in its
+       first case.
    * - F8
      - ``gate_time_adjust`` seed 103: after the largest time adjustment the remainder of a cut
        preemptable frame starts 29 cycles after the adjustment, where the specification gives 30.
@@ -637,12 +638,14 @@ extended cycle. Each row names the run that showed it.
      - medium
      - Fixed. One cycle after publication the executor compares the change time with the running
        cycle in absolute time, and while the change would stretch that cycle it holds the
-       crossing of the nominal end until the plan has stretched it. A change published later than
-       that cannot be taken, and List change now states that a cycle is extended only when the
-       change is published at least three cycles before the first sample instant at or past its
-       nominal end.
-     - ``unit:gate_engine/arm_near_end`` (the cycle is extended, then the case stops on F7) and
-       ``gate_late_arm`` (changes published on both sides of the limit).
+       crossing of the nominal end until the plan has stretched it. A change published in the
+       cycle in which the executor reaches the nominal end, or later, is seen too late. List change
+       now states that a cycle is extended only when the change is published at least three cycles
+       before the first cycle whose sample instant is at or past its nominal end.
+     - ``unit:gate_engine/arm_near_end`` (the cycle is extended in every case, and the run stops
+       on F7) and ``gate_late_arm`` (changes published on both sides of the limit). The
+       calibration of ``gate_late_arm`` had aimed both of its changes at the same change time, so
+       the second never showed in ``CHANGE_TIME``. They are now one cycle apart.
    * - F15
      - After a step, the hold state during the resync was not specified, and the preemption
        monitor judged the hold of the new time while the block kept the old one.
