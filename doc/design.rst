@@ -154,32 +154,45 @@ step without walking its links. Besides the return after the final word, two pat
 
 - Head drop. Selection's drop pulse marks the class, and ``head_o`` shows the class empty from the
   next cycle. The frame leaves its queue once the frame behind it is known and the return queue of
-  the free list has room for a return on every port. Pending drops take turns from the class after
-  the last drop, and two drops are at least two cycles apart. Every multi-cell drop is appended to
-  the free list through the link memory, and an append in every cycle would starve the link reads
-  of the read channels and the refill of the cell prefetch.
+  the free list has room for a return on every port. A drop can leave in every cycle. Pending
+  drops take turns from the class after the last drop, and a drop that has waited a cycle goes
+  before one that became pending in this cycle.
 - Channel discard. The started frame at the front of a read channel is closed. Its rows in the
   FIFO are skipped at the read side, a row or link read still in flight for it is ignored when it
   returns, and a frame reserved behind it becomes the front frame.
 
 The free list therefore takes up to four returns in a cycle: an abort, one from each read channel
 and a head drop. Its return queue holds 8 chains, and a head drop waits while more than 4 are
-queued.
+queued. The link memory has a single port, which serves in this order: the chain write of a frame
+in reception, the link reads of the read channels, the read of a popped list head while the
+prefetch has room, and last the append of a returned chain. A channel's link read therefore waits
+only for a chain write and the other channel, and a run of appends after a burst of drops can
+delay neither a channel nor the cell prefetch.
 
 The frame after the head is refilled from the descriptor RAM whenever the head leaves, by a start
 or a drop. A read can start in every cycle without a descriptor write (a commit into a queue that
-already holds two frames, at most one in 15 cycles). The classes take turns from the class after
-the last read, so a class waits for at most the seven others and one write. The bounds follow from
-this:
+already holds two frames, at most one in 15 cycles). The reads form two groups, and the classes
+take turns from the class after the last read within each group (``tul_rr_arbiter``, which also
+orders the drops). The first group holds a class whose last pop was a start, a class with a drop
+pulse or a pending drop, and any read that has waited 2 cycles. The bounds follow from this:
 
-- The frame after the head is known again no more than 11 cycles after the pop. A class starts its
-  next frame no earlier than 21 cycles after its last start (a 60-byte frame at 10 Gb/s), so a
-  start always finds it. The class queues assert this (``PopSecondKnown``).
-- A pending drop finds its refill done no more than 9 cycles after the drop pulse, because the
-  last pop of its class came at least one cycle before the sample. It then waits for at most seven
-  other drops two cycles apart. The chain is returned no more than 23 cycles after the pulse, plus
-  any cycle in which the return queue is full, and the cells count as free 25 cycles after the
-  sample, against the 32 of the specification.
+- After a start, the frame after the head is known again no more than 11 cycles after the pop,
+  because the class waits for at most the seven others and one write. A class starts its next
+  frame no earlier than 21 cycles after its last start (a 60-byte frame at 10 Gb/s), so a start
+  always finds it. The class queues assert this (``PopSecondKnown``).
+- After a drop the bound is 13 cycles. The new head is sampled no earlier than the cycle after the
+  pop and starts 12 cycles after its sample, so a start finds this frame known as well.
+- A drop pulse puts its class in the first group in the pulse cycle. Unless another read of the
+  first group, a descriptor write or another waiting drop takes the same cycles, the drop leaves
+  its queue no more than 2 cycles after the pulse, so the frame behind it is judged from the sample
+  4 cycles after the dropping sample at the latest, as the specification asks. The buffer manager
+  unit testbench checks this bound for every drop.
+- The descriptor RAM gives one access per cycle. When drops come in every cycle, a read for a start
+  or a descriptor write in the same few cycles can delay a drop past that bound. The frame behind
+  its head is then known no more than 10 cycles after the pulse, the drop waits for at most the
+  seven other classes, and the chain is returned no more than 17 cycles after the pulse, plus any
+  cycle in which the return queue is full. The cells count as free 19 cycles after the sample,
+  against the 32 of the specification.
 
 The shaper bank takes ``shaper_head_o`` instead of ``head_o``. It is valid when ``head_o`` is, and
 also while a drop of the head is pending and another frame is queued behind it. Selection must not

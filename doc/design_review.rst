@@ -667,8 +667,9 @@ extended cycle. Each row names the run that showed it.
        cycles.
      - high
      - The refill can start in any cycle without a descriptor write, the classes take turns from
-       the one after the last read, and pending head drops take turns at least two cycles apart.
-       The frame after a popped head is known within 11 cycles.
+       the one after the last read, and a class after a start or with a head drop waiting goes
+       first. Pending head drops can leave in consecutive cycles. The frame after a head popped by
+       a start is known within 11 cycles.
      - ``drop_refill_sender_above``, ``drop_refill_sender_below``, ``drop_refill_timing`` (known
        failing, see the README) and ``unit:buffer_mgr/drop_storm``.
    * - F19

@@ -9,7 +9,8 @@ module tul_buf_class_queues
     input logic rst_ni,
 
     input queue_push_t push_i,
-    input logic        pop_i [Classes],
+    input logic        pop_i  [Classes],
+    input logic        first_i[Classes],  // refill before the classes without it
 
     output head_info_t head_o     [Classes],
     output cell_t      head_cell_o[Classes],
@@ -22,6 +23,7 @@ module tul_buf_class_queues
 
   localparam int unsigned DescWidth = 2 * CellWidth + LenWidth;
   localparam int unsigned ClassIndexWidth = (Classes > 1) ? $clog2(Classes) : 1;
+  localparam int unsigned RefillAgeFirst = 2;  // cycles a refill waits before it goes first
 
   typedef struct packed {
     logic  known;
@@ -37,28 +39,29 @@ module tul_buf_class_queues
     len_t  next_length;
   } desc_t;
 
-  cell_count_t                       count_q         [Classes];
-  cell_count_t                       count_d         [Classes];
-  frame_ref_t  [        Classes-1:0] head_q;
-  frame_ref_t  [        Classes-1:0] head_d;
-  frame_ref_t  [        Classes-1:0] second_q;
-  frame_ref_t  [        Classes-1:0] second_d;
-  cell_t                             tail_q          [Classes];
-  cell_t                             tail_d          [Classes];
+  cell_count_t count_q[Classes];
+  cell_count_t count_d[Classes];
+  frame_ref_t [Classes-1:0] head_q;
+  frame_ref_t [Classes-1:0] head_d;
+  frame_ref_t [Classes-1:0] second_q;
+  frame_ref_t [Classes-1:0] second_d;
+  cell_t tail_q[Classes];
+  cell_t tail_d[Classes];
 
-  logic                              desc_write;
-  cell_t                             desc_write_addr;
-  logic        [        Classes-1:0] refill_want;
-  logic                              refill_read;
-  logic        [ClassIndexWidth-1:0] refill_class;
-  logic                              refill_read_q;
-  logic        [ClassIndexWidth-1:0] refill_class_q;
-  logic        [ClassIndexWidth-1:0] refill_next_q;
-  logic        [ClassIndexWidth-1:0] refill_next_d;
-  desc_t                             desc_rdata;
-  desc_t                             desc_wdata;
-  logic                              desc_req;
-  cell_t                             desc_addr;
+  logic desc_write;
+  cell_t desc_write_addr;
+  logic [Classes-1:0] refill_want;
+  logic [Classes-1:0] refill_first;
+  logic [1:0] refill_age_q[Classes];
+  logic [Classes-1:0] refill_request;
+  logic refill_read;
+  logic [ClassIndexWidth-1:0] refill_class;
+  logic [Classes-1:0] refill_grant;
+  logic [Classes-1:0] refill_grant_q;  // read of the class's descriptor in flight
+  desc_t desc_rdata;
+  desc_t desc_wdata;
+  logic desc_req;
+  cell_t desc_addr;
 
   // QUEUE UPDATE
   always_comb begin
@@ -104,7 +107,7 @@ module tul_buf_class_queues
       end
       count_d[c] = remaining + cell_count_t'(push);
 
-      if (refill_read_q && refill_class_q == ClassIndexWidth'(c)) begin
+      if (refill_grant_q[c]) begin
         second = refilled;
       end
       head_d[c]   = head;
@@ -116,28 +119,28 @@ module tul_buf_class_queues
   // A read can start in any cycle without a descriptor write, never for a class that pops or has a
   // read in flight, so the returning descriptor belongs to the current head. The classes take turns
   // from the one after the last read, which bounds each refill whatever the other classes pop.
+  // Classes flagged by first_i go ahead of the others, and so does any refill that has waited
+  // RefillAgeFirst cycles. The turns apply within each group.
   always_comb begin
-    refill_read  = 1'b0;
-    refill_class = '0;
     for (int unsigned c = 0; c < Classes; c++) begin
       refill_want[c] = (count_q[c] >= cell_count_t'(2)) && !second_q[c].known && !pop_i[c] &&
-          !(refill_read_q && refill_class_q == ClassIndexWidth'(c));
+          !refill_grant_q[c];
+      refill_first[c] = refill_want[c] && (first_i[c] || refill_age_q[c] == 2'(RefillAgeFirst));
     end
-    for (int unsigned step = 0; step < Classes; step++) begin
-      int unsigned c;
-      c = int'(refill_next_q) + step;
-      c = (c >= Classes) ? c - Classes : c;
-      if (!desc_write && !refill_read && refill_want[c]) begin
-        refill_read  = 1'b1;
-        refill_class = ClassIndexWidth'(c);
-      end
-    end
-
-    refill_next_d = refill_next_q;
-    if (refill_read) begin
-      refill_next_d = (int'(refill_class) == Classes - 1) ? '0 : refill_class + 1'b1;
-    end
+    refill_request = (refill_first != '0) ? refill_first : refill_want;
   end
+
+  tul_rr_arbiter #(
+      .Requesters(Classes)
+  ) u_refill_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(refill_request),
+      .enable_i (!desc_write),
+      .grant_o  (refill_grant),
+      .valid_o  (refill_read),
+      .index_o  (refill_class)
+  );
 
   assign desc_req = desc_write || refill_read;
   assign desc_addr = desc_write ? desc_write_addr : head_q[refill_class].cell_id;
@@ -160,24 +163,26 @@ module tul_buf_class_queues
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refill_read_q <= 1'b0;
-      refill_class_q <= '0;
-      refill_next_q <= '0;
+      refill_grant_q <= '0;
       head_q <= '0;
       second_q <= '0;
       for (int unsigned c = 0; c < Classes; c++) begin
         count_q[c] <= '0;
-        tail_q[c]  <= '0;
+        tail_q[c] <= '0;
+        refill_age_q[c] <= '0;
       end
     end else begin
-      refill_read_q <= refill_read;
-      refill_class_q <= refill_class;
-      refill_next_q <= refill_next_d;
+      refill_grant_q <= refill_grant;
       head_q <= head_d;
       second_q <= second_d;
       for (int unsigned c = 0; c < Classes; c++) begin
         count_q[c] <= count_d[c];
         tail_q[c]  <= tail_d[c];
+        if (!refill_want[c] || refill_grant[c]) begin
+          refill_age_q[c] <= '0;
+        end else if (refill_age_q[c] != 2'(RefillAgeFirst)) begin
+          refill_age_q[c] <= refill_age_q[c] + 1'b1;
+        end
       end
     end
   end

@@ -103,14 +103,11 @@ module tul_buf_free_list
   always_comb begin
     recycle = 1'b0;
     adopt   = 1'b0;
-    append  = 1'b0;
     if (return_count_q != '0) begin
       if (return_head.count == FrameCellsWidth'(1) && prefetch_room) begin
         recycle = 1'b1;
       end else if (list_count_q == '0) begin
         adopt = 1'b1;
-      end else if (!chain_wr_i) begin
-        append = 1'b1;
       end
     end
   end
@@ -118,30 +115,36 @@ module tul_buf_free_list
   // PREFETCH SOURCES
   assign fill_take = !recycle && prefetch_room && (fill_q < cell_count_t'(NumCells));
 
-  assign ram_busy  = chain_wr_i || append;
-
+  // LINK MEMORY PORT
+  // The chain write of a frame being received goes first, then the link reads of the channels, the
+  // read of a popped list head and last an append. Appends can come in every cycle during a burst
+  // of head drops, so they must never hold up a channel or the prefetch.
   always_comb begin
     reader_gnt = '0;
     for (int unsigned reader = 0; reader < Readers; reader++) begin
-      if (!ram_busy && reader_gnt == '0 && link_req[reader].valid) begin
+      if (!chain_wr_i && reader_gnt == '0 && link_req[reader].valid) begin
         reader_gnt[reader] = 1'b1;
       end
     end
   end
 
+  assign ram_busy = chain_wr_i || reader_gnt != '0;
+
   always_comb begin
     list_pop = 1'b0;
     list_pop_read = 1'b0;
-    if (!recycle && !fill_take && !adopt && !append && prefetch_room && list_count_q != '0 &&
+    if (!recycle && !fill_take && !adopt && prefetch_room && list_count_q != '0 &&
         !head_pending_q) begin
       if (list_count_q == cell_count_t'(1)) begin
         list_pop = 1'b1;
-      end else if (!ram_busy && reader_gnt == '0) begin
+      end else if (!ram_busy) begin
         list_pop = 1'b1;
         list_pop_read = 1'b1;
       end
     end
   end
+
+  assign append = return_count_q != '0 && !recycle && !adopt && !ram_busy && !list_pop;
 
   always_comb begin
     prefetch_push = 1'b1;
@@ -165,11 +168,6 @@ module tul_buf_free_list
       ram_req  = 1'b1;
       ram_we   = 1'b1;
       ram_addr = chain_from_i;
-    end else if (append) begin
-      ram_req   = 1'b1;
-      ram_we    = 1'b1;
-      ram_addr  = list_tail_q;
-      ram_wdata = return_head.first;
     end else if (reader_gnt != '0) begin
       ram_req = 1'b1;
       for (int unsigned reader = 0; reader < Readers; reader++) begin
@@ -179,6 +177,11 @@ module tul_buf_free_list
       end
     end else if (list_pop_read) begin
       ram_req = 1'b1;
+    end else if (append) begin
+      ram_req   = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = list_tail_q;
+      ram_wdata = return_head.first;
     end
   end
 

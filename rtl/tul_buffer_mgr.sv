@@ -44,6 +44,7 @@ module tul_buffer_mgr
   localparam int unsigned PendingPtrWidth = 2;
   localparam int unsigned ReturnPorts = 4;
   localparam int unsigned MaxFrameCells = 16;  // a 2044-byte frame
+  localparam int unsigned ClassIndexWidth = (Classes > 1) ? $clog2(Classes) : 1;
 
   typedef logic [RecordPtrWidth-1:0] record_ptr_t;
   typedef logic [OpenCountWidth-1:0] open_count_t;
@@ -118,16 +119,21 @@ module tul_buffer_mgr
   cell_t head_cell[Classes];
   cell_t head_last[Classes];
   logic pop_ready[Classes];
+  logic refill_first[Classes];
   logic behind[Classes];
 
   // HEAD DROP
   logic [Classes-1:0] drop_pending_q;
   logic [Classes-1:0] drop_pending_d;
   logic [Classes-1:0] drop_ready;
+  logic [Classes-1:0] drop_held_q;  // pending for more than one cycle
+  logic [Classes-1:0] drop_late;
+  logic [Classes-1:0] drop_request;
+  logic [Classes-1:0] drop_popped_q;  // the last pop of the class was a head drop
+  logic [Classes-1:0] start_pop;
   logic [Classes-1:0] drop_now;
-  class_t drop_next_q;  // first class offered the next drop
-  class_t drop_next_d;
-  logic drop_last_q;  // a head was dropped in the previous cycle
+  logic drop_valid;
+  logic [ClassIndexWidth-1:0] drop_index;
   chain_t drop_return;
   class_t drop_class;
 
@@ -415,33 +421,32 @@ module tul_buffer_mgr
   // HEAD DROP
   // A dropped head is hidden from selection at once and leaves its queue once the frame behind it
   // is known, while the free list can take the chain. The classes take turns from the one after
-  // the last drop. Drops are at least two cycles apart, because each multi-cell drop is appended
-  // through the link memory, and an append in every cycle would starve the link reads of the read
-  // channels and the refill of the cell prefetch.
+  // the last drop, and a drop that already waited a cycle goes before one pending since this cycle.
   always_comb begin
-    drop_pending_d = drop_pending_q | head_drop_i;
-    drop_now = '0;
-    drop_class = '0;
     for (int unsigned c = 0; c < Classes; c++) begin
       drop_ready[c] = drop_pending_q[c] && pop_ready[c];
     end
-    for (int unsigned step = 0; step < Classes; step++) begin
-      int unsigned c;
-      c = int'(drop_next_q) + step;
-      c = (c >= Classes) ? c - Classes : c;
-      if (return_room && !drop_last_q && drop_now == '0 && drop_ready[c]) begin
-        drop_now[c] = 1'b1;
-        drop_class  = class_t'(c);
-      end
-    end
-    drop_pending_d = drop_pending_d & ~drop_now;
+    drop_late = drop_ready & drop_held_q;
+    drop_request = (drop_late != '0) ? drop_late : drop_ready;
+  end
 
-    drop_next_d = drop_next_q;
-    if (drop_now != '0) begin
-      drop_next_d = (int'(drop_class) == Classes - 1) ? '0 : drop_class + 1'b1;
-    end
+  tul_rr_arbiter #(
+      .Requesters(Classes)
+  ) u_drop_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(drop_request),
+      .enable_i (return_room),
+      .grant_o  (drop_now),
+      .valid_o  (drop_valid),
+      .index_o  (drop_index)
+  );
 
-    drop_return.valid = drop_now != '0;
+  assign drop_class = class_t'(drop_index);
+  assign drop_pending_d = (drop_pending_q | head_drop_i) & ~drop_now;
+
+  always_comb begin
+    drop_return.valid = drop_valid;
     drop_return.first = head_cell[drop_class];
     drop_return.last  = head_last[drop_class];
     drop_return.count = frame_cells_t'((heads[drop_class].length + len_t'(CellBytes - 1)) >> 7);
@@ -450,19 +455,28 @@ module tul_buffer_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_pending_q <= '0;
-      drop_next_q    <= '0;
-      drop_last_q    <= 1'b0;
+      drop_held_q    <= '0;
+      drop_popped_q  <= '0;
     end else begin
       drop_pending_q <= drop_pending_d;
-      drop_next_q    <= drop_next_d;
-      drop_last_q    <= drop_now != '0;
+      drop_held_q    <= drop_pending_q & drop_pending_d;
+      drop_popped_q  <= (drop_popped_q | drop_now) & ~start_pop;
     end
+  end
+
+  // REFILL ORDER
+  // The frame after the head is read first for a class whose last pop was a start, so the start
+  // bound holds whatever the drops do, and for a class whose new head is being dropped, which
+  // cannot leave before that frame is known. A class that only dropped waits for the others.
+  for (genvar c = 0; c < Classes; c++) begin : g_refill_first
+    assign refill_first[c] = !drop_popped_q[c] || drop_pending_q[c] || head_drop_i[c];
   end
 
   // CLASS QUEUES
   for (genvar c = 0; c < Classes; c++) begin : g_pop
-    assign queue_pop[c] = (chan_start_i[0] && start_class[0] == class_t'(c)) ||
-                          (chan_start_i[1] && start_class[1] == class_t'(c)) || drop_now[c];
+    assign start_pop[c] = (chan_start_i[0] && start_class[0] == class_t'(c)) ||
+                          (chan_start_i[1] && start_class[1] == class_t'(c));
+    assign queue_pop[c] = start_pop[c] || drop_now[c];
     head_info_t queued;
     assign queued = queue_head[c];
     assign head_o[c] = {queued.valid && !drop_pending_q[c], queued.length};
@@ -476,6 +490,7 @@ module tul_buffer_mgr
       .rst_ni     (rst_ni),
       .push_i     (queue_push),
       .pop_i      (queue_pop),
+      .first_i    (refill_first),
       .head_o     (queue_head),
       .head_cell_o(head_cell),
       .head_last_o(head_last),

@@ -26,6 +26,7 @@ rtl/tul_gate_output.sv
 rtl/tul_gate_engine.sv
 rtl/tul_enqueue_rows.sv
 rtl/tul_enqueue.sv
+rtl/tul_rr_arbiter.sv
 rtl/tul_buf_free_list.sv
 rtl/tul_buf_class_queues.sv
 rtl/tul_buf_ram_arb.sv

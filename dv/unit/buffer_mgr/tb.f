@@ -6,6 +6,7 @@ rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_64x21.sv
+rtl/tul_rr_arbiter.sv
 rtl/tul_buf_free_list.sv
 rtl/tul_buf_class_queues.sv
 rtl/tul_buf_read_chan.sv

@@ -14,6 +14,7 @@ module tb;
   localparam int AllocLatencyMax = 4;
   localparam int LineRateCycles = 21;
   localparam int DropWaitMax = 24;  // head drop to its chain return, eight classes at once
+  localparam int DropDueMax = 2;  // pulse to the pop, so the frame behind shows by sample + 4
   localparam int RefillWaitMax = 10;  // cycles the frame after a popped head may stay unknown
 
   // DUT CONNECTIONS
@@ -940,7 +941,7 @@ module tb;
 
   // HEAD DROPS
   // A head frame that is not reserved is dropped now and then. It must vanish from head_o at once,
-  // and its chain must come back whole within DropWaitMax cycles.
+  // leave its queue within DropDueMax cycles of the pulse and return its chain whole.
   task automatic drive_head_drop();
     head_drop = '0;
     for (int c = 0; c < Classes; c++) begin
@@ -1092,6 +1093,10 @@ module tb;
       seq = drop_seq[c];
       cells = ceil_div(frame_length[seq], CellBytes);
       check_chain("head drop", returned, seq);
+      if (cycle - drop_cycle[c] > DropDueMax) begin
+        fail($sformatf("head drop of class %0d left its queue %0d cycles after the pulse", c,
+                       cycle - drop_cycle[c]));
+      end
       if (cycle - drop_cycle[c] > worst_drop_wait) worst_drop_wait = cycle - drop_cycle[c];
       if (phase == PhaseStorm) storm_dropped++;
       seen_head_drop++;

@@ -457,14 +457,16 @@ Deviations and weaknesses:
   its place.
 - `RELEASE_ADVANCE` reads 0, because the hold is evaluated at the transmit instant.
 - The bound of 32 cycles from a head drop to the return of its cells is argued from the design
-  (25 cycles, plus any cycle in which the return queue of the free list is full). The buffer
-  manager unit testbench checks 24 cycles from each drop pulse, with drops in up to seven classes
-  at once (`drop_storm`), and no test drops all eight heads at once. The bound of 11 cycles from a
-  start to the refill of the frame behind it is argued the same way, and the unit testbench checks
-  it after every pop.
-- The link reads of the read channels wait behind the appends of the free list, which can run for
-  up to 8 cycles in a row after a burst of returned chains. Head drops are spaced two cycles apart
-  for this reason. No test has shown an underrun from such a burst.
+  (19 cycles, plus any cycle in which the return queue of the free list is full). The bound of
+  11 cycles from a start to the refill of the frame behind it is argued the same way. The buffer
+  manager unit testbench checks the refill after every pop, and checks that every drop leaves its
+  queue within 2 cycles of the pulse, with drops in up to seven classes at once (`drop_storm`).
+  No test drops all eight heads at once.
+- The rule that the frame behind a head drop is judged by 4 samples after the drop (Eligibility)
+  is not met in every case. The descriptor RAM of the class queues gives one access per cycle, and
+  while heads are dropped in every cycle a read for a start or a descriptor write in the same few
+  cycles can delay one drop by a cycle or more (at most 17 cycles from the pulse). This follows
+  from the design and has not been seen in a test.
 - The credit monitor checks the specification's hiCredit, which for a gated with CBS class counts
   the longest run of the class's windows that are too short for a waiting head. Under the
   1,024-entry list of `gate_random` that bound is of the order of 10^5 bits, and a class whose
