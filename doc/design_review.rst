@@ -670,8 +670,8 @@ extended cycle. Each row names the run that showed it.
        the one after the last read, and a class after a start or with a head drop waiting goes
        first. Pending head drops can leave in consecutive cycles. The frame after a head popped by
        a start is known within 11 cycles.
-     - ``drop_refill_sender_above``, ``drop_refill_sender_below``, ``drop_refill_timing`` (known
-       failing, see the README) and ``unit:buffer_mgr/drop_storm``.
+     - ``drop_refill_sender_above``, ``drop_refill_sender_below``, ``drop_refill_timing`` and
+       ``unit:buffer_mgr/drop_storm``.
    * - F19
      - A head drop of a CBS class with a frame queued behind it zeroed its positive credit, because
        the shaper saw no head while the drop was pending.

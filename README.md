@@ -304,11 +304,6 @@ or one seed of it as `name@seed`):
   11 cycles before a hold starts, and an express frame leaving 11 cycles after the cut made for it
   is reported too. The first matches the yield rule, which sees the hold 12 cycles ahead of its
   instant, so at least that check is a test fault. Not classified.
-- `drop_refill_timing`: while four classes drop heads at 2.5 Gb/s, class 4 drops only every 6 to 8
-  samples, because the buffer manager takes pending drops in turns at least two cycles apart.
-  Its 100-byte frame leaves in t0 + 37, where the rule that the frame behind a drop is judged 2 to
-  4 samples later (Eligibility) gives t0 + 20 to t0 + 28. Every drop returns its cells within the
-  32-cycle bound.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
