@@ -830,12 +830,12 @@ set back to strict before the final drain.
        is swept over 24 points from the cycle after CONFIG_CHANGE to 8 cycles past the
        publication (3 points on Icarus, ``+quick``). CHANGE_TIME is read every other cycle for
        1,500 cycles.
-     - Every new CHANGE_TIME value whose read before it came more than 4 cycles after the step
-       lies at least 18,592 ns after the sample instant of the later of the cycle after the step
-       and 64 cycles before that read, and less than a cycle time beyond the margin after its own
-       read. CONFIG_PENDING reads 1 500 ns before the change time and 0 500 ns after it (0 2 us
-       after a step that lands past it), and a class 3 frame held by the old list meets the
-       change time.
+     - CHANGE_TIME takes exactly one new value. It lies at least 18,592 ns after the sample
+       instant 64 cycles before the last read of the old value, or 11 cycles after the step if
+       the step came before that read and that is later, and less than a cycle time beyond the
+       margin after its own read. A step between the two reads is not judged. CONFIG_PENDING
+       reads 1 500 ns before the change time and 0 500 ns after it (0 2 us after a step that
+       lands past it), and a class 3 frame held by the old list meets the change time.
      - List change, Time of day
    * - ``gate_step_hold_boundary``
      - Preemption active with ``ADD_FRAG_SIZE`` 0, class 0 strict, preemptable and backlogged
@@ -844,10 +844,12 @@ set back to strict before the final drain.
        opens class 5 only there. Steps forward and back land 100, 300, 449, 600, 747, 900 and
        1,100 ns before the end of the hold with a remainder waiting, and before its start with a
        fragment on the wire and a class 5 frame waiting (449 and 747 ns on Icarus, ``+quick``).
-     - The remainder starts no earlier than the first sample at the end of the hold, and no
-       later than that or 1.5 us after the step, plus 2 cycles. No preemptable fragment that
-       starts after the step is cut more than 8 cycles before the hold start, and the class 5
-       frame leaves at most 8 cycles after the cut fragment it follows, or when the wire is free.
+     - The remainder starts no earlier than 12 cycles after the first sample whose instant is
+       past the end of the hold, and no later than that or 1.5 us after the step, plus 2 cycles.
+       A preemptable fragment that starts after the step ends no earlier than 2 cycles after the
+       first sample whose instant reaches the hold start. The hold and the class 5 gate come in
+       at the same sample, so the class 5 frame leaves at most 10 cycles after the last word of
+       the cut fragment it follows, or 2 cycles after that fragment frees the wire.
      - Time of day, Yield, Resume
    * - ``gate_reenable_locked``
      - 5 Gb/s, classes 1, 3 and 4 gated. The list is enabled with no list installed, and the

@@ -499,6 +499,13 @@ module tul_tb;
     u_ptp.step_at(at_cycle, delta_ns);
   endtask
 
+  // Step first seen in monitor cycle `at_cycle`. The monitors count the posedge of tb_now() = n as
+  // cycle n + 1, so the map is fixed. Reading u_monitors.cycle instead races with its own
+  // increment when the caller resumes at a posedge, and Verilator then lands the step a cycle late.
+  task automatic ptp_step_in(input longint at_cycle, input longint delta_ns);
+    u_ptp.step_at(at_cycle - 1, delta_ns);
+  endtask
+
   task automatic ptp_change_at(input longint unsigned at_cycle, input longint frac);
     u_ptp.change_at(at_cycle, frac);
   endtask

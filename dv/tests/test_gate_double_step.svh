@@ -15,11 +15,11 @@ task automatic test_gate_double_step();
   longint phase;
   longint first_cycle;
   longint second_cycle;
-  longint offset;
   longint fit;
   longint due;
   longint port;
   longint opening;
+  longint landing_ns;
   int unsigned tag;
   string  what;
 
@@ -57,9 +57,8 @@ task automatic test_gate_double_step();
     first_cycle = gate_cycle_of(first_ns * 1000);
     second_cycle = first_cycle + gaps[n];
     gate_wait_cycle(first_cycle - 20);
-    offset = longint'(u_monitors.cycle) - longint'(tb_now());
-    ptp_step_at(longint'(first_cycle - offset), DoubleStepFirstNs);
-    ptp_step_at(longint'(second_cycle - offset), DoubleStepSecondNs);
+    ptp_step_in(first_cycle, DoubleStepFirstNs);
+    ptp_step_in(second_cycle, DoubleStepSecondNs);
     gate_wait_cycle(second_cycle + 2);
     if (tul_tb_gate_model_pkg::gm_last_step() != second_cycle)
       tb_error($sformatf("%s: second step seen at cycle %0d, meant for %0d", what,
@@ -74,10 +73,20 @@ task automatic test_gate_double_step();
         tul_tb_gate_model_pkg::gm_time_at(second_cycle + GateStepResyncCycles),
         gate_need_ps(DoubleStepFrameBytes, 3), tul_tb_gate_model_pkg::gm_time_at(second_cycle));
     due = gate_cycle_of(fit) + GateAccuracyCycles;
-    gate_wait_cycle(due + 4);
+    // The transmit log takes a frame at its last word
+    gate_wait_cycle(due + frame_wire_cycles(DoubleStepFrameBytes, 3));
     port = gate_port_of(tag);
-    tb_info($sformatf("%s: class 5 frame at cycle %0d, second step at %0d, due by %0d", what, port,
-                      second_cycle, due));
+    while (port < 0 && u_monitors.cycle < due + 2 * DoubleStepCycleNs * 1000 / ClockPs) begin
+      gate_tick();
+      port = gate_port_of(tag);
+    end
+    landing_ns = tul_tb_gate_model_pkg::gm_time_at(second_cycle) / 1000;
+    tb_info($sformatf("%s: steps at cycles %0d and %0d, time at the ports %0d ns after the second, %0d ns into the list cycle",
+                      what, first_cycle, second_cycle, landing_ns, (landing_ns - base_ns) % DoubleStepCycleNs));
+    tb_info($sformatf("%s: first fit from 1.5 us at %0d ps, %0d ps into the list cycle, due by cycle %0d, class 5 frame at %0d, %0d ps into the list cycle",
+                      what, fit, (fit - base_ns * 1000) % (DoubleStepCycleNs * 1000), due, port,
+                      port < 0 ? -1 :
+                      (tul_tb_gate_model_pkg::gm_time_at(port) - base_ns * 1000) % (DoubleStepCycleNs * 1000)));
     if (port < 0 || port > due)
       tb_error($sformatf("%s: class 5 frame left at cycle %0d, due by cycle %0d (%0d cycles after the second step)",
                          what, port, due, due - second_cycle));

@@ -5,7 +5,7 @@ localparam longint CalcStepNs = 38414;
 localparam longint CalcOldCycleNs = 10000;
 localparam longint CalcNewCycleNs = 3472;
 localparam int     CalcReadCycles = 1500;        // CHANGE_TIME read every other cycle this long
-localparam longint CalcPublishCycles = 4;        // step to the calculation that sees it
+localparam longint CalcResampleCycles = 11;      // step to the earliest new time sample
 localparam longint CalcSampleLagCycles = 64;     // time sample to CHANGE_TIME, measured up to 50
 localparam longint CalcCompileCycles = 20700;    // compile bound, in cycles
 localparam int     CalcSweepPoints = 24;
@@ -39,18 +39,22 @@ task automatic calc_watch(input longint until_cycle, input logic [31:0] old_low)
   end
 endtask
 
-// Margin of every published value on the time after a step that came before its first read. The
-// block may sample the time some cycles before it publishes CHANGE_TIME (CalcSampleLagCycles), but
-// not before the step. The value must be the first cycle start at least 18,592 ns after that
-// sample instant, so less than a cycle time beyond the margin after its own read.
+// Margin of every published value. A step that arrives two cycles or more before the first cycle
+// that reads the new value makes the block sample the time again, CalcResampleCycles or more after
+// the step, and a later step keeps the value. A step between the last read of the old value and
+// the first read of the new one may be either, so it is not judged. The block may sample the time
+// some cycles before it publishes CHANGE_TIME (CalcSampleLagCycles). The value must be the first
+// cycle start at least 18,592 ns after that sample instant, so less than a cycle time beyond the
+// margin after its own read.
 task automatic calc_check_margin(input longint step_cycle, input longint cycle_ns, input string what);
   longint earliest;
   longint latest;
   longint from_cycle;
   for (int i = 0; i < calc_value.size(); i++) begin
-    if (step_cycle >= calc_previous_cycle[i] - CalcPublishCycles) continue;
+    if (step_cycle >= calc_previous_cycle[i] && step_cycle < calc_read_cycle[i]) continue;
     from_cycle = calc_previous_cycle[i] - CalcSampleLagCycles;
-    if (from_cycle <= step_cycle) from_cycle = step_cycle + 1;
+    if (step_cycle >= 0 && step_cycle < calc_previous_cycle[i] && from_cycle < step_cycle + CalcResampleCycles)
+      from_cycle = step_cycle + CalcResampleCycles;
     earliest = tul_tb_gate_model_pkg::gm_time_at(from_cycle) + tul_tb_gate_model_pkg::LeadPs +
                tul_tb_gate_model_pkg::ChangeMarginNs * 1000;
     latest = tul_tb_gate_model_pkg::gm_time_at(calc_read_cycle[i]) + tul_tb_gate_model_pkg::LeadPs +
@@ -73,7 +77,6 @@ task automatic calc_case(input bit to_short, input longint step_offset, input lo
   longint change_ns;
   longint write_cycle;
   longint step_cycle;
-  longint offset;
   longint old_base_ns;
   longint phase;
   logic [31:0] old_low;
@@ -103,10 +106,7 @@ task automatic calc_case(input bit to_short, input longint step_offset, input lo
   // CONFIG_CHANGE AND STEP
   write_cycle = u_monitors.cycle + 40;
   step_cycle = step_offset >= 0 ? write_cycle + step_offset : -1;
-  if (step_offset >= 0) begin
-    offset = longint'(u_monitors.cycle) - longint'(tb_now());
-    ptp_step_at(longint'(step_cycle - offset), delta_ns);
-  end
+  if (step_offset >= 0) ptp_step_in(step_cycle, delta_ns);
   gate_write_at(write_cycle, RegGateCtrl, 32'h3, 1'b0);
   gate_write_ps = tul_tb_gate_model_pkg::gm_time_at(write_cycle);
   calc_watch(write_cycle + CalcReadCycles, old_low);
@@ -119,6 +119,9 @@ task automatic calc_case(input bit to_short, input longint step_offset, input lo
     return;
   end
   published = calc_read_cycle[0] - write_cycle;
+  if (calc_value.size() != 1)
+    tb_error($sformatf("%s: CHANGE_TIME took %0d new values, the first read at cycle %0d", what,
+                       calc_value.size(), calc_read_cycle[0]));
   change_ns = calc_value[calc_value.size() - 1];
   tb_info($sformatf("%s: CHANGE_TIME %0d ns first read %0d cycles after CONFIG_CHANGE, %0d values", what,
                     change_ns, published, calc_value.size()));
@@ -142,8 +145,9 @@ task automatic calc_case(input bit to_short, input longint step_offset, input lo
     if (to_short && phase >= 3000)
       gate_expect_opening(tags[3], change_ns * 1000, {what, ", class 3 at the change time"});
   end else begin
-    // A step after the publication that lands past the change time makes the swap at once
-    if (step_cycle < published + write_cycle)
+    // Only a step from the last read of the old value on can keep a change time this close, and
+    // one that lands past it makes the swap at once
+    if (step_cycle < calc_previous_cycle[0])
       tb_error($sformatf("%s: CHANGE_TIME %0d ns is less than 3 us ahead of the time of day %0d ns",
                          what, change_ns, gate_now_ns()));
     gate_wait_until(gate_now_ps() + 2000000);

@@ -7,6 +7,7 @@ localparam longint HoldStepStartNs = 1681;
 localparam longint HoldStepEndNs = 12270;
 localparam int     HoldStepCases = 7;
 localparam int     HoldStepFrameBytes = 1500;
+localparam longint HoldStepYieldCycles = 2;  // yield decision to the earliest last word
 
 // Keeps class 0 backlogged up to a cycle
 task automatic hold_step_backlog(input longint until_cycle);
@@ -24,12 +25,10 @@ endfunction
 
 // Step in `step_cycle` from the time of day there to `target_ns`
 task automatic hold_step_at(input longint step_cycle, input longint target_ns, input string what);
-  longint offset;
   longint delta_ns;
   hold_step_backlog(step_cycle - 20);
-  offset = longint'(u_monitors.cycle) - longint'(tb_now());
   delta_ns = target_ns - (tul_tb_gate_model_pkg::gm_time_at(step_cycle) / 1000);
-  ptp_step_at(longint'(step_cycle - offset), delta_ns);
+  ptp_step_in(step_cycle, delta_ns);
   hold_step_backlog(step_cycle + 2);
   if (tul_tb_gate_model_pkg::gm_last_step() != step_cycle)
     tb_error($sformatf("%s: step seen at cycle %0d, meant for %0d", what,
@@ -45,6 +44,7 @@ task automatic hold_step_before_end(input longint base_ns, input longint before_
   longint step_cycle;
   longint target_ns;
   longint end_ns;
+  longint earliest;
   longint due;
   longint port;
   int unsigned tag;
@@ -69,32 +69,45 @@ task automatic hold_step_before_end(input longint base_ns, input longint before_
   hold_step_at(step_cycle, target_ns, what);
   end_ns = target_ns + before_ns;
 
-  due = gate_cycle_of(end_ns * 1000) + GateAccuracyCycles;
+  // The first sample whose instant is past the hold releases the remainder, a lead later
+  earliest = gate_sample_cycle(end_ns) + TxLeadCycles;
+  due = earliest + GateAccuracyCycles;
   if (due < step_cycle + GateStepResyncCycles + GateAccuracyCycles)
     due = step_cycle + GateStepResyncCycles + GateAccuracyCycles;
   hold_step_backlog(due + 8);
   index = fragment_index(tag, 0, from);
+
+  // Where a late remainder went, up to two list cycles on
+  for (int k = 0; k < 2 * HoldStepCycleNs * 1000 / ClockPs && index < 0; k += 64) begin
+    hold_step_backlog(u_monitors.cycle + 64);
+    index = fragment_index(tag, 0, from);
+  end
   port = index >= 0 ? frag_port(index) : -1;
-  tb_info($sformatf("%s: remainder at cycle %0d, %0d cycles after the step, hold ends at cycle %0d",
-                    what, port, port - step_cycle, gate_sample_cycle(end_ns)));
+  tb_info($sformatf("%s: step at cycle %0d, remainder at %0d (%0d cycles after the step), first port cycle after the hold %0d",
+                    what, step_cycle, port, port - step_cycle, earliest));
   if (port < 0 || port > due)
     tb_error($sformatf("%s: remainder left at cycle %0d, due by %0d", what, port, due));
-  else if (port < gate_sample_cycle(end_ns))
-    tb_error($sformatf("%s: remainder left at cycle %0d, %0d ns before the hold ended", what, port,
-                       end_ns - tul_tb_gate_model_pkg::gm_time_at(port) / 1000));
+  else if (port < earliest)
+    tb_error($sformatf("%s: remainder left at cycle %0d, %0d cycles before the first sample past the hold allows",
+                       what, port, earliest - port));
 endtask
 
 // A preemptable fragment is on the wire and a class 5 frame waits for the hold stretch when the
-// step lands `before_ns` ahead of the hold. The hold and class 5 both come in no earlier than the
-// start of the hold in the new time, so a fragment that starts after the step is cut no earlier
-// than that, and the express frame takes the wire once the cut fragment has left it.
+// step lands `before_ns` ahead of the hold. The hold and class 5 come in together, in the first
+// sample that reaches the start of the hold in the new time or a later one after the resync. A
+// fragment that starts after the step yields to that sample, so its last word comes two or more
+// cycles after it, and the class 5 frame leaves a lead after it or once the cut fragment has
+// left the wire.
 task automatic hold_step_before_start(input longint base_ns, input longint before_ns, input bit backward);
   longint start;
   longint step_cycle;
   longint target_ns;
+  longint hold_ns;
   longint hold_cycle;
+  longint hold_sample;
   longint last_word;
   longint express_port;
+  longint wire_free;
   longint limit;
   int unsigned tag;
   int     from;
@@ -113,16 +126,20 @@ task automatic hold_step_before_start(input longint base_ns, input longint befor
   target_ns = start + HoldStepStartNs - before_ns + (backward ? 0 : HoldStepCycleNs);
   step_cycle = gate_cycle_of((start + 13500) * 1000);
   hold_step_at(step_cycle, target_ns, what);
-  hold_cycle = gate_cycle_of((target_ns + before_ns) * 1000);
+  hold_ns = target_ns + before_ns;
+  hold_cycle = gate_cycle_of(hold_ns * 1000);
+  hold_sample = gate_sample_cycle(hold_ns);
   hold_step_backlog(hold_cycle + GateStepResyncCycles + 400);
 
   // CUTS AFTER THE STEP
   for (int k = from; k < frag_total(); k++) begin
     if (frag_express(k) || frag_final(k) || frag_port(k) <= step_cycle) continue;
     last_word = frag_port(k) + (frag_bytes(k) + 3) / 4 - 1;
-    if (last_word < hold_cycle - 8)
-      tb_error($sformatf("%s: preemptable fragment from cycle %0d cut at cycle %0d, %0d cycles before the hold",
-                         what, frag_port(k), last_word, hold_cycle - last_word));
+    tb_info($sformatf("%s: step at cycle %0d, fragment from %0d cut at %0d, hold at port cycle %0d, first sample seeing it %0d",
+                      what, step_cycle, frag_port(k), last_word, hold_cycle, hold_sample));
+    if (last_word < hold_sample + HoldStepYieldCycles)
+      tb_error($sformatf("%s: preemptable fragment from cycle %0d cut at cycle %0d, %0d cycles before the hold, %0d cycles after its first sample",
+                         what, frag_port(k), last_word, hold_cycle - last_word, last_word - hold_sample));
   end
 
   // EXPRESS AFTER A CUT
@@ -135,12 +152,13 @@ task automatic hold_step_before_start(input longint base_ns, input longint befor
   for (int k = from; k < frag_total(); k++) if (!frag_express(k) && frag_port(k) < express_port) previous = k;
   if (previous >= 0 && !frag_final(previous) && frag_port(previous) > step_cycle) begin
     last_word = frag_port(previous) + (frag_bytes(previous) + 3) / 4 - 1;
-    limit = frag_port(previous) + wire_cycles(frag_bytes(previous), 2'd3);
-    if (limit < last_word + 8) limit = last_word + 8;
-    tb_info($sformatf("%s: fragment cut at cycle %0d, class 5 frame at %0d", what, last_word,
-                      express_port));
-    if (express_port > limit + GateAccuracyCycles)
-      tb_error($sformatf("%s: class 5 frame at cycle %0d, %0d cycles after the fragment cut for it at %0d",
+    wire_free = frag_port(previous) + wire_cycles(frag_bytes(previous), 2'd3);
+    limit = last_word - HoldStepYieldCycles + TxLeadCycles;
+    if (limit < wire_free + GateAccuracyCycles) limit = wire_free + GateAccuracyCycles;
+    tb_info($sformatf("%s: fragment cut at cycle %0d, wire free at %0d, class 5 frame at %0d, due by %0d",
+                      what, last_word, wire_free, express_port, limit));
+    if (express_port > limit)
+      tb_error($sformatf("%s: class 5 frame at cycle %0d, %0d cycles after the fragment cut before it at %0d",
                          what, express_port, express_port - last_word, last_word));
   end
 endtask

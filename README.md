@@ -291,19 +291,19 @@ or one seed of it as `name@seed`):
   of 89,422 ns, where the new list never closes them. The reported close is earlier than the true
   one, so no byte runs past a close, but a frame that fits the true time left can be refused or
   dropped. Steps 80 and 88 cycles after the request pass. Not traced.
-- `gate_double_step`: after a backward step and a second one 30 to 60 cycles later that lowers
-  the seconds field, the waiting class 5 frame leaves, but not by the first window that holds it
-  from 1.5 us after the second step, in all eight cases on both simulators. Before the executor
-  mend of this release the frame never left. Not traced to the block or the test's due cycle.
-- `gate_step_during_change_calc`: on Verilator every step is seen one cycle after the cycle the
-  test aims it at, and steps 70 and 73 cycles after `CONFIG_CHANGE` give a change time 37 us
-  short of the margin after the step. Those steps reach the change flow after the change time is
-  published. The test allows 4 cycles from the ports to the change flow where the block takes
-  about 11, and the specification does not give that delay. Not classified.
-- `gate_step_hold_boundary`: a preemptable fragment that started after a step is reported cut
-  11 cycles before a hold starts, and an express frame leaving 11 cycles after the cut made for it
-  is reported too. The first matches the yield rule, which sees the hold 12 cycles ahead of its
-  instant, so at least that check is a test fault. Not classified.
+- `gate_step_during_change_calc`: on Verilator, steps that arrive 73 to 79 cycles after
+  `CONFIG_CHANGE`, 3 to 11 cycles before `CHANGE_TIME` first reads its new value, leave the change
+  time on the time before the step, about 37 us short of the margin after a forward step of
+  38,414 ns. The List change rule moves the change time for any step up to two cycles before that
+  read, and the change flow takes steps 11 cycles after the ports. The three points that Icarus
+  runs pass.
+- `gate_step_hold_boundary`: after a step the block sees the hold one cycle before the class 5
+  gate that opens with it. A preemptable fragment started after the step ends one cycle after
+  the first sample whose instant reaches the hold, where the Yield rule allows its last word two
+  cycles after that sample at the earliest. Class 5 opens on time, so its frame follows 11 cycles
+  after that last word, where the hold and the gate coming in at the same sample allow 10. A
+  remainder waiting under the hold leaves 11 cycles after the first sample past the end of the
+  hold, where the Resume rule gives 12. Not traced.
 - `drop_refill_timing`: while four classes drop heads at 2.5 Gb/s, class 4 drops only every 6 to 8
   samples, because the buffer manager takes pending drops in turns at least two cycles apart.
   Its 100-byte frame leaves in t0 + 37, where the rule that the frame behind a drop is judged 2 to
