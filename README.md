@@ -293,17 +293,18 @@ or one seed of it as `name@seed`):
   dropped. Steps 80 and 88 cycles after the request pass. Not traced.
 - `gate_step_during_change_calc`: on Verilator, steps that arrive 73 to 79 cycles after
   `CONFIG_CHANGE`, 3 to 11 cycles before `CHANGE_TIME` first reads its new value, leave the change
-  time on the time before the step, about 37 us short of the margin after a forward step of
-  38,414 ns. The List change rule moves the change time for any step up to two cycles before that
-  read, and the change flow takes steps 11 cycles after the ports. The three points that Icarus
-  runs pass.
-- `gate_step_hold_boundary`: after a step the block sees the hold one cycle before the class 5
-  gate that opens with it. A preemptable fragment started after the step ends one cycle after
-  the first sample whose instant reaches the hold, where the Yield rule allows its last word two
-  cycles after that sample at the earliest. Class 5 opens on time, so its frame follows 11 cycles
-  after that last word, where the hold and the gate coming in at the same sample allow 10. A
-  remainder waiting under the hold leaves 11 cycles after the first sample past the end of the
-  hold, where the Resume rule gives 12. Not traced.
+  time on the time before the step. It is about 37 us short of the margin after a forward step of
+  38,414 ns and more than a cycle time late after a backward one. The List change rule moves the
+  change time for any step up to two cycles before that read, and the change flow takes steps 11
+  cycles after the ports. The points that Icarus runs pass.
+- `gate_step_hold_boundary`: after a step the block sees the hold one sample before the gates.
+  Class 5, which opens with the hold, opens on time, and its frame follows the preemptable
+  fragment cut before it by 11 cycles, where the hold and the gate coming in at the same sample
+  allow 10. When the resync has ended before the hold starts, that fragment ends one cycle
+  after the first sample whose instant reaches the hold, and the Yield rule allows two at the
+  earliest. A remainder waiting under the hold leaves 11 cycles after the first sample past the
+  end of the hold, where the Resume rule gives 12. Eleven of the fourteen cases fail on Verilator
+  and all four on Icarus. Not traced.
 - `drop_refill_timing`: while four classes drop heads at 2.5 Gb/s, class 4 drops only every 6 to 8
   samples, because the buffer manager takes pending drops in turns at least two cycles apart.
   Its 100-byte frame leaves in t0 + 37, where the rule that the frame behind a drop is judged 2 to
