@@ -629,14 +629,19 @@ list. A change request waits while a resync holds the reducer, and a change redu
 resync displaces is started again once the resync has its result. A cancel or a restart of the
 change drops its reduction.
 
-The change flow takes its time sample in ``ChLimit``. A step that reaches it after that and before
-``ChPublish`` sends it back to ``ChLimit``, which drops its reduction and samples the time after
-the step. The time base reports an invalid time as a step, so a seconds step is handled the same
-way. The result is held in ``earliest_q`` and goes to ``change_q`` only in ``ChPublish``, so
-``CHANGE_TIME`` never shows a change time worked out on the time before a step. From the new sample
-the change flow waits for the resync of that step and then for its own reduction, so the change
-time is published up to 136 cycles (about 435 ns) after its sample. That comes out of the 2,048 ns
-that the change margin leaves for loading the new list.
+The change flow takes its time sample in ``ChLimit``. It learns of a step from the early step flag
+of the time base, in the cycle after the step reaches the ports, which is 10 cycles before the new
+time and ``step_i`` leave the time base. A counter holds the flight of the step for those cycles.
+While a step is in flight ``ChLimit`` does not sample, and a step in flight or a ``step_i`` from
+``ChCompare`` to ``ChPublish`` sends the flow back to ``ChLimit``, which drops its reduction and
+samples the time after the step. The time base reports an invalid time as a step, so a seconds
+step is handled the same way. The result is held in ``earliest_q`` and goes to ``change_q`` only in
+``ChPublish``. A step that reaches the ports up to the cycle before ``ChPublish`` is therefore
+always seen, and ``CHANGE_TIME`` never shows a change time worked out on the time before it. A step
+in the cycle of ``ChPublish`` or later is left to the executor. From the new sample the change flow
+waits for the resync of that step and then for its own reduction, so the change time is published
+up to 136 cycles (about 435 ns) after its sample. That comes out of the 2,048 ns that the change
+margin leaves for loading the new list.
 
 The resync starts its bisection 73 cycles after its start, whatever the reducer took, so the list
 reads and the reopening of the gates after a step do not depend on the reducer.

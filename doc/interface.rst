@@ -589,10 +589,13 @@ block then compiles the admin list and computes the change time:
   time was in the past while a list was running, when the change time is published, so a change
   cancelled before then is not counted. A frame admitted under the old list can therefore
   never run through a gate that the new list closes.
-- A step that arrives before the end of the calculation, or a time that becomes invalid after a
-  seconds step, makes the block sample the time again once it is valid, so the change time is
-  computed on the time after the step. It is published at most 136 cycles after that sample.
-  ``CHANGE_TIME`` keeps its previous value until the change time is published.
+- Let p be the first cycle in which ``CHANGE_TIME`` reads the new change time. A step that arrives
+  (see Time of day) in cycle s <= p - 2 makes the block take its sample of the time again, in cycle
+  s + 11 or later, and after a seconds step only once the time is valid again. The change time is
+  therefore computed on the time after the step, and it is published at most 136 cycles after that
+  sample. A step that arrives in cycle p - 1 or later leaves the published change time as it is,
+  and is handled as a step while a change is pending (see below). ``CHANGE_TIME`` keeps its
+  previous value until the change time is published.
 - ``CONFIG_PENDING`` is set from ``CONFIG_CHANGE`` until the change time.
 
 The old list runs its cycles as usual until the first cycle, starting at s, for which the change

@@ -2,7 +2,9 @@
 module tul_gate_change
   import tul_pkg::*;
   import tul_gate_pkg::*;
-(
+#(
+    parameter int unsigned StepLead = 10  // cycles from step_early_i to the new time on time_i
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -12,6 +14,7 @@ module tul_gate_change
     input time_ns_t  time_i,           // transmit instant
     input logic      time_valid_i,
     input logic      step_i,           // step, or time invalid until now
+    input logic      step_early_i,     // step at the ports in the cycle before
 
     // COMPILER
     output logic                          compile_start_o,
@@ -91,6 +94,8 @@ module tul_gate_change
   logic                             cancellable;
   logic                             restart;
   logic                             cancel;
+  logic                             calculating;
+  logic                             step_ahead;
   logic                             resample;
 
   // The admin gate states are read by the executor
@@ -102,11 +107,32 @@ module tul_gate_change
   assign restart = config_change_i && (state_q == ChIdle || cancellable);
   assign cancel = !restart && cancellable && (admin_write_i || gate_cfg_i.admin_write);
 
+  // STEP IN FLIGHT
+  // A step is known here from the cycle after it reaches the ports, StepLead cycles before the
+  // time base delivers the new time. A step on its way holds the sample and voids a calculation,
+  // so that no change time is published on the time before a step that reached the ports before
+  // publication. The executor handles later steps, once the change is pending.
+  localparam int unsigned FlightWidth = $clog2(StepLead + 1);
+
+  logic [FlightWidth-1:0] flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (step_early_i) begin
+      flight_q <= FlightWidth'(StepLead - 1);
+    end else if (flight_q != '0) begin
+      flight_q <= flight_q - 1'b1;
+    end
+  end
+
+  assign step_ahead = step_early_i || flight_q != '0;
+
   // A step, or a time lost to a seconds step, after the time was sampled voids the calculation,
-  // so it starts again from a new sample. The executor handles steps only once the change is
-  // pending.
-  assign resample = step_i && (state_q == ChCompare || state_q == ChStart || state_q == ChReduce
-                            || state_q == ChPublish);
+  // so it starts again from a new sample.
+  assign calculating = state_q == ChCompare || state_q == ChStart || state_q == ChReduce
+                    || state_q == ChPublish;
+  assign resample = ((step_i || step_ahead) && calculating) || (step_ahead && state_q == ChLimit);
 
   // BASE TIME IN NANOSECONDS
   // Seconds times 1000 three times, as x * 1024 - x * 16 - x * 8, then the nanoseconds.
@@ -362,6 +388,7 @@ module tul_gate_change
   // ASSERTIONS
   `TUL_ASSERT_NEVER(swap_unarmed, exec_swap_i && state_q != ChSwap, clk_i, rst_ni)
   `TUL_ASSERT(change_not_before_base, state_q == ChPublish |-> earliest_q >= base_q, clk_i, rst_ni)
+  `TUL_ASSERT(step_announced, step_i && !$past(step_i) |-> $past(step_ahead), clk_i, rst_ni)
   `TUL_ASSERT(change_after_frames,
               state_q == ChPublish && !step_i |-> earliest_q >= time_i + TimeWidth'(MaxFrameWireNs),
               clk_i, rst_ni)

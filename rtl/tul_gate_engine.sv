@@ -145,7 +145,9 @@ module tul_gate_engine
   reduce_req_t resync_reduce_req;
   reduce_rsp_t resync_reduce_rsp;
 
-  tul_gate_change u_change (
+  tul_gate_change #(
+      .StepLead(TimeLatency - 1)
+  ) u_change (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .gate_cfg_i         (gate_cfg_i),
@@ -154,6 +156,7 @@ module tul_gate_engine
       .time_i             (time_ns),
       .time_valid_i       (time_valid),
       .step_i             (time_step),
+      .step_early_i       (time_step_early),
       .compile_start_o    (compile_start),
       .compile_abort_o    (compile_abort),
       .compile_len_o      (compile_len),

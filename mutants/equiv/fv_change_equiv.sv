@@ -30,17 +30,19 @@ module fv_change_equiv
   time_ns_t                     time_ns;
   logic     [IntervalWidth-1:0] time_delta;
   logic                         time_step;
+  logic                         time_step_early;
 
   tul_gate_timebase u_timebase (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .ptp_sec_i (ptp_sec_i),
-      .ptp_nsec_i(ptp_nsec_i),
-      .ptp_frac_i(ptp_frac_i),
-      .valid_o   (time_valid),
-      .time_o    (time_ns),
-      .delta_o   (time_delta),
-      .step_o    (time_step)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .ptp_sec_i   (ptp_sec_i),
+      .ptp_nsec_i  (ptp_nsec_i),
+      .ptp_frac_i  (ptp_frac_i),
+      .valid_o     (time_valid),
+      .time_o      (time_ns),
+      .delta_o     (time_delta),
+      .step_o      (time_step),
+      .step_early_o(time_step_early)
   );
 
   // GOLD
@@ -90,6 +92,7 @@ module fv_change_equiv
       .time_i             (time_ns),
       .time_valid_i       (time_valid),
       .step_i             (time_step),
+      .step_early_i       (time_step_early),
       .compile_start_o    (gold_compile_start),
       .compile_abort_o    (gold_compile_abort),
       .compile_len_o      (gold_compile_len),
@@ -206,6 +209,7 @@ module fv_change_equiv
       .time_i             (time_ns),
       .time_valid_i       (time_valid),
       .step_i             (time_step),
+      .step_early_i       (time_step_early),
       .compile_start_o    (gate_compile_start),
       .compile_abort_o    (gate_compile_abort),
       .compile_len_o      (gate_compile_len),
@@ -324,6 +328,7 @@ module fv_change_equiv
       assert (u_gold_change.earliest_q == u_gate_change.earliest_q);
 `endif
       assert (u_gold_change.errors_q == u_gate_change.errors_q);
+      assert (u_gold_change.flight_q == u_gate_change.flight_q);
       assert (u_gold_change.future_q == u_gate_change.future_q);
       assert (u_gold_change.oper_bank_q == u_gate_change.oper_bank_q);
       assert (u_gold_change.oper_cycle_q == u_gate_change.oper_cycle_q);
