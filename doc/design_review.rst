@@ -701,10 +701,12 @@ extended cycle. Each row names the run that showed it.
        up to 37 us short of the margin.
      - high
      - A step or an invalid time during the calculation sends the change flow back to sample the
-       time again, and ``CHANGE_TIME`` shows the result only once it is final.
-     - ``gate_step_during_change_calc`` and the gate engine unit case of steps in the calculation.
-       A step after the change time is published reports a short time left in the unit case
-       ``unit:gate_engine/step_after_publish`` (known failing).
+       time again, and ``CHANGE_TIME`` shows the result only once it is final. The flow learns of a
+       step from the early step flag, so a step that arrives two or more cycles before
+       ``CHANGE_TIME`` first reads the new value is always counted.
+     - ``gate_step_during_change_calc`` and the gate engine unit cases of steps in the calculation
+       and ``unit:gate_engine/step_after_publish``, which sweeps the steps around the publication
+       one cycle at a time.
    * - F23
      - After a step near a hold boundary the hold of the entry found came into force up to 1 us
        before the gated classes followed the list again, so a remainder started under a hold.

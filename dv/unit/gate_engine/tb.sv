@@ -974,6 +974,33 @@ module tb;
     end
   endtask
 
+  // Waits for the end of the copy-back of a pending change, checks the state after it and lets the
+  // new list run. With new_from given, the release cycle is checked against the first cycle whose
+  // instant is at or after it.
+  task automatic finish_change(input string what, input int readback, input longint signed run,
+                               input longint signed new_from = -1);
+    longint unsigned first_new;
+    int waited;
+    first_new = 0;
+    waited = 0;
+    while (!list_change_done) begin
+      @(negedge clk);
+      if (new_from >= 0 && first_new == 0 && now_instant() >= new_from) first_new = cycle;
+      if (++waited > 200_000) begin
+        fail($sformatf("%s: the copy-back never finished", what));
+        $fatal(1);
+      end
+    end
+    if (new_from >= 0 && cycle != first_new + 4 * m_len[1] + ReleaseSlack) begin
+      fail($sformatf("%s: lock released in cycle %0d, expected %0d", what, cycle,
+                     first_new + 4 * m_len[1] + ReleaseSlack));
+    end
+    @(negedge clk);
+    check_after_change(readback);
+    run_ns(run);
+    loose_until = 0;
+  endtask
+
   task automatic run_ns(input longint signed ns);
     longint signed stop_at;
     stop_at = now_instant() + ns;
@@ -2024,8 +2051,6 @@ module tb;
   // release cycle counts from the first sample after the step. Steps before the swap has begun and
   // after it, and steps within the swap or back out of it, which leave the swap at the change time.
   task automatic step_across_change(input bit in_swap, input longint signed land_ns);
-    longint unsigned first_new;
-    int waited;
     set_entry(0, 8'h5A, 2'd0, 2000);
     set_entry(1, 8'hA5, 2'd1, 3000);
     set_entry(2, 8'h0F, 2'd2, 1500);
@@ -2037,26 +2062,8 @@ module tb;
       run_ns(2_000);
     end
     jump(m_change + land_ns - now_instant());
-    first_new = 0;
-    waited = 0;
-    while (!list_change_done) begin
-      @(posedge clk);
-      #1;
-      if (first_new == 0 && now_instant() >= m_change - (land_ns >= -1024 ? 1024 : 0))
-        first_new = cycle;
-      if (++waited > 200_000) begin
-        fail("step across a change: the copy-back never finished");
-        $fatal(1);
-      end
-    end
-    if (cycle != first_new + 4 * 3 + ReleaseSlack) begin
-      fail($sformatf("step to %0d ns from the change: lock released in cycle %0d, expected %0d",
-                     land_ns, cycle, first_new + 4 * 3 + ReleaseSlack));
-    end
-    @(negedge clk);
-    check_after_change(3);
-    run_ns(10_000);
-    loose_until = 0;
+    finish_change($sformatf("step to %0d ns from the change", land_ns), 3, 10_000,
+                  m_change - (land_ns >= -1024 ? 1024 : 0));
   endtask
 
   task automatic test_steps_across_change();
@@ -2163,10 +2170,7 @@ module tb;
       end
     end
     if (open_checks == 0) fail("enable case: no gated class read open after the enable");
-    while (!list_change_done) @(negedge clk);
-    @(negedge clk);
-    check_after_change(3);
-    run_ns(10_000);
+    finish_change("enable case", 3, 10_000);
   endtask
 
   task automatic reset_lists();
@@ -2371,16 +2375,31 @@ module tb;
 
   // STEPS DURING THE CHANGE TIME CALCULATION
   // A one-entry list of 3,472 ns with its base time 10 to 60 cycles in the past, and a step of
-  // 38,414 ns forward or back driven `offset` cycles after CONFIG_CHANGE. A step that reaches the
-  // engine before the change time is published must leave a change time on the time after it.
+  // 38,414 ns forward or back driven `offset` cycles after CONFIG_CHANGE. A step that arrives two
+  // or more cycles before CHANGE_TIME first reads the new value must leave a change time on the
+  // time after it, and a later one leaves the change time of the time before it.
   localparam longint signed CalcCycleNs = 3472;
   localparam longint signed CalcStepNs = 38_414;
   localparam longint signed ChangeMarginNs = 18_592;
+  localparam int unsigned PublishLead = 2;  // last arrival cycle before publication that counts
+  int honoured_offset = -1;  // offset of the last step that moved the change time
+  bit boundary_seen;  // a step one cycle before publication, one offset after a step that moved it
 
   function automatic bit published();
     return longint'(gate_status.config_change_time) != last_change_time
         && gate_status.config_pending;
   endfunction
+
+  // The model learns the change time in the cycle it is published, and takes either time left
+  // for the 30 cycles after it.
+  task automatic learn_published(output longint unsigned published_at,
+                                 output longint signed published_instant);
+    published_at = cycle;
+    published_instant = now_instant();
+    m_change = longint'(gate_status.config_change_time);
+    m_pend = 3;
+    last_change_time = m_change;
+  endtask
 
   task automatic step_in_calculation(input int unsigned offset, input longint signed jump_ns,
                                      input int unsigned cycles_past);
@@ -2408,10 +2427,8 @@ module tb;
     config_change = 1'b0;
     repeat (offset) begin
       @(negedge clk);
-      if (published_at == 0 && published()) begin
-        published_at = cycle;
-        published_instant = now_instant();
-      end
+      if (published_at == 0 && published()) learn_published(published_at, published_instant);
+      if (published_at != 0 && cycle >= published_at + 30) m_pend = 2;
     end
     @(posedge clk);
     #1;
@@ -2424,37 +2441,31 @@ module tb;
 
     // publication
     waited = 0;
-    while (!published()) begin
+    while (published_at == 0 && !published()) begin
       @(negedge clk);
       if (++waited > 40000) begin
         fail("step in the calculation: change time never published");
         $fatal(1);
       end
     end
-    if (published_at == 0) begin
-      published_at = cycle;
-      published_instant = now_instant();
-    end
-    m_change = longint'(gate_status.config_change_time);
-    m_pend = 3;
-    last_change_time = m_change;
+    if (published_at == 0) learn_published(published_at, published_instant);
     if (m_change < base || (m_change - base) % CalcCycleNs != 0) begin
       fail($sformatf("change time %0d not base %0d plus whole cycles", m_change, base));
     end
-    if (published_at > jumped_at + TimeLatency + 3) begin
+    if (published_at + 1 == jumped_at + PublishLead && honoured_offset + 1 == int'(offset)) begin
+      boundary_seen = 1'b1;
+    end
+    if (published_at >= jumped_at + PublishLead) begin
+      honoured_offset = int'(offset);
       if (m_change < after_step + ChangeMarginNs) begin
         fail($sformatf("step of %0d ns at offset %0d: change time %0d less than the margin after %0d",
                        jump_ns, offset, m_change, after_step));
       end
-    end else if (published_at + 2 <= jumped_at + TimeLatency) begin
-      if (m_change < request_at + ChangeMarginNs) begin
-        fail($sformatf("change time %0d earlier than the margin after the request at %0d",
-                       m_change, request_at));
-      end
+    end else if (m_change < request_at + ChangeMarginNs) begin
+      fail($sformatf("change time %0d earlier than the margin after the request at %0d", m_change,
+                     request_at));
     end
-    // Either side of the step reaching the engine, the sample may be taken on either time
-    if ((published_at > jumped_at + TimeLatency + 3 || published_at + 2 <= jumped_at + TimeLatency)
-        && m_change - CalcCycleNs >= published_instant + ChangeMarginNs + 1000) begin
+    if (m_change - CalcCycleNs >= published_instant + ChangeMarginNs + 1000) begin
       fail($sformatf("step of %0d ns at offset %0d: change time %0d moved further than needed",
                      jump_ns, offset, m_change));
     end
@@ -2466,27 +2477,17 @@ module tb;
     $display("  step of %0d ns %0d cycles after the request, published %0d cycles after it, %0d ns ahead",
              jump_ns, offset, longint'(published_at) - longint'(jumped_at),
              m_change - published_instant);
-    repeat (30) @(negedge clk);
+    while (cycle < published_at + 30) @(negedge clk);
     m_pend = 2;
-
-    // swap and copy-back
-    waited = 0;
-    while (!list_change_done) begin
-      @(negedge clk);
-      if (++waited > 200_000) begin
-        fail("step in the calculation: the copy-back never finished");
-        $fatal(1);
-      end
-    end
-    @(negedge clk);
-    check_after_change(1);
-    run_ns(5_000);
-    loose_until = 0;
+    finish_change("step in the calculation", 1, 5_000);
   endtask
 
-  // Steps up to 72 cycles after the request land before the change time is published, and later
-  // ones (80 to 120 cycles, a case of its own) land while the published change is pending.
-  task automatic test_steps_in_calculation(input int unsigned first, input int unsigned last);
+  // Steps up to 72 cycles after the request arrive before the change time is published. A case of
+  // its own sweeps the offsets around the publication one cycle at a time, so that it sees the last
+  // step that moves the change time and the first that leaves it, and then steps while the published
+  // change is pending.
+  task automatic test_steps_in_calculation(input int unsigned first, input int unsigned last,
+                                           input int unsigned stride = 8);
     $display("test: time steps %0d to %0d cycles after a change request", first, last);
     set_entry(0, 8'hF0, 2'd0, 2500);
     set_entry(1, 8'h0F, 2'd0, 2500);
@@ -2494,10 +2495,17 @@ module tb;
     set_admin(2, 5000, 0, now_instant() + 40_000);
     request_change(1'b0);
     wait_change_done(2);
-    for (int unsigned offset = first; offset <= last; offset += short_run ? 30 : 8) begin
+    for (int unsigned offset = first; offset <= last; offset += short_run ? 30 : stride) begin
       step_in_calculation(offset, CalcStepNs, 10 + offset % 51);
       step_in_calculation(offset, -CalcStepNs, 60 - offset % 51);
     end
+  endtask
+
+  task automatic test_steps_after_publish();
+    boundary_seen = 1'b0;
+    test_steps_in_calculation(72, 88, 1);
+    test_steps_in_calculation(96, 120);
+    if (!boundary_seen) fail("no step one cycle before the publication next to one that moved it");
   endtask
 
   // Icarus runs these cases as a test of their own, so that neither run nears the time limit
@@ -2541,7 +2549,7 @@ module tb;
       test_reset_state();
       test_single_entry();
       if ($test$plusargs("test=arm_near_end")) test_arm_near_end();
-      else if ($test$plusargs("test=step_after_publish")) test_steps_in_calculation(80, 120);
+      else if ($test$plusargs("test=step_after_publish")) test_steps_after_publish();
       else if ($test$plusargs("test=steps_and_enable")) test_steps_and_enable();
       else test_lock_edge_strobes(1'b1, $test$plusargs("test=lock_edge_last_entry"));
       if (errors == 0) $display("TEST PASSED");

@@ -286,20 +286,16 @@ or one seed of it as `name@seed`):
   an earlier version. The version in the regression stops earlier on both simulators, because in
   its first calibration it never sees `CHANGE_TIME` change, a testbench fault that is not
   understood.
-- `unit:gate_engine/step_after_publish`: a step of 38,414 ns forward, 16 cycles after the change
-  time of a one-entry list is published, makes the block report classes 2 and 3 with a time left
-  of 89,422 ns, where the new list never closes them. The reported close is earlier than the true
-  one, so no byte runs past a close, but a frame that fits the true time left can be refused or
-  dropped. Steps 80 and 88 cycles after the request pass. Not traced.
 - `gate_double_step`: after a backward step and a second one 30 to 60 cycles later that lowers
   the seconds field, the waiting class 5 frame leaves, but not by the first window that holds it
   from 1.5 us after the second step, in all eight cases on both simulators. Before the executor
   mend of this release the frame never left. Not traced to the block or the test's due cycle.
 - `gate_step_during_change_calc`: on Verilator every step is seen one cycle after the cycle the
-  test aims it at, and steps 70 and 73 cycles after `CONFIG_CHANGE` give a change time 37 us
-  short of the margin after the step. Those steps reach the change flow after the change time is
-  published. The test allows 4 cycles from the ports to the change flow where the block takes
-  about 11, and the specification does not give that delay. Not classified.
+  test aims it at. The step meant for 82 cycles after `CONFIG_CHANGE` arrives less than two
+  cycles before `CHANGE_TIME` first reads the new value, so the change time stays on the time
+  before the step and the step lands past it, while the test expects the margin after the step.
+  The specification counts a step only when it arrives two or more cycles before that read, so
+  this is a test fault.
 - `gate_step_hold_boundary`: a preemptable fragment that started after a step is reported cut
   11 cycles before a hold starts, and an express frame leaving 11 cycles after the cut made for it
   is reported too. The first matches the yield rule, which sees the hold 12 cycles ahead of its
