@@ -285,17 +285,6 @@ or one seed of it as `name@seed`):
   whatever the change does. With the two assertions turned into reports by hand, the case matched
   the schedule model in all five cases, and the reports were those of classes 0 and 1 for 1 to 5
   instants from the nominal end.
-- `unit:gate_engine/step_after_publish`: a step of 38,414 ns forward, 16 cycles after the change
-  time of a one-entry list is published, makes the block report classes 2 and 3 with a time left
-  of 89,422 ns, where the new list never closes them. The reported close is earlier than the true
-  one, so no byte runs past a close, but a frame that fits the true time left can be refused or
-  dropped. Steps 80 and 88 cycles after the request pass. Not traced.
-- `gate_step_during_change_calc`: on Verilator, steps that arrive 73 to 79 cycles after
-  `CONFIG_CHANGE`, 3 to 11 cycles before `CHANGE_TIME` first reads its new value, leave the change
-  time on the time before the step. It is about 37 us short of the margin after a forward step of
-  38,414 ns and more than a cycle time late after a backward one. The List change rule moves the
-  change time for any step up to two cycles before that read, and the change flow takes steps 11
-  cycles after the ports. The points that Icarus runs pass.
 - `gate_step_hold_boundary`: after a step the block sees the hold one sample before the gates.
   Class 5, which opens with the hold, opens on time, and its frame follows the preemptable
   fragment cut before it by 11 cycles, where the hold and the gate coming in at the same sample
