@@ -710,7 +710,8 @@ set back to strict before the final drain.
        write, replacements by a second CONFIG_CHANGE, forward and backward steps of 9 ns to 30 us,
        and rate changes under random traffic on all eight classes with runts among the frames.
        The last three phases make up a cancel, a replacement, a past base time and a step in each
-       direction that the seed has not produced by then.
+       direction that the seed has not produced by then. CHANGE_TIME is polled from each
+       CONFIG_CHANGE until it changes, and read again after the compile bound.
      - Change times, the operational registers and one operational entry after each change,
        STATUS after a cancel, CHANGE_ERRORS, DROP_NOWINDOW equal to the heads the reference
        model dropped, and the monitors on every frame. The drain after each phase fails once no
@@ -1189,12 +1190,17 @@ Where the specification leaves a detail open, the monitors and tests take this r
   the resync is only bounded. The samples still fed by the time before the step are not judged.
 - The old list is cut or stretched by the change time alone, whichever cycle the CONFIG_CHANGE fell
   in. The directed tests write the change well before the cycle that ends at the change time.
-- The specification does not say what happens when the change time is only computed after the
+- The specification does not say what happens when the change time is only published after the
   nominal end of the cycle that it would extend. This happens with a base time in the past, whose
   change time lies about 18.6 us after CONFIG_CHANGE, when ``OPER_CYCLE_EXT`` is longer than that.
-  When that nominal end lies before CONFIG_CHANGE plus the 66 us compile bound, the gate model
-  accepts a fragment that keeps its gate under either reading: the cycle extended to the change
-  time, or the cycle ending at its nominal end and the next one cut at the change time. Fragments
+  The gate model takes the publication from the first read of CHANGE_TIME that differs from the
+  value the register held before, or else from the read after the compile bound (the bound itself
+  when no step came in between). When the sample instant of that read is at or past the nominal
+  end, the model accepts a fragment that keeps its gate under either reading: the cycle extended
+  to the change time, or the cycle ending at its nominal end and the next one cut at the change
+  time. A change seen published earlier must extend the cycle. ``gate_random`` and
+  ``gate_random_steps`` poll CHANGE_TIME after every CONFIG_CHANGE until it changes, so the
+  allowance there is at most one read pair (about five cycles) wider than the rule. Fragments
   from ``OPER_CYCLE_EXT`` before the earliest change time on wait for CHANGE_TIME to be read back.
 - A step that arrives in cycle s is seen for the yield in cycle s + 1, when it has been
   registered, so a preemptable fragment on the wire must end at the first legal word presented in
@@ -1202,6 +1208,9 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - A fragment that starts in the cycle a step arrives in, or which is on the wire at a step, is not
   judged by the gate checks, because the specification lets such a frame start or finish under a
   closed gate.
+- A fragment selected before the sample of cycle a + 2, where a is the access cycle of the
+  CLASS_MODE write that made its class gated, is not judged by the gate checks, because the gate
+  control engine takes the mode at once and may close the gate under that frame (Mode changes).
 - The specification does not say which list is in force when a backward step lands before the
   change time of the operational list. We take it that the operational list stays in force, with
   its cycles counted from its base time by whole cycle times in both directions, because the list

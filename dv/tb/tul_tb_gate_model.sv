@@ -50,6 +50,7 @@ package tul_tb_gate_model_pkg;
   longint      list_cycle    [3];
   longint      list_ext      [3];
   longint      list_start    [3];  // instant the list took effect
+  longint      list_published [3];  // sample instant by which the change to this list was published
   int          list_length   [3];
   logic [9:0]  list_ctrl     [3][GateListDepth];
   longint      list_interval [3][GateListDepth];
@@ -59,6 +60,7 @@ package tul_tb_gate_model_pkg;
   longint      pending_write_ps;
   longint      pending_write_cycle;
   longint      pending_max_frame;
+  longint      register_change_ns;  // CHANGE_TIME as last known, -1 if unknown
   bit          lock_free;        // no change between its swap and the end of its copy-back
   // A test that writes around the earlier lock of a cycle that the pending change extends sets
   // where that lock may begin, because the model does not predict it.
@@ -70,6 +72,7 @@ package tul_tb_gate_model_pkg;
   logic [7:0]  admin_gates;
   logic [7:0]  early_gates;  // held from enabling until the first list
   int          class_mode [ClassCount];
+  longint      gated_since [ClassCount];  // cycle of the write that made the class gated
 
   // TIME SEGMENTS
   // The time of day is a line of 3.2 ns per cycle between discontinuities.
@@ -104,6 +107,7 @@ package tul_tb_gate_model_pkg;
   int unsigned steps_seen;
   int unsigned adjustments_seen;
   int unsigned step_exempt;      // fragments on the wire at a step or started right after one
+  int unsigned mode_exempt;      // fragments selected before their class became gated
   int unsigned entries_run;
   int unsigned either_reading;   // fragments kept only by the cut reading of a late extension
   bit          cut_reading;  // the cycle that contains the change time is cut, none is extended
@@ -125,13 +129,17 @@ package tul_tb_gate_model_pkg;
     admin_base_nsec = 0;
     admin_base_sec  = 0;
     pending_known   = 1'b0;
+    register_change_ns = 0;
     lock_free       = 1'b1;
     early_lock_ps   = NeverPs;
     step_swap_left  = 0;
     gate_enabled    = 1'b0;
     admin_gates     = 8'hFF;
     early_gates     = 8'hFF;
-    for (int c = 0; c < ClassCount; c++) class_mode[c] = 0;
+    for (int c = 0; c < ClassCount; c++) begin
+      class_mode[c]  = 0;
+      gated_since[c] = -1000000;
+    end
     defer_count = 0;
   endfunction
 
@@ -146,6 +154,7 @@ package tul_tb_gate_model_pkg;
     adjustments_seen  = 0;
     input_seen        = 1'b0;
     step_exempt       = 0;
+    mode_exempt       = 0;
     entries_run       = 0;
     either_reading    = 0;
     cut_reading       = 1'b0;
@@ -583,6 +592,7 @@ package tul_tb_gate_model_pkg;
     list_cycle[to]  = list_cycle[from];
     list_ext[to]    = list_ext[from];
     list_start[to]  = list_start[from];
+    list_published[to] = list_published[from];
     list_length[to] = list_length[from];
     for (int i = 0; i < GateListDepth; i++) begin
       list_ctrl[to][i]     = list_ctrl[from][i];
@@ -592,6 +602,7 @@ package tul_tb_gate_model_pkg;
 
   function automatic void cancel_pending(input string why);
     if (!list_valid[SlotPending]) return;
+    if (!pending_known) register_change_ns = -1;
     list_valid[SlotPending] = 1'b0;
     pending_known = 1'b0;
     early_lock_ps = NeverPs;
@@ -608,6 +619,7 @@ package tul_tb_gate_model_pkg;
     end
     load_admin(SlotPending);
     list_start[SlotPending] = NeverPs;
+    list_published[SlotPending] = NeverPs;
     pending_known       = 1'b0;
     pending_write_ps    = now_ps;
     pending_write_cycle = now_cycle;
@@ -644,13 +656,37 @@ package tul_tb_gate_model_pkg;
     return pending_write_ps + step_offset_high + (CompileBoundNs + ChangeMarginNs) * 1000 + LeadPs;
   endfunction
 
+  // Every read of CHANGE_TIME while a change is pending. A value other than the one the register
+  // held before proves the change time published, which bounds the late extension allowance.
+  function automatic void gm_change_time_read(input longint value_ns, input longint now_ps);
+    if (!list_valid[SlotPending] || pending_known || register_change_ns < 0) return;
+    if (list_published[SlotPending] != NeverPs || value_ns == register_change_ns) return;
+    list_published[SlotPending] = now_ps + LeadPs;
+    tb_note($sformatf("gate model: CHANGE_TIME published by %0d ns, %0d cycles after CONFIG_CHANGE",
+                      now_ps / 1000, tick_cycle - pending_write_cycle));
+  endfunction
+
+  function automatic bit gm_publish_seen();
+    return list_valid[SlotPending] && list_published[SlotPending] != NeverPs;
+  endfunction
+
   function automatic void gm_take_change_time(input longint change_ns, input longint now_ps);
     longint change;
     longint base;
     longint period;
+    longint bound;
     if (!list_valid[SlotPending] || pending_known) return;
     // counted in cycles, because a step during the calculation moves the time of day
     if ((tick_cycle - pending_write_cycle) * ClockPs < CompileBoundNs * 1000) return;
+
+    // publication at the latest by this read, or by the compile bound when no step came between
+    bound = now_ps + LeadPs;
+    if (!step_between(pending_write_cycle, tick_cycle) &&
+        pending_write_ps + CompileBoundNs * 1000 + LeadPs < bound)
+      bound = pending_write_ps + CompileBoundNs * 1000 + LeadPs;
+    if (bound < list_published[SlotPending]) list_published[SlotPending] = bound;
+    register_change_ns = change_ns;
+
     change = change_ns * 1000;
     base   = list_base[SlotPending];
     period = list_cycle[SlotPending];
@@ -752,7 +788,10 @@ package tul_tb_gate_model_pkg;
       return;
     end
     if (addr >= 16'h0100 && addr < 16'h0300 && addr[5:0] == 6'h00) begin
-        class_mode[int'(addr[9:6]) - 4] = int'(data[2:0]);
+      index = int'(addr[9:6]) - 4;
+      if (!(class_mode[index] >= 2 && class_mode[index] <= 4) && data[2:0] >= 3'd2 && data[2:0] <= 3'd4)
+        gated_since[index] = tick_cycle;
+      class_mode[index] = int'(data[2:0]);
       return;
     end
     case (addr)
@@ -842,9 +881,10 @@ package tul_tb_gate_model_pkg;
   endfunction
 
   // LATE EXTENSION
-  // Nominal end of the cycle that the change extends, when that end may come before the block has
-  // computed the change time, or NeverPs. The change is then only known after the cycle it would
-  // extend has ended, and a cut of the next cycle at the change time is accepted as well.
+  // Nominal end of the cycle that the change extends, when a sample instant may have reached that
+  // end before CHANGE_TIME was published, or NeverPs. The block cannot extend a cycle that has
+  // already ended, so a cut of the next cycle at the change time is accepted as well. A change
+  // published before then extends the cycle as the List change section gives.
   function automatic longint late_extension_end(input int slot);
     longint finish;
     longint stretched;
@@ -856,7 +896,7 @@ package tul_tb_gate_model_pkg;
     stretched = list_base[slot] +
                 floor_div(finish - period - list_ext[slot] - list_base[slot] + period - 1, period) * period;
     if (stretched + period >= finish) return NeverPs;
-    if (stretched + period >= pending_write_ps + CompileBoundNs * 1000 + LeadPs) return NeverPs;
+    if (slot == SlotPending || stretched + period > list_published[slot + 1]) return NeverPs;
     return stretched + period;
   endfunction
 
@@ -960,6 +1000,13 @@ package tul_tb_gate_model_pkg;
                                             input longint byte_ps, input bit fit,
                                             input longint port_cycle);
     if (!follows_list(cls)) return;
+
+    // The gate takes a gated mode from the sample of cycle a + 2, and may close under a frame
+    // selected before, which software is told to avoid (Mode changes)
+    if (port_cycle - TxLeadCycles < gated_since[cls] + 2) begin
+      mode_exempt++;
+      return;
+    end
     if (list_valid[SlotPending] && !pending_known &&
         port + (12 + bytes) * byte_ps >= earliest_change() - list_ext[SlotOper]) begin
       if (defer_count == DeferDepth) begin
@@ -991,9 +1038,9 @@ package tul_tb_gate_model_pkg;
     if (defer_count > 0)
       tb_error($sformatf("gate model: %0d fragments never checked, CHANGE_TIME was not read back",
                          defer_count));
-    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d adjustments, %0d fragments not judged at a step, %0d entries run, %0d fragments kept by the cut reading of a late extension",
+    tb_info($sformatf("gate model: %0d fragments and %0d frame fits checked against the list, %0d changes, %0d cancels, %0d steps, %0d adjustments, %0d fragments not judged at a step, %0d selected before their class became gated, %0d entries run, %0d fragments kept by the cut reading of a late extension",
                       fragments_checked, fits_checked, changes_taken, cancels_seen, steps_seen,
-                      adjustments_seen, step_exempt, entries_run, either_reading));
+                      adjustments_seen, step_exempt, mode_exempt, entries_run, either_reading));
   endfunction
 
 endpackage

@@ -916,8 +916,10 @@ module tul_tb_monitors (
         change_time_low = prdata_o;
         change_time_low_seen = 1'b1;
       end
-      if (address == 16'h0080 && config_change_seen && change_time_low_seen)
+      if (address == 16'h0080 && config_change_seen && change_time_low_seen) begin
+        gm_change_time_read(longint'({prdata_o, change_time_low}), gm_time_at(cycle));
         gm_take_change_time(longint'({prdata_o, change_time_low}), gm_time_at(cycle));
+      end
     end
     if (!check) return;
     read_checks++;

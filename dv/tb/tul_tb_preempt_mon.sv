@@ -79,6 +79,7 @@ module tul_tb_preempt_mon
   bit          pending_valid;
   bit          pending_known;
   longint      pending_time_ps;
+  longint      pending_written;  // cycle of the CONFIG_CHANGE
   longint      pending_cycle_ps;
   longint      pending_ext_ps;
   int          pending_length;
@@ -301,6 +302,7 @@ module tul_tb_preempt_mon
         if (pwdata_i[1]) begin
           pending_valid    = 1'b1;
           pending_known    = 1'b0;
+          pending_written  = cycle;
           pending_length   = admin_length;
           pending_cycle_ps = admin_cycle * 1000;
           pending_ext_ps   = admin_ext * 1000;
@@ -311,7 +313,11 @@ module tul_tb_preempt_mon
         end
       end
       16'h007C: if (!pwrite_i) change_low = prdata_o;
-      16'h0080: if (!pwrite_i && pending_valid && !pending_known) begin
+      // CHANGE_TIME keeps its previous value until the change time is published, so only a read
+      // after the compile bound gives the pending change time
+      16'h0080: if (!pwrite_i && pending_valid && !pending_known &&
+                    (cycle - pending_written) * ClockPs >=
+                    tul_tb_gate_model_pkg::CompileBoundNs * 1000) begin
         pending_known   = 1'b1;
         pending_time_ps = longint'({prdata_o, change_low}) * 1000;
       end

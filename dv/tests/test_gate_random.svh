@@ -158,10 +158,22 @@ task automatic random_write_entries();
 endtask
 
 // CHANGE FLOW
+// CHANGE_TIME is polled whenever the bus is free until the gate model has seen it change, because
+// the model grants the cut reading of a late extension only from that read on. It is read once
+// more after the compile bound for the value.
 task automatic random_read_change_time(output longint change_ns);
   logic [31:0] low;
   logic [31:0] high;
-  random_wait_until(gate_write_ps + tul_tb_gate_model_pkg::CompileBoundNs * 1000 + 10000);
+  longint bound;
+  bound = gate_write_ps + tul_tb_gate_model_pkg::CompileBoundNs * 1000 + 10000;
+  while (gate_now_ps() < bound) begin
+    if (u_apb.idle() && !tul_tb_gate_model_pkg::gm_publish_seen()) begin
+      apb_post(1'b0, GateRegChangeTimeLo, 32'h0, 4'h0, 1'b0);
+      apb_post(1'b0, GateRegChangeTimeHi, 32'h0, 4'h0, 1'b0);
+    end
+    random_tick();
+  end
+  apb_wait_idle();
   apb_read(GateRegChangeTimeLo, low);
   apb_read(GateRegChangeTimeHi, high);
   change_ns = longint'({high, low});
