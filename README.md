@@ -343,30 +343,34 @@ Found by reasoning or by a proof attempt, with no test yet:
   phase of the time of day would let it fit. This is the specification's rule (Eligibility), and
   it makes the drop independent of that phase.
 
-We ran `gate_random` and `gate_random_steps` on Verilator on the design of the previous release, from the
-binary that `make test SIM=verilator` builds, with each test's own arguments (`make test
-TEST=gate_random SEED=n SIM=verilator` runs one). The drain after each phase now fails only once
-no frame has left for 400,000 cycles, because a gated class with CBS at a low idle slope and
-1 Gb/s can hold more than one timeout of shaped traffic (seeds 12 and 21, which now pass).
+We ran `gate_random` at seeds 1 to 40 and `gate_random_steps` at seeds 1 to 20 on Verilator, on
+the register-transfer design of commit 65883f8, which this sweep leaves unchanged. Each run is
+what `make test TEST=gate_random SEED=n SIM=verilator JOBS=2` runs, on the binary it builds, with
+a wall-clock limit of 1,500 s per run instead of the default 300 s. Both tests now poll
+`CHANGE_TIME` after every CONFIG_CHANGE until it changes, and the gate model grants the cut
+reading of a late extension only when that read's sample instant has reached the nominal end of
+the extended cycle. The 40 `gate_random` seeds hold 87 changes that extend a cycle of the list
+before them, 28 of them after a past base time. Such a change time lies 18.6 us to 18.6 us plus
+one cycle after the end of the calculation, so its nominal end mostly falls before CONFIG_CHANGE
+plus 66 us, where the model accepted either reading before. No run kept a fragment by the cut reading, so every
+fragment near those ends was judged under the extension. We did not measure how close a
+publication came to a nominal end, and no failure points to the fault of review row F14.
 
 | test | seeds | outcome |
 | --- | --- | --- |
-| `gate_random` | 7, 12, 13, 14, 15 to 23, 25 to 33 | pass |
-| `gate_random` | 24 | a class 2 frame of 780 bytes released 815.8 ns before its gate closes, needing 1,267 ns (gate model, phase 0, 47 us after the change). The same failure on the register-transfer design from before this release's row buffer, reducer and time-left changes, so it is not caused by them. Not traced |
-| `gate_random` | 1 to 6, 8 to 11 | pass on the testbench and design before this release's merges, not run again. 34 to 40 not run on this release |
-| `gate_random_steps` | 1, 6 to 9, 11, 15, 18 | pass |
-| `gate_random_steps` | 2, 3, 19 | the gate model reports bytes of a class 7 or class 6 fragment on the wire while its gate is closed. Not traced |
-| `gate_random_steps` | 4, 12 | a lower class sent ahead of a higher head that the reference model holds eligible. Not traced |
-| `gate_random_steps` | 5, 14, 16 | preemption monitor reports: a fragment after a cut that is not express with no hold in force (5, 16), an express frame after a cut that starts 38 cycles after the wire was free (14). Not traced |
-| `gate_random_steps` | 13, 17, 20 | the port idle with a head that the reference model holds eligible. Not traced |
-| `gate_random_steps` | 10 | not run to the end |
+| `gate_random` | 1 to 23, 25 to 40 | pass, run on the testbench before the two fixes in this section. The mode fix only removes checks, and the preemption monitor fix concerns preemption, which `gate_random` does not enable |
+| `gate_random` | 24 | pass. It failed before with a class 2 frame of 780 bytes on the wire while its gate was closed. The test wrote `CLASS_MODE` of class 2 into a gated mode for the next phase while that frame, selected in CBS mode, was still on the wire, and Mode changes allows the gate to close under it. The gate model no longer judges a frame selected before its class became gated. Why the drain ended with the frame on the wire is not traced |
+| `gate_random_steps` | 1, 2, 5 to 8, 10 to 12, 14 to 16, 18 to 20 | pass |
+| `gate_random_steps` | 3, 4, 13 | the preemption monitor reports a fragment after a cut that is neither express nor cut for a hold. At seed 3 a class 6 frame (preemptable, CBS) is cut after 252 bytes and its remainder starts as soon as the wire is free. Not traced |
+| `gate_random_steps` | 9 | a class 2 frame sent ahead of a class 4 head (gated with CBS) that the reference model holds eligible, then the port idle with that head eligible for about 50,000 cycles, after a forward step that lands 2.7 us before a pending change. Not traced |
+| `gate_random_steps` | 17 | the test's own check that every kind of step came up fails, because no step fell after the swap began. A test fault, since the test does not force that kind in its last phases |
 
-None of the `gate_random_steps` failures has been classified as a block or testbench fault. The
-gate exclusion reports at seeds 2, 3 and 19, and at `gate_random` seed 24, are the most serious,
-because the specification forbids any byte of a class while its gate is closed, and they must be
-traced before a release. The sweeps were not repeated on this release, whose head drop, fit
-margin, resync, hold and credit changes may move these outcomes. On this release the regression
-seeds (11 of `gate_random_steps`, 7 and 14 of `gate_random`) pass on Verilator.
+In the first runs of this sweep every `gate_random_steps` seed that finished (1 to 7 and 9)
+failed, because the preemption
+monitor took the first read of `CHANGE_TIME` after CONFIG_CHANGE as the change time, which the
+polling made a read of the previous value. It now takes only reads from the compile bound on.
+None of the failures at seeds 3, 4, 9 and 13 has been classified as a block or testbench fault.
+The regression seeds (11 of `gate_random_steps`, 7 and 14 of `gate_random`) pass on Verilator.
 
 Targets and checks not met or not run:
 
