@@ -1169,6 +1169,8 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - A forward step past the change time is taken to start the copy-back in the step cycle, which is
   then S. The step meets the start of the copy-back, so R may move out by up to the 1.5 us resync.
 - CHANGE_TIME is compared from 66 us after CONFIG_CHANGE on. An earlier read is not judged.
+  The preemption monitor also takes the pending change time only from such a read, so it leaves
+  the hold unjudged from CONFIG_CHANGE until then, also where the test read the new value earlier.
 - The copy-back tests accept ``irq_o`` seen high in R or R + 1 of the monitor's cycle count. The
   specification places the rise in R + 2. The offset between the monitor's count and the
   specification's cycle numbering has not been worked out for this check, so it is not an exact
