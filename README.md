@@ -296,14 +296,14 @@ or one seed of it as `name@seed`):
   38,414 ns and more than a cycle time late after a backward one. The List change rule moves the
   change time for any step up to two cycles before that read, and the change flow takes steps 11
   cycles after the ports. The points that Icarus runs pass.
-- `gate_step_hold_boundary`: after a step the block sees the hold one sample before the gates.
-  Class 5, which opens with the hold, opens on time, and its frame follows the preemptable
-  fragment cut before it by 11 cycles, where the hold and the gate coming in at the same sample
-  allow 10. When the resync has ended before the hold starts, that fragment ends one cycle
-  after the first sample whose instant reaches the hold, and the Yield rule allows two at the
-  earliest. A remainder waiting under the hold leaves 11 cycles after the first sample past the
-  end of the hold, where the Resume rule gives 12. Eleven of the fourteen cases fail on Verilator
-  and all four on Icarus. Not traced.
+- `gate_step_hold_boundary`: the reported offset of one cycle comes from the test, not from the
+  block. The fragment cycles it takes from the MAC model (`frag_port`) are counted from `tb_now()`,
+  one below the monitor cycles of `gate_sample_cycle` and `gate_port_of` against which they are
+  compared. Traced on Verilator with seed 163, `hold_o` and the gate of class 5 switch together
+  at the first sample that reaches the hold (monitor cycle 66,333). The cut fragment's last word
+  is presented two cycles later and class 5 starts 12 cycles later, and after the hold end the
+  remainder's first word comes exactly 12 cycles after the first sample past it (60,900 and
+  60,912). Eleven of the fourteen cases fail on Verilator and all four on Icarus.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
