@@ -9,6 +9,12 @@ localparam int     HoldStepCases = 7;
 localparam int     HoldStepFrameBytes = 1500;
 localparam longint HoldStepYieldCycles = 2;  // yield decision to the earliest last word
 
+// The MAC model logs fragments by tb_now(), one below the monitor cycles of gate_sample_cycle and
+// gate_port_of
+function automatic longint frag_cycle(input int index);
+  return frag_port(index) + 1;
+endfunction
+
 // Keeps class 0 backlogged up to a cycle
 task automatic hold_step_backlog(input longint until_cycle);
   while (u_monitors.cycle < until_cycle) begin
@@ -82,7 +88,7 @@ task automatic hold_step_before_end(input longint base_ns, input longint before_
     hold_step_backlog(u_monitors.cycle + 64);
     index = fragment_index(tag, 0, from);
   end
-  port = index >= 0 ? frag_port(index) : -1;
+  port = index >= 0 ? frag_cycle(index) : -1;
   tb_info($sformatf("%s: step at cycle %0d, remainder at %0d (%0d cycles after the step), first port cycle after the hold %0d",
                     what, step_cycle, port, port - step_cycle, earliest));
   if (port < 0 || port > due)
@@ -133,13 +139,13 @@ task automatic hold_step_before_start(input longint base_ns, input longint befor
 
   // CUTS AFTER THE STEP
   for (int k = from; k < frag_total(); k++) begin
-    if (frag_express(k) || frag_final(k) || frag_port(k) <= step_cycle) continue;
-    last_word = frag_port(k) + (frag_bytes(k) + 3) / 4 - 1;
+    if (frag_express(k) || frag_final(k) || frag_cycle(k) <= step_cycle) continue;
+    last_word = frag_cycle(k) + (frag_bytes(k) + 3) / 4 - 1;
     tb_info($sformatf("%s: step at cycle %0d, fragment from %0d cut at %0d, hold at port cycle %0d, first sample seeing it %0d",
-                      what, step_cycle, frag_port(k), last_word, hold_cycle, hold_sample));
+                      what, step_cycle, frag_cycle(k), last_word, hold_cycle, hold_sample));
     if (last_word < hold_sample + HoldStepYieldCycles)
       tb_error($sformatf("%s: preemptable fragment from cycle %0d cut at cycle %0d, %0d cycles before the hold, %0d cycles after its first sample",
-                         what, frag_port(k), last_word, hold_cycle - last_word, last_word - hold_sample));
+                         what, frag_cycle(k), last_word, hold_cycle - last_word, last_word - hold_sample));
   end
 
   // EXPRESS AFTER A CUT
@@ -149,10 +155,10 @@ task automatic hold_step_before_start(input longint base_ns, input longint befor
     return;
   end
   previous = -1;
-  for (int k = from; k < frag_total(); k++) if (!frag_express(k) && frag_port(k) < express_port) previous = k;
-  if (previous >= 0 && !frag_final(previous) && frag_port(previous) > step_cycle) begin
-    last_word = frag_port(previous) + (frag_bytes(previous) + 3) / 4 - 1;
-    wire_free = frag_port(previous) + wire_cycles(frag_bytes(previous), 2'd3);
+  for (int k = from; k < frag_total(); k++) if (!frag_express(k) && frag_cycle(k) < express_port) previous = k;
+  if (previous >= 0 && !frag_final(previous) && frag_cycle(previous) > step_cycle) begin
+    last_word = frag_cycle(previous) + (frag_bytes(previous) + 3) / 4 - 1;
+    wire_free = frag_cycle(previous) + wire_cycles(frag_bytes(previous), 2'd3);
     limit = last_word - HoldStepYieldCycles + TxLeadCycles;
     if (limit < wire_free + GateAccuracyCycles) limit = wire_free + GateAccuracyCycles;
     tb_info($sformatf("%s: fragment cut at cycle %0d, wire free at %0d, class 5 frame at %0d, due by %0d",
