@@ -623,6 +623,12 @@ rather than the length compare, to keep the first stage within two adder delays.
 ``LIST_LOCKED`` follows the swap state. The executor works four cycles ahead of the gate outputs, so
 the lock reads 1 two cycles before the first output whose instant lies past the lock point.
 
+Past the nominal end and before the change is final, the time to the end of the last entry is
+negative. The first stage clips it to a signed value one bit wider than the time left and adds each
+close to it, so a gate whose close under the old list lies ahead stays open with the time left it
+had before the end. A sum of 0 or below marks the gate closed unless its close is moved to the
+change. The add of each class is 20 bits wide, and the clip is shared by the eight classes.
+
 The register file raises the cancel and ``CONFIG_CHANGE`` strobes in the access cycle of the write,
 so that the lock check and the cancel fall in the same cycle, as they do in the first access cycle
 of the list window. The strobes are decoded from the registered access state, which under the APB
@@ -873,9 +879,8 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
    * - a change armed 3, 2, 1 and 0 cycles before and 1 cycle after the first executor instant at
        the nominal end of the cycle it extends (``+test=arm_near_end``, Verilator only)
      - the extension of that cycle, and the gates of its last entry past the nominal end before
-       the change is final, closed unless their close moves to the change. The block extends the
-       cycle, and the first case stops on ``GateExclusion`` for classes 0 and 1, which are open in
-       the last entry and in entry 0 (review row F7)
+       the change is final, open up to their close under the old list (classes 0 and 1, also
+       checked at the executor outputs) and closed past it unless their close moves to the change
    * - change time 1.6 ns from the sample instants on both sides, on a list of four entries and
        after two changes of the list of 1,024
      - the lock release cycle off the clock grid (the second case left out by ``+short``)

@@ -567,14 +567,16 @@ extended cycle. Each row names the run that showed it.
        a gate of the last entry shown open with a time left of 0 past that end until the change is
        final. Found by reasoning.
      - low
-     - Fixed for the time left of 0. Past the nominal end, the gates of the last entry read closed
-       unless their close is moved to the change, so an open gate never reports a time left of 0.
-       Open again, because this rule breaks gate exclusion for a gate that is open in the last
-       entry and in entry 0. Such a gate is open past the nominal end whatever the change does, and
-       it was reported open before that end with its close in entry 0.
-     - ``unit:gate_engine/arm_near_end`` reaches the state since F14 was fixed, and
-       ``GateExclusion`` and ``TimeLeftSteady`` fire at the nominal end for classes 0 and 1 in its
-       first case.
+     - Fixed. The first rule made every gate of the last entry read closed past the nominal end
+       until the change was final, which broke gate exclusion for a gate open in the last entry and
+       in entry 0. That gate had been reported open with its close in entry 0, and it is open up to
+       that close whether the change is cancelled or not. The first time-left stage now adds the
+       close to the time to the end as a signed value, so past the nominal end such a gate stays
+       open with its time left under the old list, and a gate whose close has passed reads closed
+       unless its close is moved to the change. An open gate therefore never reports a time left
+       of 0. List change now states the rule.
+     - ``unit:gate_engine/arm_near_end``, which checks classes 0 and 1 open at the executor outputs
+       for 2 us after the nominal end in all five cases.
    * - F8
      - ``gate_time_adjust`` seed 103: after the largest time adjustment the remainder of a cut
        preemptable frame starts 29 cycles after the adjustment, where the specification gives 30.
@@ -642,8 +644,8 @@ extended cycle. Each row names the run that showed it.
        cycle in which the executor reaches the nominal end, or later, is seen too late. List change
        now states that a cycle is extended only when the change is published at least three cycles
        before the first cycle whose sample instant is at or past its nominal end.
-     - ``unit:gate_engine/arm_near_end`` (the cycle is extended in every case, and the run stops
-       on F7) and ``gate_late_arm`` (changes published on both sides of the limit). The
+     - ``unit:gate_engine/arm_near_end`` (the cycle is extended in every case) and
+       ``gate_late_arm`` (changes published on both sides of the limit). The
        calibration of ``gate_late_arm`` had aimed both of its changes at the same change time, so
        the second never showed in ``CHANGE_TIME``. They are now one cycle apart.
    * - F15

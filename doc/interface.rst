@@ -612,8 +612,10 @@ end of that cycle closes at or after c. This includes a class that opens only in
 Its time left counts on this from the third cycle after ``LIST_LOCKED`` is set. Before that it is
 the time left under the old list with the cycle ending at its nominal end, because the change can
 still be cancelled. A sample instant at or past the nominal end can come before that third cycle
-only when the change time is published shortly before the nominal end, and the gates of the last
-entry then read closed in that sample, except those whose close falls at or after c.
+only when the change time is published shortly before the nominal end. In such a sample a gate of
+the last entry reads open with that time left while its close under the old list lies ahead,
+because the gate is open up to that close whether the change is cancelled or not. The other gates
+of the last entry read closed in that sample, except those whose close falls at or after c.
 
 The swap begins, and ``LIST_LOCKED`` reads 1, two cycles before the first cycle whose sample instant
 lies 16,800 ns or less before the change time (the wire time of a 2,048-byte frame at 1 Gb/s plus

@@ -31,20 +31,25 @@ module tul_gate_timeleft
   `include "tul_assert.svh"
 
   // END OF THE ENTRY
-  // The time to the end is saturated at both ends, so a negative value reads 0. It is 0 or below
-  // only past the nominal end of a cycle that a change not yet final extends, and the gates whose
-  // close is not moved to the change then read closed.
-  time_left_t end_left;
-  logic       ended;
+  // The time to the end is clipped to a signed value just wider than the time left. It is 0 or
+  // below only past the nominal end of a cycle that a change not yet final extends. A gate of the
+  // last entry stays open there while its close under the old list lies ahead, because that close
+  // was reported before the end and holds whether the change is cancelled or not. The other gates
+  // read closed unless their close is moved to the change.
+  localparam int unsigned SumWidth = TimeLeftWidth + 2;
+
+  logic signed [         TimeLeftWidth:0] end_left;
+  logic        [RemWidth-1:TimeLeftWidth] end_high;
+
+  assign end_high = rem_end_i[RemWidth-1:TimeLeftWidth];
 
   always_comb begin
-    ended = rem_end_i <= 0;
-    if (ended) begin
-      end_left = '0;
-    end else if (rem_end_i[RemWidth-2:TimeLeftWidth] != '0) begin
-      end_left = TimeLeftMax;
+    if (end_high == '0 || end_high == '1) begin
+      end_left = rem_end_i[TimeLeftWidth:0];
+    end else if (rem_end_i[RemWidth-1]) begin
+      end_left = {1'b1, {TimeLeftWidth{1'b0}}};
     end else begin
-      end_left = rem_end_i[TimeLeftWidth-1:0];
+      end_left = {1'b0, TimeLeftMax};
     end
   end
 
@@ -54,7 +59,7 @@ module tul_gate_timeleft
   logic               hold_a_q;
   time_left_t         close_a_q   [Classes];
   logic [Classes-1:0] later_a_q;  // close at or after the change time
-  logic               ended_a_q;
+  logic [Classes-1:0] shut_a_q;
   logic               endless_a_q;
   logic               armed_a_q;
   rem_t               beyond_a_q  [Classes];
@@ -68,11 +73,13 @@ module tul_gate_timeleft
 
   assign tail = rem_nominal_i - rem_end_i;
 
-  logic [TimeLeftWidth:0] close_sum[Classes];
+  logic signed [SumWidth-1:0] close_sum[Classes];
+  logic        [ Classes-1:0] shut;  // past the end and past the close
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      close_sum[c] = {1'b0, end_left} + (TimeLeftWidth + 1)'(close_i[c]);
+      close_sum[c] = SumWidth'(end_left) + SumWidth'({1'b0, close_i[c]});
+      shut[c] = !endless_i && (close_sum[c][SumWidth-1] || close_sum[c] == '0);
     end
   end
 
@@ -85,22 +92,27 @@ module tul_gate_timeleft
       reach_a_q   <= '0;
       final_a_q   <= 1'b0;
       later_a_q   <= '0;
-      ended_a_q   <= 1'b0;
+      shut_a_q    <= '0;
       for (int c = 0; c < Classes; c++) begin
         close_a_q[c]  <= '0;
         beyond_a_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < Classes; c++) begin
-        open_a_q[c]   <= gates_i[c] && !closed_i;
-        close_a_q[c]  <= close_sum[c][TimeLeftWidth] ? TimeLeftMax
-                                                     : close_sum[c][TimeLeftWidth-1:0];
+        open_a_q[c] <= gates_i[c] && !closed_i;
+        if (shut[c]) begin
+          close_a_q[c] <= '0;
+        end else if (close_sum[c][TimeLeftWidth]) begin
+          close_a_q[c] <= TimeLeftMax;
+        end else begin
+          close_a_q[c] <= close_sum[c][TimeLeftWidth-1:0];
+        end
         later_a_q[c]  <= rem_end_i + rem_t'({1'b0, close_i[c]}) >= rem_change_i;
         beyond_a_q[c] <= rem_change_i + rem_t'({1'b0, extra_i[c]});
         reach_a_q[c]  <= extended_i && rem_t'({1'b0, close_i[c]}) >= tail;
       end
       endless_a_q <= endless_i;
-      ended_a_q   <= ended && !endless_i;
+      shut_a_q    <= shut;
       armed_a_q   <= armed_i;
       final_a_q   <= final_i;
       // The hold is kept through a resync and loaded again with the entry found.
@@ -120,7 +132,7 @@ module tul_gate_timeleft
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
       replace_b[c] = armed_a_q && (endless_a_q || later_a_q[c] || (reach_a_q[c] && final_a_q));
-      open_b[c] = open_a_q[c] && (replace_b[c] || !ended_a_q);
+      open_b[c] = open_a_q[c] && (replace_b[c] || !shut_a_q[c]);
       if (replace_b[c]) begin
         if (beyond_a_q[c] > rem_t'({1'b0, TimeLeftMax})) begin
           left_b[c] = TimeLeftMax;

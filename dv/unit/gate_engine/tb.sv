@@ -397,8 +397,9 @@ module tb;
       locate(0, m_base[0], t, 1'b0, uncut_index, uncut_end, uncut_nominal, uncut_stretched);
       if (uncut_index != index) uncut_end = entry_end;
       // A cancel would end the last entry at the nominal end, so it runs to the change only once
-      // the change is final. From the nominal end until then its gates read closed, except those
-      // whose close falls at or after the change.
+      // the change is final. From the nominal end until then a gate of that entry stays open up to
+      // its close under the old list, and reads closed past it unless the close falls at or after
+      // the change.
       ended = 1'b0;
       if (stretched && !change_final && entry_end > nominal_end) begin
         entry_end = nominal_end;
@@ -412,7 +413,7 @@ module tb;
         if (known && (close_at >= m_change
                       || (stretched && change_final && close_at >= nominal_end))) begin
           left[c] = m_change - t + extra_of(c);
-        end else if (ended) begin
+        end else if (ended && close_at <= t) begin
           open[c] = 1'b0;
           left[c] = 0;
         end else begin
@@ -1884,6 +1885,28 @@ module tb;
       end_seen = cycle;
   end
 
+  // Classes 0 and 1 stay open across the nominal end whatever the change does. They are not gated
+  // at the outputs in this case, so the executor's own state is checked over the 2 us after it.
+  localparam int unsigned ExecOutputLatency = 3;  // executor instant to its gate outputs
+  longint signed   across_watch = 0;
+  longint unsigned across_checks = 0;
+
+  always @(posedge clk) begin
+    longint signed t;
+    if (across_watch != 0) begin
+      t = longint'(instant_of(cycle, TimeLatency + ExecOutputLatency));
+      if (t >= across_watch && t < across_watch + 2_000) begin
+        for (int c = 0; c < 2; c++) begin
+          if (!u_dut.u_executor.open_o[c] || u_dut.u_executor.time_left_o[c] == 0) begin
+            fail($sformatf("class %0d at instant %0d past the nominal end: open %0b, time left %0d",
+                           c, t, u_dut.u_executor.open_o[c], u_dut.u_executor.time_left_o[c]));
+          end
+        end
+        across_checks++;
+      end
+    end
+  end
+
   // First cycle whose executor instant is at or past t, from the regular advance of the inputs
   function automatic longint unsigned exec_cycle_at(longint signed t);
     longint unsigned ns;
@@ -1931,6 +1954,8 @@ module tb;
     end
     end_watch = boundary;
     end_seen = 0;
+    across_watch = boundary;
+    across_checks = 0;
     request_change(1'b0);
     if (m_change != target) fail("change time not the base time");
     while (end_seen == 0) @(negedge clk);
@@ -1942,6 +1967,10 @@ module tb;
                      longint'(end_seen) - longint'(arm_seen), lead));
     end
     wait_change_done(2);
+    across_watch = 0;
+    if (across_checks < 500) begin
+      fail($sformatf("only %0d instants checked past the nominal end", across_checks));
+    end
     run_ns(4_000);
     install_boundary_list(1'b1, 1'b1);
   endtask

@@ -277,14 +277,6 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `unit:gate_engine/arm_near_end`: the change armed 3 cycles before the nominal end of the cycle it
-  extends now extends that cycle, and at the nominal end the `GateExclusion` and `TimeLeftSteady`
-  assertions fire for classes 0 and 1. These are open in the last entry and in entry 0, so they
-  were reported open before the end with their close in entry 0. Past the end they read closed
-  until the change is final, as List change requires (review row F7), although they are open there
-  whatever the change does. With the two assertions turned into reports by hand, the case matched
-  the schedule model in all five cases, and the reports were those of classes 0 and 1 for 1 to 5
-  instants from the nominal end.
 - `unit:gate_engine/step_after_publish`: a step of 38,414 ns forward, 16 cycles after the change
   time of a one-entry list is published, makes the block report classes 2 and 3 with a time left
   of 89,422 ns, where the new list never closes them. The reported close is earlier than the true
