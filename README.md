@@ -275,22 +275,16 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `unit:gate_engine/arm_near_end`: the change armed 3 cycles before the nominal end of the cycle it
-  extends now extends that cycle, and at the nominal end the `GateExclusion` and `TimeLeftSteady`
-  assertions fire for classes 0 and 1. These are open in the last entry and in entry 0, so they
-  were reported open before the end with their close in entry 0. Past the end they read closed
-  until the change is final, as List change requires (review row F7), although they are open there
-  whatever the change does. With the two assertions turned into reports by hand, the case matched
-  the schedule model in all five cases, and the reports were those of classes 0 and 1 for 1 to 5
-  instants from the nominal end.
-- `gate_step_hold_boundary`: the reported offset of one cycle comes from the test, not from the
-  block. The fragment cycles it takes from the MAC model (`frag_port`) are counted from `tb_now()`,
-  one below the monitor cycles of `gate_sample_cycle` and `gate_port_of` against which they are
-  compared. Traced on Verilator with seed 163, `hold_o` and the gate of class 5 switch together
-  at the first sample that reaches the hold (monitor cycle 66,333). The cut fragment's last word
-  is presented two cycles later and class 5 starts 12 cycles later, and after the hold end the
-  remainder's first word comes exactly 12 cycles after the first sample past it (60,900 and
-  60,912). Eleven of the fourteen cases fail on Verilator and all four on Icarus.
+- `gate_random_steps` seed 9: a time step that lands in the extension of the last cycle of the old
+  list before a pending change (2.7 us before the change, more than the 1,024 ns that makes it swap
+  first) is resynchronised on the nominal cycle of the old list, ignoring the extension. The
+  executor loads entry 1 instead of the stretched last entry, so class 4 reads closed for about
+  812 cycles up to the change, where List change keeps the last cycle extended. Gates are closed
+  too long, never open too long. Its shaper credit stays frozen meanwhile, so the reference model
+  then reports class 2 frames sent ahead of class 4 and the port idle with class 4 eligible.
+- `gate_random_steps` seed 13: the gate model reports a class 4 frame selected in cycle 468,988
+  while its gate is closed, and a class 2 frame on the wire under a closed gate in cycle 742,219.
+  Not traced to the block or the model.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
