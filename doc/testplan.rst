@@ -177,7 +177,12 @@ state of the gate list. Both run in every test and only see traffic once preempt
        cut fragment. The express frame may also start at its release instant, 8 cycles after the
        last word of the cut fragment, which only at 10 Gb/s lies after the free wire, because the
        monitor cannot tell the sample in which a CBS or gated express class became eligible.
-     - Preemption
+       A hold also accounts for the cut when it was in force at a transmit instant of the
+       fragment at least two cycles before the cut word and after the legal word before it, even
+       if it has ended by then. So does a stored express head of a class that follows the list,
+       with its gate open at the release instant of a sample in that span, when it no longer fits
+       before its close from the instant the wire is free.
+     - Preemption, Yield
    * - hold and precedence
      - No preemptable fragment starts while a hold is in force at its selection instant, or while
        an express frame was certainly eligible at its selection sample.
@@ -727,7 +732,10 @@ set back to strict before the final drain.
        phases run with preemption active, random preemptable classes and a random
        ``ADD_FRAG_SIZE``, and the classes take every mode. Preemption is turned on under the list
        of the phase before, which may hold in every entry or leave a short released window, so
-       preemptable heads, gated or not, are dropped until the change.
+       preemptable heads, gated or not, are dropped until the change. When the seed has made no
+       pending step after the swap began, or none before it, the third and second last phases
+       take a base time ahead and make that kind. They do the same for a pending step past the
+       change time.
      - The checks of ``gate_random``, and the preemption monitor on every fragment. Prints
        ``MEASURED gate_random_steps`` with the count of each kind of step.
      - Time of day, List change, Yield

@@ -51,6 +51,7 @@ module tul_tb_preempt_mon
   int unsigned express_cuts;     // cuts followed by their express frame
   int unsigned hold_cuts;
   int unsigned change_cuts;
+  int unsigned lapsed_cuts;      // cuts for a gated express head that no longer fitted
   int unsigned start_checks;     // preemptable starts judged for hold and express precedence
   int unsigned hold_blocked;     // preemptable starts whose hold state was known
 
@@ -109,6 +110,12 @@ module tul_tb_preempt_mon
   bit          cut_waiting;
   bit          cut_by_hold;
   bit          cut_by_change;    // a time step or adjustment during the fragment
+  longint      hold_cycle;       // latest cycle of the fragment with a hold in force
+  longint      legal_cycle;      // latest legal cut word of the fragment that did not end it
+  longint      gated_cycle;      // latest cycle of the fragment with a gated express head stored
+  int          gated_class;
+  bit          cut_by_gated;
+  int          cut_gated_class;
   int unsigned changes_at_start;
   longint      cut_wire_free;
   longint      cut_express_by;   // latest release instant of an express frame that caused the cut
@@ -372,6 +379,9 @@ module tul_tb_preempt_mon
     fragment_express = tx_express_o;
     fragment_first   = tx_start_o;
     yield_reported   = 1'b0;
+    hold_cycle       = -1;
+    legal_cycle      = -1;
+    gated_cycle      = -1;
     changes_at_start = tul_tb_gate_model_pkg::steps_seen + tul_tb_gate_model_pkg::adjustments_seen;
 
     // The fragment that follows a cut, unless a refused first word left the order free
@@ -388,6 +398,8 @@ module tul_tb_preempt_mon
           hold_cuts++;
         end else if (cut_by_change) begin
           change_cuts++;
+        end else if (cut_by_gated && gated_lapsed(cut_gated_class, cut_wire_free)) begin
+          lapsed_cuts++;
         end else begin
           report($sformatf("fragment at %0d after a cut is not express and no hold was in force",
                            cycle));
@@ -415,8 +427,11 @@ module tul_tb_preempt_mon
     fragment_words++;
 
     // First legal boundary
+    sent = frame_offset + fragment_bytes;
+    if (!fragment_express && !tx_last_o && frame_length > 0 &&
+        fragment_bytes >= first_fragment_min() && frame_length - sent >= MinFabricBytes)
+      legal_cycle = cycle;
     if (!fragment_express && !tx_last_o && frame_length > 0 && !yield_reported) begin
-      sent = frame_offset + fragment_bytes;
       if (fragment_bytes >= first_fragment_min() && frame_length - sent >= MinFabricBytes &&
           active_since <= cycle - StableCycles && preempt_enable && mac_verified_i) begin
         boundaries++;
@@ -441,7 +456,9 @@ module tul_tb_preempt_mon
         // At 10 Gb/s the wire can be free before the release instant of the express frame that
         // the cut was made for, which was eligible no later than the sample two yield delays back.
         cut_express_by = cycle - 2 * YieldCycles + TxLeadCycles;
-        cut_by_hold   = hold_ahead(cycle);
+        cut_by_hold   = hold_ahead(cycle) || hold_during(cycle);
+        cut_by_gated  = yield_window(gated_cycle, cycle);
+        cut_gated_class = gated_class;
         cut_by_change = tul_tb_gate_model_pkg::steps_seen + tul_tb_gate_model_pkg::adjustments_seen !=
                         changes_at_start;
       end
@@ -457,6 +474,57 @@ module tul_tb_preempt_mon
     for (longint k = 0; k <= reach; k++)
       if (hold_in_sample(at - TxLeadCycles + k, instant_ps(at) + k * ClockPs) != 0) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // A hold in force at any transmit instant of the fragment makes it yield, also when the hold has
+  // ended by the cut. The cut is then the first legal word two or more cycles after that instant.
+  function automatic bit hold_during(input longint at);
+    return yield_window(hold_cycle, at);
+  endfunction
+
+  // A yield decided in cycle `decided` ends the fragment on the first legal word from two cycles on
+  function automatic bit yield_window(input longint decided, input longint at);
+    return decided > fragment_start && decided <= at - YieldCycles &&
+           decided + YieldCycles > legal_cycle;
+  endfunction
+
+  // An express head of a class that follows the list, stored by the sample of cycle `sample` with
+  // its gate open at the release instant. It may have been eligible there, which the monitor
+  // cannot tell for a gated class.
+  function automatic int gated_express_class(input longint sample);
+    int frame;
+    if (!gate_enabled || !(preempt_enable && mac_verified_i)) return -1;
+    for (int c = ClassCount - 1; c >= 0; c--) begin
+      if (mode_of[c] < 2 || mode_of[c] > 4 || queue_count[c] == 0) continue;
+      frame = queue_at(c, 0);
+      if (longint'(fr_tlast_cycle[frame]) >= sample || head_since[c] > sample) continue;
+      if (tul_tb_gate_model_pkg::gm_open(c, instant_ps(sample) + TxLeadCycles * ClockPs)) return c;
+    end
+    return -1;
+  endfunction
+
+  // An express frame that was eligible leaves when the wire is free only if it is still eligible
+  // then, so a gated head that no longer fits before its close lets the remainder go first.
+  function automatic bit gated_lapsed(input int cls, input longint free);
+    longint start_ps;
+    longint close_ps;
+    longint need_ps;
+    int     byte_ps;
+    if (queue_count[cls] == 0) return 1'b1;
+    byte_ps  = fragment_rate == 3 ? 800 : fragment_rate == 2 ? 1600 : fragment_rate == 1 ? 3200 : 8000;
+    start_ps = ps_at(free);
+    close_ps = tul_tb_gate_model_pkg::gm_close_after(cls, start_ps);
+    need_ps  = longint'(fr_len[queue_at(cls, 0)] + 12) * longint'(byte_ps);
+    return close_ps - start_ps < need_ps + BoundaryPs;
+  endfunction
+
+  // A hold in force, or an instant too close to an entry edge to judge with a hold on one side of it
+  function automatic bit hold_certain(input longint sample, input longint t_ps);
+    int state;
+    state = hold_in_sample(sample, t_ps);
+    if (state != -1) return state == 1;
+    return hold_in_sample(sample, t_ps - BoundaryPs - 1000) == 1 ||
+           hold_in_sample(sample, t_ps + BoundaryPs + 1000) == 1;
   endfunction
 
   // RESET
@@ -488,6 +556,7 @@ module tul_tb_preempt_mon
     express_cuts = 0;
     hold_cuts    = 0;
     change_cuts  = 0;
+    lapsed_cuts  = 0;
     start_checks = 0;
     hold_blocked = 0;
     cycle        = 0;
@@ -507,6 +576,7 @@ module tul_tb_preempt_mon
   // MAIN
   always @(posedge clk_i) begin
     bit active;
+    int gated;
     cycle = longint'(tb_now());
     ptp_history[int'(cycle % HistoryDepth)] = ptp_to_ps(ptp_sec_i, ptp_nsec_i, ptp_frac_i);
     if (cycle > 1 && (instant_ps(cycle) < instant_ps(cycle - 1) ||
@@ -526,6 +596,18 @@ module tul_tb_preempt_mon
                       hold_in_sample(cycle - 2 * TxLeadCycles, instant_ps(cycle) - TxLeadCycles * ClockPs) != 0 ||
                       hold_in_sample(cycle, instant_ps(cycle) + TxLeadCycles * ClockPs) != 0;
       if (psel_i && penable_i && pready_o && !pslverr_o) apb_done();
+
+      // hold of the fragment, taken two cycles late so that it is never after a yield decision
+      if (in_fragment && !fragment_express && cycle - YieldCycles > fragment_start &&
+          hold_certain(cycle - YieldCycles - TxLeadCycles, instant_ps(cycle - YieldCycles)))
+        hold_cycle = cycle - YieldCycles;
+      if (in_fragment && !fragment_express && cycle - YieldCycles > fragment_start) begin
+        gated = gated_express_class(cycle - 2 * YieldCycles);
+        if (gated >= 0) begin
+          gated_cycle = cycle - YieldCycles;
+          gated_class = gated;
+        end
+      end
       if (in_fragment) begin
         if (tx_valid_o) fragment_word();
       end else if (tx_valid_o) begin

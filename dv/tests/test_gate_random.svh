@@ -240,8 +240,10 @@ task automatic random_step(input longint list_start_ns, input int direction);
 endtask
 
 // One step while a change is pending and CHANGE_TIME is known, either before its swap begins or
-// after, forward to before or past the change time, or backward by up to 30 us.
-task automatic random_pending_step(input longint change_ns);
+// after, forward to before or past the change time, or backward by up to 30 us. A kind of 1 asks
+// for a step before the swap where there is room for one, and 2 for a step after it began. With
+// `past` set the step lands past the change time.
+task automatic random_pending_step(input longint change_ns, input int kind, input bit past);
   longint swap_ns;
   longint now_ns;
   longint from_ns;
@@ -250,7 +252,7 @@ task automatic random_pending_step(input longint change_ns);
   bit     locked;
   swap_ns = change_ns - RandomLockNs;
   now_ns  = gate_now_ns();
-  if (now_ns + 3000 < swap_ns && $urandom_range(1) == 0) begin
+  if (now_ns + 3000 < swap_ns && kind != 2 && (kind == 1 || $urandom_range(1) == 0)) begin
     random_wait_until((now_ns + $urandom_range(int'(swap_ns - now_ns - 3000))) * 1000);
     locked = 1'b0;
   end else if (now_ns + 3000 < change_ns) begin
@@ -262,6 +264,7 @@ task automatic random_pending_step(input longint change_ns);
 
   now_ns = gate_now_ns();
   pick = $urandom_range(3);
+  if (past) pick = 3;
   if (pick == 0) begin
     delta_ns = -(9 + $urandom_range(29991));
     random_backward++;
@@ -336,6 +339,8 @@ task automatic test_gate_random();
   bit     quick;
   bit     force_steps;
   int     force_action;
+  int     force_pending;
+  bit     force_past;
   logic [7:0] preemptable;
 
   if (!$value$plusargs("phases=%d", phases)) phases = 12;
@@ -371,6 +376,16 @@ task automatic test_gate_random();
     if (phases >= 8 && phase == phases - 3 && random_cancels == 0) force_action = 2;
     if (phases >= 8 && phase == phases - 2 && random_replaced == 0) force_action = 1;
     if (force_action >= 0) future = 1'b1;
+
+    // gate_random_steps also makes up a pending step before or after the swap began
+    force_pending = 0;
+    force_past = 1'b0;
+    if (random_wide && phases >= 8 && (phase == phases - 3 || phase == phases - 2)) begin
+      if (random_pending_locked == 0) force_pending = 2;
+      else if (random_pending_early == 0) force_pending = 1;
+      force_past = random_over_change == 0;
+      if (force_pending > 0 || force_past) future = 1'b1;
+    end
     if (phases >= 8 && phase == phases - 1) begin
       if (random_past == 0) future = 1'b0;
       force_steps = random_forward == 0 || random_backward == 0;
@@ -451,7 +466,7 @@ task automatic test_gate_random();
     end
     change = change_ns * 1000;
     random_changes++;
-    if (random_wide && future) random_pending_step(change_ns);
+    if (random_wide && future) random_pending_step(change_ns, force_pending, force_past);
 
     // SWAP AND COPY-BACK
     random_wait_until(change);

@@ -345,15 +345,16 @@ publication came to a nominal end, and no failure points to the fault of review 
 | `gate_random` | 1 to 23, 25 to 40 | pass, run on the testbench before the two fixes in this section. The mode fix only removes checks, and the preemption monitor fix concerns preemption, which `gate_random` does not enable |
 | `gate_random` | 24 | pass. It failed before with a class 2 frame of 780 bytes on the wire while its gate was closed. The test wrote `CLASS_MODE` of class 2 into a gated mode for the next phase while that frame, selected in CBS mode, was still on the wire, and Mode changes allows the gate to close under it. The gate model no longer judges a frame selected before its class became gated. Why the drain ended with the frame on the wire is not traced |
 | `gate_random_steps` | 1, 2, 5 to 8, 10 to 12, 14 to 16, 18 to 20 | pass |
-| `gate_random_steps` | 3, 4, 13 | the preemption monitor reports a fragment after a cut that is neither express nor cut for a hold. At seed 3 a class 6 frame (preemptable, CBS) is cut after 252 bytes and its remainder starts as soon as the wire is free. Not traced |
+| `gate_random_steps` | 3, 4 | pass after the preemption monitor fixes. The monitor reported the fragment after a cut as neither express nor cut for a hold. At seed 3 a class 6 frame (preemptable, CBS) at 1 Gb/s is cut at its first legal boundary, 252 bytes, and a 37 ns hold entry fell within the fragment before that word and ended before it. Yield ends the fragment on the first legal word after the hold, and the monitor judged the hold only at and after the cut. Seed 4 (a class 1 frame cut after 124 bytes at 5 Gb/s, with a stored class 4 head, gated and express, sent about 900 cycles later) passes with the two fixes, and whether a hold or that head (as at seed 13) caused its cut is not traced |
+| `gate_random_steps` | 13 | fails on the gate model: a class 4 frame selected at cycle 468,988 while its gate is closed, and a class 2 frame of cycle 742,219 on the wire under a closed gate. Not traced. The earlier preemption monitor report is gone: a class 3 frame is cut after 244 bytes while a class 0 head of 1,266 bytes (gated, express) is stored, and that head leaves some 8,000 cycles later. Yield lets an eligible express frame cut the fragment, and it leaves only if it is still eligible once the wire is free, so the remainder may go first. The monitor credited an express cause only when the express frame came next |
 | `gate_random_steps` | 9 | a class 2 frame sent ahead of a class 4 head (gated with CBS) that the reference model holds eligible, then the port idle with that head eligible for about 50,000 cycles, after a forward step that lands 2.7 us before a pending change. Not traced |
-| `gate_random_steps` | 17 | the test's own check that every kind of step came up fails, because no step fell after the swap began. A test fault, since the test does not force that kind in its last phases |
+| `gate_random_steps` | 17 | pass. No pending step fell after the swap began. The third and second last phases now take a base time ahead and make a pending step after the swap began, or before it, or past the change time, when the seed has not made that kind yet |
 
 In the first runs of this sweep every `gate_random_steps` seed that finished (1 to 7 and 9)
 failed, because the preemption
 monitor took the first read of `CHANGE_TIME` after CONFIG_CHANGE as the change time, which the
 polling made a read of the previous value. It now takes only reads from the compile bound on.
-None of the failures at seeds 3, 4, 9 and 13 has been classified as a block or testbench fault.
+The preemption monitor reports at seeds 3, 4 and 13 were testbench faults. The gate model failures at seeds 9 and 13 have not been classified. After the monitor and test changes we reran seeds 3, 4, 11, 13 and 17 of `gate_random_steps`, with `preempt_random` 71, `preempt_hold_window` 53 and `gate_time_step` 47, on Verilator. The other seeds of the table were not rerun.
 The regression seeds (11 of `gate_random_steps`, 7 and 14 of `gate_random`) pass on Verilator.
 
 Targets and checks not met or not run:
