@@ -339,7 +339,7 @@ publication came to a nominal end, and no failure points to the fault of review 
 | `gate_random_steps` | 1, 2, 5 to 8, 10 to 12, 14 to 16, 18 to 20 | pass |
 | `gate_random_steps` | 3, 4 | pass after the preemption monitor fixes. The monitor reported the fragment after a cut as neither express nor cut for a hold. At seed 3 a class 6 frame (preemptable, CBS) at 1 Gb/s is cut at its first legal boundary, 252 bytes, and a 37 ns hold entry fell within the fragment before that word and ended before it. Yield ends the fragment on the first legal word after the hold, and the monitor judged the hold only at and after the cut. Seed 4 (a class 1 frame cut after 124 bytes at 5 Gb/s, with a stored class 4 head, gated and express, sent about 900 cycles later) passes with the two fixes, and whether a hold or that head (as at seed 13) caused its cut is not traced |
 | `gate_random_steps` | 13 | fails on the gate model: a class 4 frame selected at cycle 468,988 while its gate is closed, and a class 2 frame of cycle 742,219 on the wire under a closed gate. Not traced. The earlier preemption monitor report is gone: a class 3 frame is cut after 244 bytes while a class 0 head of 1,266 bytes (gated, express) is stored, and that head leaves some 8,000 cycles later. Yield lets an eligible express frame cut the fragment, and it leaves only if it is still eligible once the wire is free, so the remainder may go first. The monitor credited an express cause only when the express frame came next |
-| `gate_random_steps` | 9 | a class 2 frame sent ahead of a class 4 head (gated with CBS) that the reference model holds eligible, then the port idle with that head eligible for about 50,000 cycles, after a forward step that lands 2.7 us before a pending change. Not traced |
+| `gate_random_steps` | 9 | a class 2 frame sent ahead of a class 4 head (gated with CBS) that the reference model holds eligible, then the port idle with that head eligible for about 50,000 cycles, after a forward step that lands 2.7 us before a pending change. Traced to the block: the resync after that step ignores the extension of the last cycle before the change (Known issues). It is not a hang, because class 4 keeps sending at its shaper's pace once the credit it lost is made up |
 | `gate_random_steps` | 17 | pass. No pending step fell after the swap began. The third and second last phases now take a base time ahead and make a pending step after the swap began, or before it, or past the change time, when the seed has not made that kind yet |
 
 In the first runs of this sweep every `gate_random_steps` seed that finished (1 to 7 and 9)
