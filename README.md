@@ -81,10 +81,9 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
-`make mutants` and `make formal`. The design builds and tests from this repository alone. The
-last CI run on record took 100 minutes and failed in `make mutants`, where m026 survived its unit
-test (Known issues). The run before it passed in 67 minutes on a clean clone with an empty HOME,
-on this 8-core machine with nothing else running.
+`make mutants` and `make formal`. The design builds and tests from this repository alone. On a
+clean clone of this release with an empty HOME, on this 8-core machine with nothing else running,
+`.ci/run` passed in 69 minutes.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
