@@ -82,8 +82,8 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
 `make mutants` and `make formal`. The design builds and tests from this repository alone. On a
-clean clone of this release with an empty HOME, on this 8-core machine with nothing else running,
-`.ci/run` passed in 69 minutes.
+clean clone of this release with an empty HOME, on this 8-core machine, `.ci/run` passed in 69
+minutes, with another build and test run on the machine for its first 16 minutes.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
