@@ -458,8 +458,9 @@ neither an adjustment nor a step has any effect on transmission.
 A change arrives in cycle s when cycle s is the first cycle in which the 1588 inputs carry it.
 While the list is enabled, an adjustment or a step that arrives in cycle s cancels every planned
 start in cycles s + 1 to s + 26, whatever the class, and makes a preemptable fragment on the wire
-yield (see Yield), because those frames were selected on the time before the change. A planned
-start in cycle s itself is not cancelled, and that frame starts. The change is registered at the
+yield (see Yield), because those frames were selected on the time before the change. A write that
+clears ``GATE_ENABLED`` and completes in cycle a ends this cancellation for the frames chosen from
+the sample of cycle a on. A planned start in cycle s itself is not cancelled, and that frame starts. The change is registered at the
 end of cycle s, while the first word of a start in cycle s is presented in that same cycle, so this
 one cycle cannot be closed.
 
@@ -926,6 +927,10 @@ short has no upper bound. One frame time of waiting for a fit is not a bound, be
 held off by a lower frame at the opening of a window too short for the rest waits through that
 whole window and then through the interference of the next one.
 
+Neither upper bound covers a preemptable class while preemption is active. Its preempted remainder
+counts as queued, so its credit also rises while express frames hold the remainder off, after its
+head frame has already waited up to I, and I does not count that wait.
+
 The lower bound is the subject of a proof for four classes by k-induction at depth 1
 (``formal/credit_bounds``), for every rate, mode, gate, head and remainder sequence and any mix of
 fragments that follows the selection contract: a new frame starts 12 or 13 cycles after a sample in
@@ -1002,8 +1007,8 @@ word or cycle that causes it. A counter read returns every event counted before 
 and an event counted in the access cycle is counted after the read. Events of several
 counters in one cycle are all counted, also when one of the counters is being read. A read does
 not clear a counter, and a write to a counter is refused like any write to a read-only register.
-``FREE_CELLS`` and ``CELLS_HELD`` return the count of the access cycle or of one of the three cycles
-before it.
+A read of ``FREE_CELLS`` or ``CELLS_HELD`` counts every cell granted or returned before cycle
+a - 3, where a is its access cycle, none from cycle a on, and each one in between either way.
 ``pprot_i`` is ignored.
 
 Global registers

@@ -1099,7 +1099,8 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - A MAX_FRAME write that completes in the cycle of a start word applies to that frame, as for the
   cell limits. The tests never place them in one cycle.
 - A read of FREE_CELLS, CELLS_HELD or a counter is only compared after 32 cycles without a
-  transfer at either port, because the latency from a port event to the register is not given.
+  transfer at either port, because the model does not follow the cycles before the access in
+  which Registers lets a read count an event either way.
 - The link rate of a fragment is taken from the slot period seen on its second word, which must be
   the period of a rate in force between the selection sample and the port time.
 - A fragment keeps the wire time of the rate it started with, also when the rate changes while it

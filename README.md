@@ -293,10 +293,6 @@ Found by reasoning or by a proof attempt, with no test yet:
   reachable from reset, and `cell_conservation_bmc` at depth 14 does not reach it.
 - The worst first-row wait of the data RAM, 4 cycles, is argued and asserted (`FirstWait`), not
   proved.
-- hiCredit of a preemptable CBS class is not derived for the time its remainder waits. The class
-  counts as queued then, so its credit rises while express frames hold the remainder off, and the
-  interference of the specification counts only the wait of a head frame. The unit testbench
-  checks hiCredit without preemption, and `credit_bounds_upper_*` hold the remainder low.
 - `plan_ready_in_time` of the gate executor fired about 96 cycles after `GATE_ENABLED` was set
   again in this sequence: a change with its base time in the past cancelled 17 cycles after its
   `CONFIG_CHANGE`, a step of -32.8 us while the list was enabled, `GATE_ENABLED` cleared, an
@@ -366,6 +362,12 @@ Targets and checks not met or not run:
   RAMs). The preemption size and progress proofs run through the real selection with the link
   rate free and held, but depth 50 reaches a cut only at 10 Gb/s, and the final fragment of a cut
   frame is covered at 10 Gb/s only.
+- Credit bounds (requirement not met for one case). The specification derives no hiCredit for a
+  preemptable CBS class while preemption is active (Credit bounds), because its remainder counts
+  as queued and its credit rises while express frames hold the remainder off. The top-level credit
+  monitor still checks f x I, or the gated with CBS bound, for such a class where no hold is
+  possible, and no run has reported it. The shaper unit testbench checks hiCredit without
+  preemption, and `credit_bounds_upper_*` hold the remainder low.
 - The upper credit bound (hiCredit) is not proved by induction. It is checked by BMC to depth 45
   only, for the highest CBS class at 10 Gb/s with f = 1/4, no preemption and the selection model
   given under Proofs. That depth reaches frames of up to about 90 bytes. Other rates, slopes,
