@@ -469,6 +469,12 @@ as in the cycle of the change. A write completed at or after the change reaches 
 after the window, so it still waits for the class's boundary. The counter is 4 bits for all
 classes, and no copy of the increment is kept.
 
+The rate can leave 1 Gb/s inside the window. That change ends the window and, like every rate
+change, puts the new rate's increment into the credit sum in its own cycle. The counter is
+cleared only at the end of that cycle, so the assertion on the window (``SettleOnlyAt1G``) checks
+the registered rate and not ``link_rate_i``. The window also opens in the first cycle after reset
+when the rate input reads 1 Gb/s, because the registered rate resets to 10 Gb/s.
+
 Queued classes
 ~~~~~~~~~~~~~~
 

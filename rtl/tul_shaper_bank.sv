@@ -163,7 +163,8 @@ module tul_shaper_bank
               rst_ni)
   `TUL_ASSERT(FragStartClassKnown, frag_start_i.valid |-> (32'(frag_start_i.tclass) < Classes),
               clk_i, rst_ni)
-  `TUL_ASSERT(SettleOnlyAt1G, rate_settling |-> link_rate_i == Rate1G, clk_i, rst_ni)
+  // settle_q clears only at the end of a change away from 1 Gb/s, so the registered rate is checked
+  `TUL_ASSERT(SettleOnlyAt1G, rate_settling |-> link_rate_q == Rate1G, clk_i, rst_ni)
   `TUL_ASSERT(
       FragStartHasOverhead,
       frag_start_i.valid |-> (32'(frag_start_i.wire_bytes) >= OverheadBytes + MinFabricBytes),

@@ -178,6 +178,7 @@ module tb;
   link_rate_e  rate_before = Rate10G;
   int unsigned last_rate_change = 0;
   int unsigned incr_follows = 0;
+  int unsigned window_exits = 0;
 
   task automatic model_reset();
     for (int c = 0; c < Classes; c++) begin
@@ -870,6 +871,77 @@ module tb;
       end
       class_cfg[2] = make_cfg(ModeStrict, 0);
     end
+
+    // RATE CHANGES INSIDE THE SETTLE WINDOW
+    // Every rate is entered from each other rate and left again 1 to SlopeStages cycles later for
+    // each other rate. Classes 0 to 3 gain every cycle and class 4 recovers from its charges, so
+    // the per-cycle model check sees the increment taken in each of these cycles. The new
+    // incr_1g of a slope write two cycles before each change to 1 Gb/s arrives before, in or after
+    // the cycle in which the rate leaves 1 Gb/s.
+    repeat (20) tick();
+    while (cycle < wire_free) tick();
+    repeat (20) tick();
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg[c] = make_cfg(ModeStrict, 0);
+      head[c] = '0;
+      gate_now[c] = 1'b1;
+    end
+    for (int c = 0; c < 4; c++) begin
+      head_info_t h;
+      h.valid = 1'b1;
+      h.length = len_t'(200);
+      head[c] = h;
+      class_cfg[c] = make_cfg((c == 1) ? ModeGatedCbs : ModeCbs,
+                              longint'(c + 1) << (IdleSlopeWidth - 5));
+    end
+    class_cfg[4] = make_cfg(ModeCbs, longint'(1) << (IdleSlopeWidth - 2));
+    for (int rate = 0; rate < 4; rate++) begin
+      for (int from_rate = 0; from_rate < 4; from_rate++) begin
+        for (int to_rate = 0; to_rate < 4; to_rate++) begin
+          if (from_rate == rate || to_rate == rate) continue;
+          for (int hold = 1; hold <= SlopeStages; hold++) begin
+            link_rate = link_rate_e'(from_rate);
+            repeat (SlopeStages + 2) tick();
+            if (link_rate_e'(rate) == Rate1G && !incr_pending[1]) begin
+              write_slope(1, ModeGatedCbs, longint'(2 + hold % 2) << (IdleSlopeWidth - 5));
+            end
+            repeat (2) tick();
+            if (cycle >= wire_free) send(4, MinFabricBytes + OverheadBytes);
+            link_rate = link_rate_e'(rate);
+            repeat (hold) tick();
+            link_rate = link_rate_e'(to_rate);
+            window_exits++;
+            repeat (SlopeStages + 4) tick();
+          end
+        end
+      end
+    end
+    if (window_exits != 4 * 3 * 3 * SlopeStages) fail("settle window sequence incomplete");
+    if (credit[0] <= 0 || credit[3] <= 0) fail("gaining classes show no credit after the window");
+
+    // RATE SET SHORTLY AFTER RESET
+    // The rate input reads 0 (1 Gb/s) through reset, which is a change from the reset rate in the
+    // first cycle, and takes another rate 1 to SlopeStages cycles later.
+    for (int to_rate = 1; to_rate < 4; to_rate++) begin
+      for (int hold = 1; hold <= SlopeStages; hold++) begin
+        while (cycle < wire_free) tick();
+        repeat (10) tick();
+        rst_n = 1'b0;
+        link_rate = Rate1G;
+        repeat (3) tick();
+        rst_n = 1'b1;
+        repeat (hold) tick();
+        link_rate = link_rate_e'(to_rate);
+        window_exits++;
+        repeat (SlopeStages + 20) tick();
+        if (credit[0] <= 0) fail("class 0 gained no credit after reset");
+      end
+    end
+    for (int c = 0; c < Classes; c++) begin
+      class_cfg[c] = make_cfg(ModeStrict, 0);
+      head[c] = '0;
+    end
+    $display("%0d rate changes inside the settle window", window_exits);
 
     if (incr_follows == 0) fail("no change to 1 Gb/s met an increment still on its way");
     if (overruns == 0) fail("no CQF overrun was seen");
