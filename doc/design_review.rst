@@ -749,3 +749,17 @@ extended cycle. Each row names the run that showed it.
        its data only.
      - ``cbs_remainder_zeroing``, ``cbs_preempt_overhead``, ``cbs_bandwidth_preempt``, the shaper
        unit testbench and the credit-bounds proofs.
+   * - F-seed13
+     - ``gate_random_steps`` seed 13: a forward step lands in the extension of the last cycle
+       before a pending change, 2,035 ns before the change in phase 4 and 3,488 ns before it in
+       phase 6. The resync places the old list on its nominal cycle (``cycle_len_q`` back to the
+       cycle time, ``stretched_q`` cleared), loads entry 9 and entry 538, and the plan then cuts
+       that cycle at the change. List change keeps the stretched last entry (24 and 1,023) up to
+       the change. Entry 11 opens class 4 and entry 571 opens class 2 where the last entry closes
+       them, so a class 4 frame starts in cycle 468,988 and a class 2 frame in cycle 742,219. The
+       resync never compares its target with the pending change time, which is also the cause at
+       seed 9, where the gates stayed closed instead.
+     - high
+     - Open. A resync target between the nominal end of a cycle that the pending change extends
+       and the change time must load the last entry of that cycle, stretched to the change.
+     - ``gate_step_into_extension`` and ``gate_random_steps`` seeds 9 and 13, all known failing.

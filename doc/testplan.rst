@@ -550,6 +550,13 @@ set back to strict before the final drain.
      - The stretched cycle keeps class 2 closed until the change time and lets a class 6 frame use
        the extension. A class 2 frame that only fits the uncut cycle waits for the new list.
      - List change
+   * - ``gate_step_into_extension``
+     - The stretched cycle of ``gate_ext_change`` with a 300-byte class 2 frame waiting in its last
+       entry, and a forward step of 3 us that lands 1 us past the nominal end, 2 us before the
+       change time, after the swap has begun.
+     - The old list keeps its last entry up to the change time, so the class 2 frame leaves within
+       the accuracy target of the change time.
+     - List change, Time of day
    * - ``gate_time_step``
      - A backward step of 3 us in mid-cycle, a forward step of 6 us with class 2 backlogged, and
        steps of 4.5 us in both directions 10 cycles before a planned start.

@@ -278,12 +278,19 @@ or one seed of it as `name@seed`):
   list before a pending change (2.7 us before the change, more than the 1,024 ns that makes it swap
   first) is resynchronised on the nominal cycle of the old list, ignoring the extension. The
   executor loads entry 1 instead of the stretched last entry, so class 4 reads closed for about
-  812 cycles up to the change, where List change keeps the last cycle extended. Gates are closed
-  too long, never open too long. Its shaper credit stays frozen meanwhile, so the reference model
-  then reports class 2 frames sent ahead of class 4 and the port idle with class 4 eligible.
-- `gate_random_steps` seed 13: the gate model reports a class 4 frame selected in cycle 468,988
-  while its gate is closed, and a class 2 frame on the wire under a closed gate in cycle 742,219.
-  Not traced to the block or the model.
+  812 cycles up to the change, where List change keeps the last cycle extended. Its shaper credit
+  stays frozen meanwhile, so the reference model then reports class 2 frames sent ahead of class 4
+  and the port idle with class 4 eligible.
+- `gate_random_steps` seed 13: the same fault, and here it opens gates that the last entry closes.
+  A forward step of 541 ns lands 2,035 ns before a pending change, which extends the cycle before
+  it by 8,383 ns. The executor runs entries 9 to 11 of the nominal cycle, cut at the change,
+  instead of the stretched last entry 24. Entry 11 opens class 4, so a class 4 frame selected
+  6.2 ns before the change starts in cycle 468,988. In phase 6 a step of 386 ns lands 3,488 ns
+  before the change, the executor runs entries 538 to 573 instead of entry 1,023, and a class 2
+  frame leaves in cycle 742,219 under the closed gate of that entry.
+- `gate_step_into_extension`: the directed case of the fault above. A forward step of 3 us lands
+  1 us past the nominal end of a cycle extended by 3 us. A class 2 frame that waits in the last
+  entry must leave at the change time, and it leaves 502 cycles before it.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
@@ -337,7 +344,7 @@ publication came to a nominal end, and no failure points to the fault of review 
 | `gate_random` | 24 | pass. It failed before with a class 2 frame of 780 bytes on the wire while its gate was closed. The test wrote `CLASS_MODE` of class 2 into a gated mode for the next phase while that frame, selected in CBS mode, was still on the wire, and Mode changes allows the gate to close under it. The gate model no longer judges a frame selected before its class became gated. Why the drain ended with the frame on the wire is not traced |
 | `gate_random_steps` | 1, 2, 5 to 8, 10 to 12, 14 to 16, 18 to 20 | pass |
 | `gate_random_steps` | 3, 4 | pass after the preemption monitor fixes. The monitor reported the fragment after a cut as neither express nor cut for a hold. At seed 3 a class 6 frame (preemptable, CBS) at 1 Gb/s is cut at its first legal boundary, 252 bytes, and a 37 ns hold entry fell within the fragment before that word and ended before it. Yield ends the fragment on the first legal word after the hold, and the monitor judged the hold only at and after the cut. Seed 4 (a class 1 frame cut after 124 bytes at 5 Gb/s, with a stored class 4 head, gated and express, sent about 900 cycles later) passes with the two fixes, and whether a hold or that head (as at seed 13) caused its cut is not traced |
-| `gate_random_steps` | 13 | fails on the gate model: a class 4 frame selected at cycle 468,988 while its gate is closed, and a class 2 frame of cycle 742,219 on the wire under a closed gate. Not traced. The earlier preemption monitor report is gone: a class 3 frame is cut after 244 bytes while a class 0 head of 1,266 bytes (gated, express) is stored, and that head leaves some 8,000 cycles later. Yield lets an eligible express frame cut the fragment, and it leaves only if it is still eligible once the wire is free, so the remainder may go first. The monitor credited an express cause only when the express frame came next |
+| `gate_random_steps` | 13 | fails on the gate model: a class 4 frame selected at cycle 468,988 while its gate is closed, and a class 2 frame of cycle 742,219 on the wire under a closed gate. Traced to the block: both follow a step that lands in the extension of the last cycle before a pending change, as at seed 9 (Known issues). The earlier preemption monitor report is gone: a class 3 frame is cut after 244 bytes while a class 0 head of 1,266 bytes (gated, express) is stored, and that head leaves some 8,000 cycles later. Yield lets an eligible express frame cut the fragment, and it leaves only if it is still eligible once the wire is free, so the remainder may go first. The monitor credited an express cause only when the express frame came next |
 | `gate_random_steps` | 9 | a class 2 frame sent ahead of a class 4 head (gated with CBS) that the reference model holds eligible, then the port idle with that head eligible for about 50,000 cycles, after a forward step that lands 2.7 us before a pending change. Traced to the block: the resync after that step ignores the extension of the last cycle before the change (Known issues). It is not a hang, because class 4 keeps sending at its shaper's pace once the credit it lost is made up |
 | `gate_random_steps` | 17 | pass. No pending step fell after the swap began. The third and second last phases now take a base time ahead and make a pending step after the swap began, or before it, or past the change time, when the seed has not made that kind yet |
 
