@@ -363,6 +363,17 @@ so the bandwidth test runs 10,000 frames.
        change, 0.32 - 8 bits from a + 9 to the end of the charge, 0.32 bits after it. Reads
        within 2 cycles of a change of rule are not paired.
      - Mode changes
+   * - ``rate_leave_1g``
+     - CBS classes 6 and 5 at 0.3 and 0.2 over strict class 0, all backlogged. The rate goes from
+       10 Gb/s to 1 Gb/s and on to 2.5, 5 or 10 Gb/s 1 to 8 cycles later, in all 24 pairs, then
+       again with class 0 preemptable. The credit of classes 6 and 5 is read just after each
+       change. Then eight resets at 1 Gb/s, each followed by a change to another rate 1 to 8
+       cycles after the first clock edge out of reset, and three frames.
+     - No assertion of the block fires. The monitor sees 1 Gb/s for exactly the cycles driven.
+       The scoreboard, the credit, gate and preemption monitors pass, the credit monitor checks
+       bounds, starts and reads, and every frame after a reset leaves. Class 6 keeps 0.3 of the final
+       rate (2.5 Gb/s) within 0.1% over 10 frames.
+     - Transmit output, Credit rules
    * - ``cbs_remainder_zeroing``
      - Class 1 CBS and preemptable at 0.25 earns credit behind a 1,500-byte express frame sent
        at 2.5 Gb/s, and its only frame (1,500 bytes) is cut once by a 60-byte express frame, at
@@ -706,6 +717,21 @@ set back to strict before the final drain.
        and the class 4 short frame leaves in t0 + 20 to t0 + 28. DROP_NOWINDOW is 4, 4, 20 and
        20. Prints the cycles at which CELLS_HELD fell and both short frames left.
      - Store and forward, Eligibility
+   * - ``drop_storm_ports``
+     - 10 Gb/s. Four rounds in which six or seven gated classes hold 50 to 56 one-cell frames of
+       110 to 128 bytes each, and a change gives them an 80 ns window, so every head is dropped.
+       Another class, strict, sends 60-byte frames back to back (a start every 21 cycles, a commit
+       every 15) from a phase that moves 0, 7, 13 and 18 cycles between rounds. A fifth round drops
+       56 heads in each of the eight classes, with orphan words on the fabric. FREE_CELLS and
+       CELLS_HELD of the highest dropping class are read alternately, back to back.
+       ``+rounds=N`` runs the first N rounds (Icarus runs one).
+     - The highest dropping class has its k-th drop sampled by t0 + 4k and any drop follows the
+       one before by at most 4 samples, so drop n of all classes is by t0 + 4n. Each read in access
+       cycle a shows every cell of those drops whose latest sample is at most a - 36 back in the
+       pool, with the sender's own cells taken from the monitor over a - 4 to a - 1. The sender
+       starts every 21 cycles wherever its next frame was stored in time. Every dropped frame has
+       fate ``DropUnfit`` and DROP_NOWINDOW matches per class. Prints when both reads cleared.
+     - Store and forward, Eligibility, Registers
    * - ``gate_random``
      - Twelve phases (two short ones on Icarus), each with a random link rate, random modes (strict, CBS,
        gated, gated with CBS) and a random list: 1 to 32 entries, one phase with 1,024, intervals
@@ -1113,9 +1139,9 @@ Where the specification leaves a detail open, the monitors and tests take this r
 - The credit monitor checks hiCredit only where the interference that the specification assumes
   holds. A class in strict, gated or CQF mode ahead of a CBS class that has sent a frame since the
   last reset leaves hiCredit of that class unchecked. So do refused first words at the transmit
-  port, a rate change while a fragment of the class is still charged at the old rate, and a hold
-  that may be in force while a preemptable class waits with preemption active, until the credit
-  of the class falls back to 0. Where the order of selection, the lists or a step change the
+  port, a rate change while a fragment of the class is still charged at the old rate, a rise in
+  rate while a fragment of any class is on the wire, and a hold that may be in force while a
+  preemptable class waits with preemption active, until the credit of the class falls back to 0. Where the order of selection, the lists or a step change the
   bound, the largest bound since the credit was last at most 0 applies.
 - The credit monitor keeps the credit as a range where the gate state at the current time is not
   known: from a step to 517 cycles after it (the lead on the time before the step, then the

@@ -140,6 +140,7 @@ module tul_tb_cbs
   longint     now_ns;
   logic [1:0] rate_previous;
   longint     rate_changed_at;
+  bit         rate_rise_on_wire;
 
   // REPORTING
   function automatic void report(input string message);
@@ -902,12 +903,17 @@ module tul_tb_cbs
       reset_state();
     end else begin
       // A fragment of the old rate is charged slower than the new increment rises, which the
-      // interference behind hiCredit leaves out.
+      // interference behind hiCredit leaves out. After a rise in rate a fragment of any class
+      // also holds the wire for more cycles than its bits take at the new rate, so every class
+      // that waits behind it is waived as well.
       if (mac_link_rate_i != rate_previous) begin
         rate_changed_at = cycle;
+        rate_rise_on_wire = 1'b0;
+        for (int c = 0; c < ClassCount; c++)
+          if (wire_left[c] > 0 && mac_link_rate_i > rate_previous) rate_rise_on_wire = 1'b1;
         for (int c = 0; c < ClassCount; c++) begin
           last_change[c] = cycle;
-          if (wire_left[c] > 0) high_waived[c] = 1'b1;
+          if (wire_left[c] > 0 || rate_rise_on_wire) high_waived[c] = 1'b1;
         end
         update_bounds();
       end

@@ -174,6 +174,8 @@ endfunction
 `include "test_drop_refill_sender_below.svh"
 `include "test_drop_refill_timing.svh"
 `include "test_gate_fit_window_edge.svh"
+`include "test_rate_leave_1g.svh"
+`include "test_drop_storm_ports.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -274,6 +276,8 @@ bit   test_done;
 `TUL_TEST_PROCESS(drop_refill_sender_below)
 `TUL_TEST_PROCESS(drop_refill_timing)
 `TUL_TEST_PROCESS(gate_fit_window_edge)
+`TUL_TEST_PROCESS(rate_leave_1g)
+`TUL_TEST_PROCESS(drop_storm_ports)
 
 task automatic run_test(input string name);
   -> test_start;

@@ -284,6 +284,16 @@ or one seed of it as `name@seed`):
 - `gate_random_steps` seed 13: the gate model reports a class 4 frame selected in cycle 468,988
   while its gate is closed, and a class 2 frame on the wire under a closed gate in cycle 742,219.
   Not traced to the block or the model.
+- `rate_leave_1g`: the shaper bank assertion `SettleOnlyAt1G` fires when the link rate goes from
+  10 Gb/s to 1 Gb/s and on to 2.5 Gb/s one cycle later, with CBS classes 6 and 5 backlogged (the
+  first of the test's 24 cases). The specification allows a rate change in any cycle. Icarus
+  runs no assertions, and there the test passes.
+- `drop_storm_ports`: while a strict class sends 60-byte frames back to back beside six or seven
+  classes that drop every head, the highest dropping class drops about one head in 7 cycles, so
+  CELLS_HELD of that class falls behind the bound of Eligibility (each drop within 4 samples of
+  the one before) from about t0 + 100 on. It first reads 0 at t0 + 340 to t0 + 364 in the four
+  rounds, where the rule empties it by t0 + 232 (50 drops) or t0 + 256 (56 drops). FREE_CELLS meets the bound for all drops together, and with no sender, all eight
+  classes dropping, the class 7 drops meet the bound as well.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
@@ -304,8 +314,8 @@ Found by reasoning or by a proof attempt, with no test yet:
 - After a burst of returned chains, the link reads of the read channels can wait behind up to 8
   appends in a row at the free list. No test has shown a starved read channel from it.
 - The refill bound of 11 cycles and the drop bound are argued and checked by the buffer manager
-  unit testbench (`unit:buffer_mgr/drop_storm`), not proved, and no test drops in all eight
-  classes at once at the top level.
+  unit testbench (`unit:buffer_mgr/drop_storm`), not proved. At the top level `drop_storm_ports`
+  drops in all eight classes at once.
 - The top-level reference model accepts every discard of a remainder, so the 3.3 ns margin of the
   discard is checked only by the preemption unit testbench. While a head-drop verdict is open the
   monitor and the model do not compare `CELLS_HELD` and `FREE_CELLS`, and `drop_refill_timing`
@@ -443,17 +453,19 @@ Deviations and weaknesses:
   11 cycles from a start to the refill of the frame behind it is argued the same way. The buffer
   manager unit testbench checks the refill after every pop, and checks that every drop leaves its
   queue within 2 cycles of the pulse, with drops in up to seven classes at once (`drop_storm`).
-  No test drops all eight heads at once.
+  At the top level `drop_storm_ports` drops all eight heads at once.
 - The rule that the frame behind a head drop is judged by 4 samples after the drop (Eligibility)
   is not met in every case. The descriptor RAM of the class queues gives one access per cycle, and
   while heads are dropped in every cycle a read for a start or a descriptor write in the same few
   cycles can delay one drop by a cycle or more (at most 17 cycles from the pulse). This follows
-  from the design and has not been seen in a test.
+  from the design. `drop_storm_ports` fails on the same rule (see above), and whether its failure
+  has this cause has not been traced.
 - The credit monitor checks the specification's hiCredit, which for a gated with CBS class counts
   the longest run of the class's windows that are too short for a waiting head. Under the
   1,024-entry list of `gate_random` that bound is of the order of 10^5 bits, and a class whose
   windows are all short has no bound. The monitor leaves hiCredit unchecked above a strict class
-  that sends, after refused first words, and after a rate change under an unfinished charge. For
+  that sends, after refused first words, after a rate change under an unfinished charge and
+  after a rise in rate while any fragment is on the wire. For
   517 cycles after a step, and while a list change may already be in force but its change time
   has not been read back, it keeps the credit as a range, which closes only when the class goes
   idle, so its checks are weaker there.
@@ -501,7 +513,8 @@ Deviations and weaknesses:
   reach the time-left stage, the compiler or the shared reducer. The lines of m017, m021 and m030
   are gone, and m031, m032 and m033 were drawn for their units.
 - Icarus runs shorter loads, because the full ones take well over ten minutes there:
-  `random_traffic` (300 frames a phase), `preempt_random` (60 frames a rate), `cbs_bandwidth` and
+  `random_traffic` (300 frames a phase), `preempt_random` (60 frames a rate),
+  `drop_storm_ports` (the first of its five rounds), `cbs_bandwidth` and
   `cbs_bandwidth_preempt` (1,000 CBS frames), the rate tests (10-frame windows),
   `preempt_express_blocking` (10 and 5 Gb/s), `gate_accuracy` (two openings per class and rate),
   `gate_long_entries` (windows of 10 to 100 us, frames of at most 1,237 bytes),
