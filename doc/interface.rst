@@ -900,6 +900,8 @@ express class ahead of every preemptable one, whatever their numbers. We assume:
   same reason,
 - at most one frame of a class behind it already on the wire when it becomes eligible or its gate
   opens,
+- no rise of the link rate while it waits behind a frame on the wire, because that frame keeps the
+  wire time of its own rate and so holds the wire for more than its bits at the new rate,
 - the classes in CBS modes ahead of it, which are limited by their own credit.
 
 A frame of D fabric bytes holds the wire for W = 32 x ceil((D + 24) / 4) bit times, because its
