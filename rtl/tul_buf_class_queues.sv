@@ -12,11 +12,12 @@ module tul_buf_class_queues
     input logic        pop_i  [Classes],
     input logic        first_i[Classes],  // refill before the classes without it
 
-    output head_info_t head_o     [Classes],
-    output cell_t      head_cell_o[Classes],
-    output cell_t      head_last_o[Classes],
-    output logic       pop_ready_o[Classes],  // the frame after the head is known or absent
-    output logic       behind_o   [Classes]   // a frame is queued behind the head
+    output head_info_t head_o       [Classes],
+    output cell_t      head_cell_o  [Classes],
+    output cell_t      head_last_o  [Classes],
+    output logic       pop_ready_o  [Classes],  // the frame after the head is known or absent
+    output logic       behind_o     [Classes],  // a frame is queued behind the head
+    output logic       refill_read_o[Classes]   // the head's descriptor was read last cycle
 );
 
   `include "tul_assert.svh"
@@ -194,6 +195,7 @@ module tul_buf_class_queues
     assign head_last_o[c] = head_q[c].last_cell;
     assign pop_ready_o[c] = count_q[c] < cell_count_t'(2) || second_q[c].known;
     assign behind_o[c] = count_q[c] >= cell_count_t'(2);
+    assign refill_read_o[c] = refill_grant_q[c];
 
     // ASSERTIONS
     `TUL_ASSERT(PopNonEmpty, pop_i[c] |-> count_q[c] != '0, clk_i, rst_ni)

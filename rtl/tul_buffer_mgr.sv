@@ -42,7 +42,7 @@ module tul_buffer_mgr
   localparam int unsigned OpenCountWidth = 2;
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned PendingPtrWidth = 2;
-  localparam int unsigned ReturnPorts = 4;
+  localparam int unsigned ReturnPorts = 5;
   localparam int unsigned MaxFrameCells = 16;  // a 2044-byte frame
   localparam int unsigned ClassIndexWidth = (Classes > 1) ? $clog2(Classes) : 1;
 
@@ -119,16 +119,21 @@ module tul_buffer_mgr
   cell_t head_cell[Classes];
   cell_t head_last[Classes];
   logic pop_ready[Classes];
+  logic refill_read[Classes];
   logic refill_first[Classes];
   logic behind[Classes];
 
   // HEAD DROP
   logic [Classes-1:0] drop_pending_q;
   logic [Classes-1:0] drop_pending_d;
-  logic [Classes-1:0] drop_ready;
-  logic [Classes-1:0] drop_held_q;  // pending for more than one cycle
-  logic [Classes-1:0] drop_late;
+  logic [Classes-1:0] drop_returned_q;  // chain of the pending drop is back in the free list
+  logic [Classes-1:0] drop_returned_d;
   logic [Classes-1:0] drop_request;
+  logic [Classes-1:0] drop_grant;
+  logic [Classes-1:0] drop_read;  // pending drop whose descriptor was read in the last cycle
+  logic [Classes-1:0] drop_read_grant;
+  chain_t drop_read_return;
+  class_t drop_read_class;
   logic [Classes-1:0] drop_popped_q;  // the last pop of the class was a head drop
   logic [Classes-1:0] start_pop;
   logic [Classes-1:0] drop_now;
@@ -276,6 +281,7 @@ module tul_buffer_mgr
     returns[1] = chan_return[0];
     returns[2] = chan_return[1];
     returns[3] = drop_return;
+    returns[4] = drop_read_return;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -378,6 +384,8 @@ module tul_buffer_mgr
     end
     return_cells[3] = drop_return.valid ? return_sum_t'(drop_return.count) : '0;
     return_class[3] = drop_class;
+    return_cells[4] = drop_read_return.valid ? return_sum_t'(drop_read_return.count) : '0;
+    return_class[4] = drop_read_class;
   end
 
   always_comb begin
@@ -419,15 +427,16 @@ module tul_buffer_mgr
   end
 
   // HEAD DROP
-  // A dropped head is hidden from selection at once and leaves its queue once the frame behind it
-  // is known, while the free list can take the chain. The classes take turns from the one after
-  // the last drop, and a drop that already waited a cycle goes before one pending since this cycle.
-  always_comb begin
-    for (int unsigned c = 0; c < Classes; c++) begin
-      drop_ready[c] = drop_pending_q[c] && pop_ready[c];
-    end
-    drop_late = drop_ready & drop_held_q;
-    drop_request = (drop_late != '0) ? drop_late : drop_ready;
+  // The chain of a dropped head goes back as soon as the frame behind it is known or being read,
+  // and the frame leaves its queue once its chain is back and that frame is known. A drop whose
+  // descriptor was read in the last cycle has a return port of its own, so it never waits for
+  // another drop. The others take turns from the class after the last one.
+  // A returned cell can be handed out while its head still waits in the queue. Its descriptor has
+  // been read by then, which is why no chain goes back before that read (DropCellKept).
+  for (genvar c = 0; c < Classes; c++) begin : g_drop_return
+    assign drop_read[c] = drop_pending_q[c] && !drop_returned_q[c] && refill_read[c];
+    assign drop_request[c] = drop_pending_q[c] && !drop_returned_q[c] && !refill_read[c] &&
+        pop_ready[c];
   end
 
   tul_rr_arbiter #(
@@ -437,13 +446,20 @@ module tul_buffer_mgr
       .rst_ni   (rst_ni),
       .request_i(drop_request),
       .enable_i (return_room),
-      .grant_o  (drop_now),
+      .grant_o  (drop_grant),
       .valid_o  (drop_valid),
       .index_o  (drop_index)
   );
 
+  for (genvar c = 0; c < Classes; c++) begin : g_drop_pop
+    assign drop_now[c] = drop_pending_q[c] && (drop_returned_q[c] || drop_grant[c]) &&
+        pop_ready[c];
+  end
+
   assign drop_class = class_t'(drop_index);
+  assign drop_read_grant = return_room ? drop_read : '0;
   assign drop_pending_d = (drop_pending_q | head_drop_i) & ~drop_now;
+  assign drop_returned_d = (drop_returned_q | drop_grant | drop_read_grant) & ~drop_now;
 
   always_comb begin
     drop_return.valid = drop_valid;
@@ -452,15 +468,30 @@ module tul_buffer_mgr
     drop_return.count = frame_cells_t'((heads[drop_class].length + len_t'(CellBytes - 1)) >> 7);
   end
 
+  // Refill reads are one at a time, so at most one class is set here
+  always_comb begin
+    drop_read_class = '0;
+    for (int unsigned c = 0; c < Classes; c++) begin
+      if (drop_read[c]) begin
+        drop_read_class = class_t'(c);
+      end
+    end
+    drop_read_return.valid = drop_read_grant != '0;
+    drop_read_return.first = head_cell[drop_read_class];
+    drop_read_return.last  = head_last[drop_read_class];
+    drop_read_return.count =
+        frame_cells_t'((heads[drop_read_class].length + len_t'(CellBytes - 1)) >> 7);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drop_pending_q <= '0;
-      drop_held_q    <= '0;
-      drop_popped_q  <= '0;
+      drop_pending_q  <= '0;
+      drop_returned_q <= '0;
+      drop_popped_q   <= '0;
     end else begin
-      drop_pending_q <= drop_pending_d;
-      drop_held_q    <= drop_pending_q & drop_pending_d;
-      drop_popped_q  <= (drop_popped_q | drop_now) & ~start_pop;
+      drop_pending_q  <= drop_pending_d;
+      drop_returned_q <= drop_returned_d;
+      drop_popped_q   <= (drop_popped_q | drop_now) & ~start_pop;
     end
   end
 
@@ -486,16 +517,17 @@ module tul_buffer_mgr
   tul_buf_class_queues #(
       .Classes(Classes)
   ) u_class_queues (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (queue_push),
-      .pop_i      (queue_pop),
-      .first_i    (refill_first),
-      .head_o     (queue_head),
-      .head_cell_o(head_cell),
-      .head_last_o(head_last),
-      .pop_ready_o(pop_ready),
-      .behind_o   (behind)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (queue_push),
+      .pop_i        (queue_pop),
+      .first_i      (refill_first),
+      .head_o       (queue_head),
+      .head_cell_o  (head_cell),
+      .head_last_o  (head_last),
+      .pop_ready_o  (pop_ready),
+      .behind_o     (behind),
+      .refill_read_o(refill_read)
   );
 
   // READ CHANNELS
@@ -627,5 +659,41 @@ module tul_buffer_mgr
                       clk_i, rst_ni)
   end
   `TUL_ASSERT_NEVER(DropTwice, |(head_drop_i & drop_pending_q), clk_i, rst_ni)
+
+  // Drop bounds, counted from the first cycle a drop is pending
+  localparam int unsigned DropReturnMax = 9;  // cycles to the chain return
+  localparam int unsigned DropLeaveMax = 9;  // cycles to the pop
+  localparam int unsigned DropWaitWidth = 4;
+
+  logic [DropWaitWidth-1:0] drop_wait_q[Classes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < Classes; c++) begin
+        drop_wait_q[c] <= '0;
+      end
+    end else begin
+      for (int unsigned c = 0; c < Classes; c++) begin
+        if (!drop_pending_q[c] || drop_now[c]) begin
+          drop_wait_q[c] <= '0;
+        end else if (drop_wait_q[c] != '1) begin
+          drop_wait_q[c] <= drop_wait_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  `TUL_ASSERT(DropReadOne, $onehot0(drop_read), clk_i, rst_ni)
+
+  for (genvar c = 0; c < Classes; c++) begin : g_drop_bound
+    `TUL_ASSERT(DropReturnWait,
+                drop_pending_q[c] && !drop_returned_q[c] |->
+                drop_wait_q[c] <= DropWaitWidth'(DropReturnMax), clk_i, rst_ni)
+    `TUL_ASSERT(DropLeaveWait,
+                drop_pending_q[c] |-> drop_wait_q[c] <= DropWaitWidth'(DropLeaveMax), clk_i, rst_ni)
+    `TUL_ASSERT_NEVER(DropCellKept,
+                      u_class_queues.desc_write && drop_returned_q[c] &&
+                      u_class_queues.desc_write_addr == head_cell[c], clk_i, rst_ni)
+  end
 
 endmodule

@@ -13,9 +13,12 @@ module tb;
   localparam int StallCycles = 20_000;
   localparam int AllocLatencyMax = 4;
   localparam int LineRateCycles = 21;
-  localparam int DropWaitMax = 24;  // head drop to its chain return, eight classes at once
-  localparam int DropDueMax = 2;  // pulse to the pop, so the frame behind shows by sample + 4
-  localparam int RefillWaitMax = 10;  // cycles the frame after a popped head may stay unknown
+  localparam int DropFreeMax = 30;  // pulse to the chain return, so the cells are free by sample + 32
+  localparam int DropJudgeMax = 11;  // pulse to the frame behind on head_o, sample + 12
+  localparam int RefillWaitMax = 10;  // cycles the frame after a started head may stay unknown
+  localparam int RefillDropWaitMax = 12;  // the same after a dropped head
+  localparam int ShowToStartMin = 12;  // first sample of a head to its start at the top level
+  localparam int ReserveToStartMin = 3;  // reservation to start in this testbench
 
   // DUT CONNECTIONS
   logic clk;
@@ -206,6 +209,7 @@ module tb;
   int channel_hold[2];
   bit class_reserved[Classes];
   int class_free_at[Classes];
+  int class_start_at[Classes];  // first cycle a reservation may be made after a drop
   int worst_latency;
   int worst_latency_idle;
   int worst_wait[2];
@@ -227,7 +231,10 @@ module tb;
 
   // DROP STORMS
   // Classes that drop every head as fast as they can while other classes send
-  localparam int StormSetups = 5;
+  localparam int StormSetups = 6;
+  localparam int StormFullClass = 7;  // sends and drops in the eight-class setup
+  localparam int StormFullDepth = 40;  // frames queued per class before the eight-class storm
+  localparam int StormFullLate = 64;  // frames that arrive during the eight-class storm
   localparam int StormLongBytes = 700;  // dropped in the four-class setup, sent frames are shorter
   bit storm_test;
   int storm_setup;
@@ -236,6 +243,9 @@ module tb;
   int storm_class[FrameSlots];
   bit storm_dropper[Classes];
   bit storm_released;
+  int storm_release_at;  // frames committed before the drops start
+  bit storm_send[FrameSlots];
+  bit frame_storm_send[FrameSlots];
   int storm_sent;
   int storm_dropped;
   int storm_sent_expected;
@@ -243,11 +253,14 @@ module tb;
   int refill_wait[Classes];
   int worst_refill_wait;
   int worst_drop_wait;
+  int worst_judge_wait;
+  int worst_return_count;
 
   // HEAD DROPS
   bit drop_waiting[Classes];
   int drop_seq[Classes];
   int drop_cycle[Classes];
+  int judge_due[Classes];  // cycle by which the frame behind a drop must show, -1 if none
 
   // SCENARIO COUNTS
   int seen_cancel;
@@ -441,6 +454,7 @@ module tb;
       frame_class[seq] = Classes - 1;
     end else if (phase == PhaseStorm) begin
       frame_class[seq] = storm_class[fabric_frames];
+      frame_storm_send[seq] = storm_send[fabric_frames];
     end else begin
       frame_class[seq] = $urandom_range(0, Classes - 1);
     end
@@ -493,7 +507,7 @@ module tb;
       PhaseLead: frames_target = LeadFrames;
       PhaseCrossing: frames_target = CrossingFrames;
       PhaseRandom: frames_target = random_frames;
-      PhaseStorm: frames_target = storm_frames;
+      PhaseStorm: frames_target = storm_released ? storm_frames : storm_release_at;
       default: frames_target = 0;
     endcase
     if (fabric_active && fabric_word == fabric_cut_at) begin
@@ -774,7 +788,8 @@ module tb;
         int c;
         c = (start + j) % Classes;
         if ((c >= Classes / 2) == (ch == int'(ChanExpress)) && !class_reserved[c] &&
-            cycle >= class_free_at[c] && queue_rd[c] != queue_wr[c] && head_valid(
+            cycle >= class_free_at[c] && cycle >= class_start_at[c] &&
+            queue_rd[c] != queue_wr[c] && head_valid(
                 c
             ) && !reserved_now && (phase != PhaseStorm || storm_may_send(c))) begin
           reserved_now = 1'b1;
@@ -941,12 +956,13 @@ module tb;
 
   // HEAD DROPS
   // A head frame that is not reserved is dropped now and then. It must vanish from head_o at once,
-  // leave its queue within DropDueMax cycles of the pulse and return its chain whole.
+  // the frame behind it must show within DropJudgeMax cycles of the pulse, and its chain must come
+  // back whole within DropFreeMax cycles.
   task automatic drive_head_drop();
     head_drop = '0;
     for (int c = 0; c < Classes; c++) begin
-      if (drop_waiting[c] && cycle - drop_cycle[c] > DropWaitMax) begin
-        fail($sformatf("head drop of class %0d not returned after %0d cycles", c, DropWaitMax));
+      if (drop_waiting[c] && cycle - drop_cycle[c] > DropFreeMax) begin
+        fail($sformatf("head drop of class %0d not returned after %0d cycles", c, DropFreeMax));
         drop_waiting[c] = 1'b0;
       end
     end
@@ -981,21 +997,26 @@ module tb;
     drop_seq[c] = seq;
     drop_cycle[c] = cycle;
     queue_rd[c]++;
-    head_since[c] = cycle + DropWaitMax;
-    class_free_at[c] = cycle + DropWaitMax;
+    judge_due[c] = (queue_rd[c] != queue_wr[c]) ? cycle + DropJudgeMax : -1;
+    if (judge_due[c] >= 0) class_start_at[c] = judge_due[c] + ShowToStartMin - ReserveToStartMin;
+    head_since[c] = cycle + DropFreeMax;
+    class_free_at[c] = cycle + DropFreeMax;
   endtask
 
   // REFILL BOUND
   // After a pop the frame behind the head must be known again within RefillWaitMax cycles,
-  // whatever the other classes pop, or a start can find it missing.
+  // whatever the other classes pop, or a start can find it missing. After a drop the new head is
+  // started no sooner than ShowToStartMin cycles after it shows, which leaves the refill longer.
   task automatic check_refills();
     for (int c = 0; c < Classes; c++) begin
+      int limit;
+      limit = dut.drop_popped_q[c] ? RefillDropWaitMax : RefillWaitMax;
       if (dut.pop_ready[c]) begin
         refill_wait[c] = 0;
       end else begin
         refill_wait[c]++;
         if (refill_wait[c] > worst_refill_wait) worst_refill_wait = refill_wait[c];
-        if (refill_wait[c] == RefillWaitMax + 1) begin
+        if (refill_wait[c] == limit + 1) begin
           fail($sformatf("frame after the head of class %0d unknown for %0d cycles", c,
                          refill_wait[c]));
         end
@@ -1010,17 +1031,21 @@ module tb;
   //    queued behind their four long ones
   // 3: classes 0 to 6 drop while class 7 sends
   // 4: classes 1 to 7 drop while class 0 sends
+  // 5: all eight classes drop one-cell heads in every cycle they can, class 7 sends every fourth
+  //    frame, and frames keep arriving and committing behind the drops
   function automatic bit storm_may_send(int c);
     if (!storm_released) return 1'b0;
     if (storm_setup == 2) begin
       return frame_length[queue_seq[c][queue_rd[c]%FrameSlots]] < StormLongBytes;
     end
+    if (storm_setup == 5) return frame_storm_send[queue_seq[c][queue_rd[c]%FrameSlots]];
     return !storm_dropper[c];
   endfunction
 
   task automatic add_storm_frame(int c, int length);
     storm_class[storm_frames]  = c;
     storm_length[storm_frames] = length;
+    storm_send[storm_frames]   = 1'b0;
     storm_frames++;
   endtask
 
@@ -1046,6 +1071,21 @@ module tb;
       add_storm_frame(sender, 124);
       storm_sent_expected = 3;
       storm_dropped_expected = 60;
+    end else if (setup == 5) begin
+      storm_sent_expected = 0;
+      for (int c = 0; c < Classes; c++) storm_dropper[c] = 1'b1;
+      for (int i = 0; i < StormFullDepth + StormFullLate / Classes; i++) begin
+        if (i == StormFullDepth) storm_release_at = storm_frames;
+        for (int c = 0; c < Classes; c++) begin
+          add_storm_frame(c, $urandom_range(60, CellBytes));
+          if (c == StormFullClass && i % 4 == 3) begin
+            storm_send[storm_frames-1] = 1'b1;
+            storm_sent_expected++;
+          end
+        end
+      end
+      storm_dropped_expected = storm_frames - storm_sent_expected;
+      return;
     end else if (setup > 2) begin
       sender = (setup == 3) ? 7 : 0;
       for (int c = 0; c < Classes; c++) storm_dropper[c] = (c != sender);
@@ -1070,6 +1110,7 @@ module tb;
       storm_sent_expected = 2;
       storm_dropped_expected = 48;
     end
+    storm_release_at = storm_frames;
   endtask
 
   task automatic check_head_drops();
@@ -1079,36 +1120,48 @@ module tb;
       if (drop_waiting[j] && head_valid(j)) begin
         fail($sformatf("head_o[%0d] valid while its dropped head waits", j));
       end
+      if (judge_due[j] >= 0 && head_valid(j)) begin
+        if (cycle - judge_due[j] + DropJudgeMax > worst_judge_wait) begin
+          worst_judge_wait = cycle - judge_due[j] + DropJudgeMax;
+        end
+        judge_due[j] = -1;
+        // Selection starts a new head no sooner than this, so its frame behind may still be
+        // unknown before then
+        class_start_at[j] = cycle + ShowToStartMin - ReserveToStartMin;
+      end else if (judge_due[j] >= 0 && cycle == judge_due[j]) begin
+        fail($sformatf("frame behind the dropped head of class %0d not shown %0d cycles after the pulse",
+                       j, DropJudgeMax));
+      end
     end
-    returned = dut.drop_return;
-    if (!returned.valid) return;
-    c = int'(dut.drop_class);
+    // Two return ports: one for a drop whose descriptor was just read, one for the rest
+    for (int port = 0; port < 2; port++) begin
+      returned = (port == 0) ? dut.drop_return : dut.drop_read_return;
+      c = (port == 0) ? int'(dut.drop_class) : int'(dut.drop_read_class);
+      if (returned.valid) take_drop_return(returned, c);
+    end
+  endtask
+
+  task automatic take_drop_return(input chain_t returned, input int c);
+    int seq;
+    int cells;
     if (!drop_waiting[c]) begin
       fail($sformatf("head of class %0d returned without a drop", c));
       return;
     end
-    begin
-      int seq;
-      int cells;
-      seq = drop_seq[c];
-      cells = ceil_div(frame_length[seq], CellBytes);
-      check_chain("head drop", returned, seq);
-      if (cycle - drop_cycle[c] > DropDueMax) begin
-        fail($sformatf("head drop of class %0d left its queue %0d cycles after the pulse", c,
-                       cycle - drop_cycle[c]));
-      end
-      if (cycle - drop_cycle[c] > worst_drop_wait) worst_drop_wait = cycle - drop_cycle[c];
-      if (phase == PhaseStorm) storm_dropped++;
-      seen_head_drop++;
-      if (cells > 1) seen_head_drop_multi++;
-      model_free += cells;
-      model_held[c] -= cells;
-      release_cells(seq, cells);
-      frames_done++;
-      drop_waiting[c] = 1'b0;
-      head_since[c] = cycle + 1;
-      class_free_at[c] = cycle + 2;
-    end
+    seq = drop_seq[c];
+    cells = ceil_div(frame_length[seq], CellBytes);
+    check_chain("head drop", returned, seq);
+    if (cycle - drop_cycle[c] > worst_drop_wait) worst_drop_wait = cycle - drop_cycle[c];
+    if (phase == PhaseStorm) storm_dropped++;
+    seen_head_drop++;
+    if (cells > 1) seen_head_drop_multi++;
+    model_free += cells;
+    model_held[c] -= cells;
+    release_cells(seq, cells);
+    frames_done++;
+    drop_waiting[c] = 1'b0;
+    head_since[c] = drop_cycle[c] + DropJudgeMax;
+    class_free_at[c] = cycle + 2;
   endtask
 
   task automatic count_scenarios();
@@ -1117,6 +1170,9 @@ module tb;
     if (dut.u_free_list.recycle) seen_recycle++;
     if (dut.u_free_list.append) seen_append++;
     if (dut.u_free_list.list_pop) seen_list_pop++;
+    if (int'(dut.u_free_list.return_count_q) > worst_return_count) begin
+      worst_return_count = int'(dut.u_free_list.return_count_q);
+    end
   endtask
 
   task automatic measure_waits();
@@ -1235,6 +1291,8 @@ module tb;
     lead_margin = ChanLatencyMax;
     worst_refill_wait = 0;
     worst_drop_wait = 0;
+    worst_judge_wait = 0;
+    worst_return_count = 0;
     for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) owner[buffer_cell] = -1;
     for (int c = 0; c < Classes; c++) begin
       model_held[c] = 0;
@@ -1243,7 +1301,9 @@ module tb;
       head_since[c] = 0;
       class_reserved[c] = 1'b0;
       class_free_at[c] = 0;
+      class_start_at[c] = 0;
       drop_waiting[c] = 1'b0;
+      judge_due[c] = -1;
       refill_wait[c] = 0;
     end
     for (int ch = 0; ch < 2; ch++) begin
@@ -1360,7 +1420,7 @@ module tb;
       end else if (phase == PhaseDrain && idle_and_empty()) begin
         phase = PhaseRefill;
         fabric_frames = 0;
-      end else if (phase == PhaseStorm && !storm_released && fabric_frames == storm_frames &&
+      end else if (phase == PhaseStorm && !storm_released && fabric_frames == storm_release_at &&
                    !fabric_active && commit_rd == commit_wr && abort_rd == abort_wr) begin
         storm_released = 1'b1;
       end else if (phase == PhaseStorm && storm_released && idle_and_empty()) begin
@@ -1467,8 +1527,9 @@ module tb;
              line_worst_gap);
     $display("lead: %0d frames, %0d express (%0d behind a reserved preemptable), margin %0d cycles",
              lead_frames, lead_express, lead_behind, lead_margin);
-    $display("worst wait: refill %0d cycles, head drop %0d cycles", worst_refill_wait,
-             worst_drop_wait);
+    $display("worst wait: refill %0d cycles, head drop %0d cycles, frame behind a drop %0d cycles",
+             worst_refill_wait, worst_drop_wait, worst_judge_wait);
+    $display("worst return queue of the free list: %0d chains", worst_return_count);
     if (!storm_test && (lead_frames < LeadFrames || lead_behind == 0)) begin
       fail("lead phase did not send every frame or never reserved express behind preemptable");
     end
