@@ -153,16 +153,22 @@ frame holds these for the frame behind it), so a whole chain can go back to the 
 step without walking its links. Besides the return after the final word, two paths use this:
 
 - Head drop. Selection's drop pulse marks the class, and ``head_o`` shows the class empty from the
-  next cycle. The frame leaves its queue once the frame behind it is known and the return queue of
-  the free list has room for a return on every port. A drop can leave in every cycle. Pending
-  drops take turns from the class after the last drop, and a drop that has waited a cycle goes
-  before one that became pending in this cycle.
+  next cycle. The chain goes back to the free list as soon as the descriptor of the dropped head
+  has been read, or at once when no read is needed, while the return queue has room for a return
+  on every port. The frame leaves its queue once its chain is back and the frame behind it is
+  known, in any number of classes per cycle.
 - Channel discard. The started frame at the front of a read channel is closed. Its rows in the
   FIFO are skipped at the read side, a row or link read still in flight for it is ignored when it
   returns, and a frame reserved behind it becomes the front frame.
 
-The free list therefore takes up to four returns in a cycle: an abort, one from each read channel
-and a head drop. Its return queue holds 8 chains, and a head drop waits while more than 4 are
+A drop has two return ports. One belongs to the drop whose descriptor was read in the last cycle,
+and there is at most one such drop because the reads come one per cycle. The other takes the drops
+that need no read, in turns from the class after the last one. The chain of a dropped head is
+never returned before that read, because a returned cell can be handed out and written as a
+descriptor again while the head still waits in its queue (``DropCellKept``).
+
+The free list therefore takes up to five returns in a cycle: an abort, one from each read channel
+and two head drops. Its return queue holds 8 chains, and a head drop waits while more than 3 are
 queued. The link memory has a single port, which serves in this order: the chain write of a frame
 in reception, the link reads of the read channels, the read of a popped list head while the
 prefetch has room, and last the append of a returned chain. A channel's link read therefore waits
@@ -182,17 +188,19 @@ pulse or a pending drop, and any read that has waited 2 cycles. The bounds follo
   always finds it. The class queues assert this (``PopSecondKnown``).
 - After a drop the bound is 13 cycles. The new head is sampled no earlier than the cycle after the
   pop and starts 12 cycles after its sample, so a start finds this frame known as well.
-- A drop pulse puts its class in the first group in the pulse cycle. Unless another read of the
-  first group, a descriptor write or another waiting drop takes the same cycles, the drop leaves
-  its queue no more than 2 cycles after the pulse, so the frame behind it is judged from the sample
-  4 cycles after the dropping sample at the latest, as the specification asks. The buffer manager
-  unit testbench checks this bound for every drop.
-- The descriptor RAM gives one access per cycle. When drops come in every cycle, a read for a start
-  or a descriptor write in the same few cycles can delay a drop past that bound. The frame behind
-  its head is then known no more than 10 cycles after the pulse, the drop waits for at most the
-  seven other classes, and the chain is returned no more than 17 cycles after the pulse, plus any
-  cycle in which the return queue is full. The cells count as free 19 cycles after the sample,
-  against the 32 of the specification.
+- A drop pulse puts its class in the first group in the pulse cycle. With no other read waiting,
+  the drop leaves its queue no more than 2 cycles after the pulse, and the frame behind it is
+  judged from the sample 4 cycles after the dropping sample at the latest.
+- Every drop needs one descriptor read, and the RAM gives one access per cycle. When heads are
+  dropped in every cycle, a commit or a start in the same cycles takes a slot that the drops cannot
+  make up, so a bound of 4 cycles cannot be kept with a single-port descriptor RAM. The read of a
+  drop is granted no more than 8 cycles after the pulse, after the seven other classes and one
+  write at most. Its chain goes back in the next cycle on its own port, and the frame leaves one
+  cycle later. The frame behind it is therefore judged from the sample 12 cycles after the
+  dropping sample at the latest, and its cells are free 11 cycles after that sample, provided the
+  return queue has room.
+  The buffer manager asserts both waits from the first pending cycle (``DropReturnWait`` and
+  ``DropLeaveWait``, 9 cycles each).
 
 The shaper bank takes ``shaper_head_o`` instead of ``head_o``. It is valid when ``head_o`` is, and
 also while a drop of the head is pending and another frame is queued behind it. Selection must not

@@ -671,7 +671,8 @@ extended cycle. Each row names the run that showed it.
        cycles while chain writes block appends, and the queue passes 8 entries. The state was not
        shown reachable from reset.
      - high if reachable
-     - Open. Back-pressure on the returns or a stated bound with a deeper queue.
+     - Open. Only the head drop ports can be held back, which happens while more than 3 chains
+       wait. The drop bounds of the specification assume that this wait ends in time.
      - None yet. ``cell_conservation_bmc`` (depth 14) does not reach it.
    * - F18
      - Two classes drop heads in turn while a higher class sends: every refill of the frame after a
@@ -749,3 +750,15 @@ extended cycle. Each row names the run that showed it.
        its data only.
      - ``cbs_remainder_zeroing``, ``cbs_preempt_overhead``, ``cbs_bandwidth_preempt``, the shaper
        unit testbench and the credit-bounds proofs.
+   * - F-drop
+     - While heads were dropped in every cycle, a commit or a start in the same cycles delayed a
+       drop past its refill read, and the drop could then wait for up to seven others at the single
+       drop return, about 17 cycles from the pulse. The frame behind it was judged up to 9 cycles
+       after the pulse in a test, against 3 in the specification.
+     - high
+     - Every drop needs a descriptor read and the RAM gives one access per cycle, so the
+       specification gives t + 12 for the frame behind a drop. A drop's chain goes back once
+       its descriptor has been read, on a port of its own when the read was in the last cycle, and
+       the frame leaves its queue apart from the return. Both waits are asserted.
+     - ``unit:buffer_mgr/drop_storm`` (eight-class storm with starts and commits, both bounds
+       checked at the ports for every drop).

@@ -379,7 +379,8 @@ fit.
 
 At most one frame is dropped per cycle, the highest class first, and the others follow in later
 samples. The drop is reported in cycle t + 1 with reason ``DropNoWindow`` and counted
-against class c. The frame behind it is judged from a sample between t + 2 and t + 4. The requests that can meet a head drop are settled as follows:
+against class c. The frame behind it is judged from a sample between t + 2 and t + 12. The
+requests that can meet a head drop are settled as follows:
 
 - A reservation never takes a frame that is being dropped. A frame in the two selection stages or
   reserved is not dropped, and a class is not eligible in the cycle after its drop.

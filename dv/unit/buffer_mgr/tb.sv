@@ -13,7 +13,7 @@ module tb;
   localparam int StallCycles = 20_000;
   localparam int AllocLatencyMax = 4;
   localparam int LineRateCycles = 21;
-  localparam int DropFreeMax = 30;  // pulse to the chain return, so the cells are free by sample + 32
+  localparam int DropFreeMax = 30;  // pulse to the chain return, cells free by sample + 32
   localparam int DropJudgeMax = 11;  // pulse to the frame behind on head_o, sample + 12
   localparam int RefillWaitMax = 10;  // cycles the frame after a started head may stay unknown
   localparam int RefillDropWaitMax = 12;  // the same after a dropped head
@@ -255,6 +255,8 @@ module tb;
   int worst_drop_wait;
   int worst_judge_wait;
   int worst_return_count;
+  int room_wait;  // cycles a drop's chain has been held by a full return queue
+  int worst_room_wait;
 
   // HEAD DROPS
   bit drop_waiting[Classes];
@@ -1129,8 +1131,8 @@ module tb;
         // unknown before then
         class_start_at[j] = cycle + ShowToStartMin - ReserveToStartMin;
       end else if (judge_due[j] >= 0 && cycle == judge_due[j]) begin
-        fail($sformatf("frame behind the dropped head of class %0d not shown %0d cycles after the pulse",
-                       j, DropJudgeMax));
+        fail($sformatf("class %0d: frame behind a dropped head not shown %0d cycles after pulse", j,
+                       DropJudgeMax));
       end
     end
     // Two return ports: one for a drop whose descriptor was just read, one for the rest
@@ -1172,6 +1174,12 @@ module tb;
     if (dut.u_free_list.list_pop) seen_list_pop++;
     if (int'(dut.u_free_list.return_count_q) > worst_return_count) begin
       worst_return_count = int'(dut.u_free_list.return_count_q);
+    end
+    if (!dut.return_room && (dut.drop_request != '0 || dut.drop_read != '0)) begin
+      room_wait++;
+      if (room_wait > worst_room_wait) worst_room_wait = room_wait;
+    end else begin
+      room_wait = 0;
     end
   endtask
 
@@ -1293,6 +1301,8 @@ module tb;
     worst_drop_wait = 0;
     worst_judge_wait = 0;
     worst_return_count = 0;
+    room_wait = 0;
+    worst_room_wait = 0;
     for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) owner[buffer_cell] = -1;
     for (int c = 0; c < Classes; c++) begin
       model_held[c] = 0;
@@ -1529,7 +1539,8 @@ module tb;
              lead_frames, lead_express, lead_behind, lead_margin);
     $display("worst wait: refill %0d cycles, head drop %0d cycles, frame behind a drop %0d cycles",
              worst_refill_wait, worst_drop_wait, worst_judge_wait);
-    $display("worst return queue of the free list: %0d chains", worst_return_count);
+    $display("worst return queue of the free list: %0d chains, drop held by it %0d cycles",
+             worst_return_count, worst_room_wait);
     if (!storm_test && (lead_frames < LeadFrames || lead_behind == 0)) begin
       fail("lead phase did not send every frame or never reserved express behind preemptable");
     end

@@ -303,9 +303,9 @@ Found by reasoning or by a proof attempt, with no test yet:
   might reach the boundary before the cut plan of the new position is ready. No test shows it.
 - After a burst of returned chains, the link reads of the read channels can wait behind up to 8
   appends in a row at the free list. No test has shown a starved read channel from it.
-- The refill bound of 11 cycles and the drop bound are argued and checked by the buffer manager
-  unit testbench (`unit:buffer_mgr/drop_storm`), not proved, and no test drops in all eight
-  classes at once at the top level.
+- The refill bound of 11 cycles and the drop bounds are argued, asserted and checked by the
+  buffer manager unit testbench (`unit:buffer_mgr/drop_storm`), not proved, and no test drops in
+  all eight classes at once at the top level.
 - The top-level reference model accepts every discard of a remainder, so the 3.3 ns margin of the
   discard is checked only by the preemption unit testbench. While a head-drop verdict is open the
   monitor and the model do not compare `CELLS_HELD` and `FREE_CELLS`, and `drop_refill_timing`
@@ -438,17 +438,16 @@ Deviations and weaknesses:
   frame reserved, on the wire or preempted is refused, and the cut made for it sends nothing in
   its place.
 - `RELEASE_ADVANCE` reads 0, because the hold is evaluated at the transmit instant.
-- The bound of 32 cycles from a head drop to the return of its cells is argued from the design
-  (19 cycles, plus any cycle in which the return queue of the free list is full). The bound of
-  11 cycles from a start to the refill of the frame behind it is argued the same way. The buffer
-  manager unit testbench checks the refill after every pop, and checks that every drop leaves its
-  queue within 2 cycles of the pulse, with drops in up to seven classes at once (`drop_storm`).
-  No test drops all eight heads at once.
-- The rule that the frame behind a head drop is judged by 4 samples after the drop (Eligibility)
-  is not met in every case. The descriptor RAM of the class queues gives one access per cycle, and
-  while heads are dropped in every cycle a read for a start or a descriptor write in the same few
-  cycles can delay one drop by a cycle or more (at most 17 cycles from the pulse). This follows
-  from the design and has not been seen in a test.
+- The cells of a head drop are free 11 cycles after its sample at the latest, and the frame
+  behind it shows by the sample 12 cycles after. Both are argued from the design on the condition
+  that the return queue of the free list has room. The queue holds back a drop only while more
+  than 3 chains wait, and how long that can last is not bounded by an argument (see F17 of the
+  design review). The buffer manager asserts both waits (`DropReturnWait`, `DropLeaveWait`). Its unit
+  testbench checks both bounds at the ports for every drop, with heads dropped in all eight classes
+  while one class sends and frames commit (`drop_storm`). In seeds 1 to 25 the queue held a drop
+  back for at most 2 cycles, and the frame behind showed at most 9 cycles after the pulse.
+- The bound of 11 cycles from a start to the refill of the frame behind it is argued from the
+  design. The buffer manager unit testbench checks the refill after every pop.
 - The credit monitor checks the specification's hiCredit, which for a gated with CBS class counts
   the longest run of the class's windows that are too short for a waiting head. Under the
   1,024-entry list of `gate_random` that bound is of the order of 10^5 bits, and a class whose
