@@ -818,6 +818,26 @@ R = S + 4 x L + 64 with S the first sample after the step. The gates are held cl
 between the swap and the new resync, because the entry 0 values loaded by an ordinary swap are not
 there.
 
+A step that lands earlier but past the nominal end of the last cycle before the change lands in
+the extension of that cycle. The resync works out the change time minus the start of the nominal
+cycle that holds the target, plus one cycle time, in its alignment cycles, so the bisection keeps
+its start. When that length is no more than the cycle time plus the extension, the target belongs
+to the extended cycle. Its position is then moved on by one cycle time, or by two when the
+extension holds a whole cycle before the target, and the bisection ends on the last effective
+entry by itself. The executor loads that entry with a cycle that ends at the change time
+(``cycle_len_q``, ``rem_cycle_q``, ``stretched_q``), and raises the lock as in any extended cycle
+once the change is armed again. Two cycle times are enough when the extended cycle starts further
+back, because a close of the last entry that is not saturated then lies before the target either
+way, and the time left before the change is final is the same.
+
+The plan made before the change is armed again would end the loaded cycle at its nominal end,
+which has passed. It is therefore not applied while ``placed_stretched_q`` is set, from the load
+until the plan of the armed change is in force and the swap has begun. A cancel or a replacement
+in that time makes the executor place the old list again (``resync_owed_q``), with the gates closed
+as after a step, because the entry in force under the list's own boundaries was never read. A step
+into a cut last cycle needs nothing new, because the resync finds the entry at the target and the
+plan of the armed change cuts the cycle at the change time.
+
 The lock after a swap is released by a count rather than by the end of the copy-back. The count is
 4 x L + 66 cycles from the swap, which leaves the executor one cycle in four. The copy-back needs
 three port cycles per entry, and the executor reads at most once per entry of at least 10 cycles,
@@ -831,8 +851,9 @@ and checks the gate state, time left, longest window and hold of every class in 
 delayed gate state one lead later. Icarus runs a shorter sequence (``+short``) that leaves out the
 long entries, the list of 1,024 entries, the compile boundary, two of the three cut entries, the
 cancel and replace sequence, six of the eight cancel distances before a cut cycle, 31 of the 33
-cancels around a short entry 0, two of the four admin strobes around the lock and the change off
-the clock grid after the list of 1,024, because it simulates about 1,500 cycles a second.
+cancels around a short entry 0, two of the four admin strobes around the lock, the change off
+the clock grid after the list of 1,024 and seven of the eleven steps into an extension, because it
+simulates about 1,500 cycles a second.
 
 .. list-table::
    :header-rows: 1
@@ -894,6 +915,14 @@ the clock grid after the list of 1,024, because it simulates about 1,500 cycles 
      - the swap at the step, the new list found at the new time, the release cycle from the first
        sample after the step, and the old list up to the change after the two steps that land
        earlier
+   * - steps to 5 us, 1.5 us, 1.2 us, 800 ns and 600 ns before a change 6 us after the end of a
+       20 us cycle with a 10 us extension, to 3 us before a change that cuts the cycle 12 us in,
+       and to 6 us, 3.5 us and 1.5 us before a change 1 us after the end of a 4 us cycle with the
+       same extension, with a cancel after one step for each list
+       (``+test=step_into_extension``, four steps under ``+short``)
+     - the last entry of the extended cycle up to the change, also when the extension holds two
+       whole cycles before the landing point, the swap first within 1,024 ns, the cut last cycle,
+       and the old list placed again by a cancel
    * - change just after a long frame could start, hold across a change and a step, replacement
        after a step back
      - the second-reading cases on change margin, hold and cancellation

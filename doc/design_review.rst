@@ -749,3 +749,14 @@ extended cycle. Each row names the run that showed it.
        its data only.
      - ``cbs_remainder_zeroing``, ``cbs_preempt_overhead``, ``cbs_bandwidth_preempt``, the shaper
        unit testbench and the credit-bounds proofs.
+   * - F27
+     - ``gate_random_steps`` seed 9: a forward step lands 2.7 us before a pending change, in the
+       extension of the last cycle of the old list. The resync placed the target on the nominal
+       cycle and loaded entry 1, so class 4 read closed for about 812 cycles up to the change,
+       where the extended last entry keeps it open.
+     - medium
+     - A target in the extension is placed in the extended cycle, and the executor loads the last
+       entry with a cycle that ends at the change time. The plan of the unarmed change is not
+       applied to it, and a cancel before the swap begins places the old list again.
+     - ``gate_random_steps`` seed 9 on Verilator and the gate engine unit case of steps into an
+       extension (``+test=step_into_extension``).

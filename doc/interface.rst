@@ -655,7 +655,9 @@ sample instant at or after it. No entry of either list is run after the fact:
   usual.
 - A step that lands earlier places the old list at the new time, and the old list runs up to the
   change time with its last cycle cut or extended as usual. A swap that has begun is not undone by
-  such a step, so ``LIST_LOCKED`` stays set and the change can no longer be cancelled. After a
+  such a step, so ``LIST_LOCKED`` stays set and the change can no longer be cancelled. When the
+  step lands in the extension of that last cycle, a cancel places the old list again as a step
+  does, so its gates can read closed for up to 1.5 us after the cancel. After a
   step the lock follows the rule above from the end of the resync, so it can rise up to 1.5 us after
   a step that lands inside the margin, and a write before then cancels the change as usual.
 

@@ -175,19 +175,23 @@ module tul_gate_executor
                 && !cur_cycle_end_q && !lead_in_q && cross_end;
 
   // RESYNC
-  logic        resync_start;
-  logic        resync_req;
-  list_addr_t  resync_addr;
-  logic        resync_done;
-  interval_t   resync_pos;
-  list_index_t resync_index;
-  list_entry_t resync_entry;
-  list_entry_t resync_first;
-  rem_t        rem_target_q;
-  logic        late_swap_q;
+  logic                            resync_start;
+  logic                            resync_req;
+  list_addr_t                      resync_addr;
+  logic                            resync_done;
+  logic        [IntervalWidth+1:0] resync_pos;
+  logic                            resync_stretched;
+  logic        [  IntervalWidth:0] resync_len;
+  list_index_t                     resync_index;
+  list_entry_t                     resync_entry;
+  list_entry_t                     resync_first;
+  rem_t                            rem_target_q;
+  logic                            late_swap_q;
+  logic                            placed_stretched_q;  // last entry of an extended cycle loaded
+  logic                            resync_owed_q;
 
   assign resync_start = time_valid_i && list_valid_q && enabled_i
-                     && (mode_q == ExOff || step_i || late_swap_q);
+                     && (mode_q == ExOff || step_i || late_swap_q || resync_owed_q);
 
   // STEP ACROSS THE CHANGE
   // A step that lands less than ResyncAheadNs before a pending change time, or past it, swaps to
@@ -217,24 +221,29 @@ module tul_gate_executor
   tul_gate_resync #(
       .AheadNs(ResyncAheadNs)
   ) u_resync (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (resync_start),
-      .time_i      (time_i),
-      .base_i      (list_base_q),
-      .cycle_i     (list_cycle_q),
-      .effective_i (list_effective_q),
-      .bank_i      (oper_bank_i),
-      .req_o       (resync_req),
-      .addr_o      (resync_addr),
-      .rdata_i     (rdata_i),
-      .reduce_req_o(reduce_req_o),
-      .reduce_rsp_i(reduce_rsp_i),
-      .done_o      (resync_done),
-      .pos_o       (resync_pos),
-      .index_o     (resync_index),
-      .entry_o     (resync_entry),
-      .first_o     (resync_first)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (resync_start),
+      .time_i        (time_i),
+      .base_i        (list_base_q),
+      .cycle_i       (list_cycle_q),
+      .effective_i   (list_effective_q),
+      .bank_i        (oper_bank_i),
+      .change_valid_i(pend_valid_i),
+      .change_gap_i  (change_gap),
+      .cycle_ext_i   (list_cycle_ext_q),
+      .req_o         (resync_req),
+      .addr_o        (resync_addr),
+      .rdata_i       (rdata_i),
+      .reduce_req_o  (reduce_req_o),
+      .reduce_rsp_i  (reduce_rsp_i),
+      .done_o        (resync_done),
+      .pos_o         (resync_pos),
+      .stretched_o   (resync_stretched),
+      .len_o         (resync_len),
+      .index_o       (resync_index),
+      .entry_o       (resync_entry),
+      .first_o       (resync_first)
   );
 
   // ARMING
@@ -350,7 +359,8 @@ module tul_gate_executor
 
   assign plan_restart = list_loaded || do_cycle;
   assign plan_redo = arm_now || (disarm && armed_q);
-  assign plan_apply = plan_state_q == PlApply && !plan_restart && !plan_redo && !do_next;
+  assign plan_apply = plan_state_q == PlApply && !plan_restart && !plan_redo && !do_next
+                   && !(placed_stretched_q && !armed_q);
   assign fetch_kill = plan_restart || do_next;
 
   // A cancelled change must not leave its cut in force. The next cycle starts without the change,
@@ -472,7 +482,7 @@ module tul_gate_executor
         endless_q   <= 1'b1;
         lead_in_q   <= 1'b0;
       end else if (mode_q == ExResync && resync_done && track) begin
-        resync_pos_q  <= to_rem(resync_pos) - rem_target_q + delta;
+        resync_pos_q  <= rem_t'(resync_pos) - rem_target_q + delta;
         resync_load_q <= 1'b1;
       end
 
@@ -490,15 +500,18 @@ module tul_gate_executor
         lead_in_q       <= 1'b1;
         rem_start_q     <= to_rem(resync_entry.start_offset) - resync_pos_q - delta;
         rem_end_q       <= to_rem(resync_entry.end_offset) - resync_pos_q - delta;
-        rem_cycle_q     <= to_rem(list_cycle_q) - resync_pos_q - delta;
+        rem_cycle_q     <= rem_t'(resync_len) - resync_pos_q - delta;
         pos_q           <= resync_pos_q + delta;
-        cycle_len_q     <= {1'b0, list_cycle_q};
-        stretched_q     <= 1'b0;
+        cycle_len_q     <= resync_len;
+        stretched_q     <= resync_stretched;
         endless_q       <= list_single_q;
         next_valid_q    <= 1'b0;
       end
       if (resync_load) begin
         rem_free_cycle_q <= to_rem(list_cycle_q) - resync_pos_q - delta;
+      end
+      if (resync_load && resync_stretched) begin
+        rem_end_q <= rem_t'(resync_len) - resync_pos_q - delta;
       end
 
       // The install above takes the list parameters, and the resync follows in the next cycle.
@@ -799,6 +812,28 @@ module tul_gate_executor
     end
   end
 
+  // STEP INTO AN EXTENSION
+  // The plan made before the change is armed again would end the loaded cycle at its nominal end,
+  // which has passed, so it is not applied until then. A cancel before the swap begins places the
+  // list again, because the entry in force under the list's own boundaries was never read. The
+  // swap may have begun before the step, so the placement is let go only once the plan of the
+  // armed change is in force as well.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_stretched_q <= 1'b0;
+      resync_owed_q      <= 1'b0;
+    end else if (resync_start || !enabled_i) begin
+      placed_stretched_q <= 1'b0;
+      resync_owed_q      <= 1'b0;
+    end else if (resync_load && resync_stretched) begin
+      placed_stretched_q <= 1'b1;
+    end else if (placed_stretched_q && (!pend_valid_i || do_swap
+                                        || (swap_ok_i && armed_q && plan_current_q))) begin
+      placed_stretched_q <= 1'b0;
+      resync_owed_q      <= !pend_valid_i;
+    end
+  end
+
   // REARM AFTER A RESYNC
   // A step or a disable drops the arming of a pending change. The gates are held closed after the
   // resync until the change is armed and planned again, because a time left taken earlier would
@@ -859,7 +894,8 @@ module tul_gate_executor
   // entry found comes into force with the first sample that follows the list.
   logic held_closed;
 
-  assign held_closed = mode_q == ExResync || lead_in_q || rearm_q || late_swap_q || time_lost_q;
+  assign held_closed = mode_q == ExResync || lead_in_q || rearm_q || late_swap_q || resync_owed_q
+                    || time_lost_q;
 
   // TIME LEFT
   tul_gate_timeleft #(
@@ -929,6 +965,15 @@ module tul_gate_executor
   `TUL_ASSERT(resync_before_target,
               resync_done && mode_q == ExResync && track |-> rem_target_q > delta, clk_i, rst_ni)
   `TUL_ASSERT(rearm_before_target, rearm_q && mode_q == ExRun && track |-> rem_target_q > delta,
+              clk_i, rst_ni)
+  `TUL_ASSERT(placed_stays_stretched,
+              placed_stretched_q && mode_q == ExRun && pend_valid_i
+              |-> stretched_q && cur_cycle_end_q,
+              clk_i, rst_ni)
+  `TUL_ASSERT(plan_keeps_placement, plan_apply && placed_stretched_q |-> cut_len_q == cycle_len_q,
+              clk_i, rst_ni)
+  `TUL_ASSERT(placed_before_change,
+              resync_load && resync_stretched |-> rem_t'(resync_len) > resync_pos_q + delta,
               clk_i, rst_ni)
 
 endmodule

@@ -319,7 +319,7 @@ module tb;
 
   // Entry in force at instant t of a list slot whose cycles start at origin, with an optional
   // last cycle that ends at the change time. stretched is set when that cycle runs past its own
-  // end (nominal_end) to the change.
+  // end (nominal_end) to the change. The extension can hold whole cycles.
   task automatic locate(input int slot, input longint signed origin, input longint signed t,
                         input bit cut, output int index, output longint signed entry_end,
                         output longint signed nominal_end, output bit stretched);
@@ -330,7 +330,9 @@ module tb;
     start = origin + floor_div(t - origin, m_cycle[slot]) * m_cycle[slot];
     cycle_end = start + m_cycle[slot];
     if (cut && m_change <= start + m_ext[slot] && start - m_cycle[slot] >= origin) begin
-      start = start - m_cycle[slot];
+      while (m_change <= start + m_ext[slot] && start - m_cycle[slot] >= origin) begin
+        start = start - m_cycle[slot];
+      end
       cycle_end = m_change;
     end else if (cut && m_change <= start + m_cycle[slot] + m_ext[slot]) begin
       cycle_end = m_change;
@@ -469,6 +471,9 @@ module tb;
   longint unsigned steps_seen = 0;
   longint unsigned adjusts_seen = 0;
   longint signed loose_until = 0;  // earlier instants accept closed gates (resync)
+  // A step that lands less than 1,024 ns before the change swaps at once, so from its landing
+  // point the windows of either list are accepted until the change time.
+  longint signed leap_from = 64'sh7FFF_FFFF_FFFF_FFFF;
   logic [7:0] expected_open_hist[History];
   bit open_known_hist[History];
 
@@ -554,15 +559,21 @@ module tb;
         bit exp_open;
         longint signed exp_left;
         bit closed_ok;
+        bit new_windows;
         info = gate_info[c];
         exp_open = !class_gated(c) || open[c];
         exp_left = !class_gated(c) ? LeftMax : open[c] ? left[c] : 0;
         closed_ok = loose && class_gated(c) && !info.open && info.time_left == 0;
-        if (longint'(info.longest) != (class_gated(c) ? longest_at(t, c) : LeftMax)) begin
+        new_windows = class_gated(c) && t >= leap_from && t < m_change
+                      && longint'(info.longest) == m_longest[1][c]
+                      && longint'(info.released) == m_released[1][c];
+        if (!new_windows
+            && longint'(info.longest) != (class_gated(c) ? longest_at(t, c) : LeftMax)) begin
           fail($sformatf("class %0d at instant %0d: longest window %0d, expected %0d", c, t,
                          info.longest, class_gated(c) ? longest_at(t, c) : LeftMax));
         end
-        if (longint'(info.released) != (class_gated(c) ? released_at(t, c) : ungated_released_at(t))) begin
+        if (!new_windows
+            && longint'(info.released) != (class_gated(c) ? released_at(t, c) : ungated_released_at(t))) begin
           fail($sformatf("class %0d at instant %0d: released window %0d, expected %0d", c, t,
                          info.released, class_gated(c) ? released_at(t, c) : ungated_released_at(t)));
         end
@@ -2106,6 +2117,63 @@ module tb;
     step_across_change(1'b1, -30_000);
   endtask
 
+  // STEP INTO AN EXTENSION
+  // The long list has a 20 us cycle (8, 7 and 5 us) and a 10 us extension, and a change 6 us after
+  // a cycle end extends the cycle before it. The short list has a 4 us cycle (1.5, 1.5 and 1 us)
+  // with the same extension, and a change 1 us after a cycle end extends the cycle that starts
+  // 12 us before it, so the extension holds two whole cycles and a half. Classes 4 and 5 are open
+  // only in the last entry. land_ns is the landing point of the step from the change.
+  task automatic install_extension_list(input bit short_cycle);
+    set_entry(0, 8'h0F, 2'd0, short_cycle ? 1500 : 8000);
+    set_entry(1, 8'hC3, 2'd0, short_cycle ? 1500 : 7000);
+    set_entry(2, 8'h30, 2'd0, short_cycle ? 1000 : 5000);
+    write_list(3);
+    set_admin(3, short_cycle ? 4000 : 20_000, 10_000, now_instant() + 40_000);
+    request_change(1'b0);
+    wait_change_done(3);
+    run_ns(6_000);
+  endtask
+
+  task automatic step_into_extension(input bit short_cycle, input longint signed after_end,
+                                     input longint signed land_ns, input bit cancel = 1'b0);
+    longint signed boundary;
+    install_extension_list(short_cycle);
+    boundary = boundary_after(30_000);
+    $display("  change %0d ns after the cycle end at %0d, step to %0d ns from it%s", after_end,
+             boundary, land_ns, cancel ? ", then a cancel" : "");
+    change_to_short_list(8'h55, 8'hAA, boundary + after_end);
+    if (land_ns >= -1024) leap_from = m_change + land_ns - 200;
+    jump(m_change + land_ns - now_instant());
+    if (cancel) begin
+      // The cancel meets the resync, which then places the old list again.
+      admin_strobe(1'b1);
+      loose_until = loose_until + 1_000;
+      repeat (20) @(negedge clk);
+      if (gate_status.config_pending) fail("cancel after the step not taken");
+      run_ns(m_change - now_instant() + 20_000);
+      loose_until = 0;
+      return;
+    end
+    finish_change($sformatf("step to %0d ns from the change", land_ns), 3, 10_000,
+                  m_change - (land_ns >= -1024 ? 1024 : 0));
+    leap_from = 64'sh7FFF_FFFF_FFFF_FFFF;
+  endtask
+
+  task automatic test_step_into_extension();
+    $display("test: time steps into the extension of the last cycle before a change");
+    step_into_extension(1'b0, 6_000, -5_000);
+    if (!short_run) step_into_extension(1'b0, 6_000, -1_500);
+    step_into_extension(1'b0, 6_000, -1_200);
+    step_into_extension(1'b0, 6_000, -800);
+    if (!short_run) step_into_extension(1'b0, 6_000, -600);
+    step_into_extension(1'b0, 6_000, -3_000, 1'b1);
+    if (!short_run) step_into_extension(1'b0, 12_000, -3_000);
+    if (!short_run) step_into_extension(1'b1, 1_000, -6_000);
+    step_into_extension(1'b1, 1_000, -3_500);
+    if (!short_run) step_into_extension(1'b1, 1_000, -1_500);
+    if (!short_run) step_into_extension(1'b1, 1_000, -9_500, 1'b1);
+  endtask
+
   task automatic test_reset_mid_schedule();
     $display("test: reset in the middle of a schedule");
     check_gates = 1'b0;
@@ -2567,19 +2635,21 @@ module tb;
     // Icarus runs about 1,500 cycles a second, so its short run leaves out the long entries, the
     // list of 1,024 entries, the compile boundary, two of the three cut entries, the cancel and
     // replace sequence, six of the eight cancel distances, 31 of the cancels around entry 0, two of
-    // the admin strobes around the lock and the change off the grid after the list of 1,024.
+    // the admin strobes around the lock, the change off the grid after the list of 1,024 and seven
+    // of the eleven steps into an extension.
     short_run = $test$plusargs("short");
 
     // The lock-edge strobes of an extended cycle and the late arming run alone
     if ($test$plusargs("test=lock_edge_extension") || $test$plusargs("test=lock_edge_last_entry")
         || $test$plusargs("test=arm_near_end") || $test$plusargs("test=step_after_publish")
-        || $test$plusargs("test=steps_and_enable"))
+        || $test$plusargs("test=steps_and_enable") || $test$plusargs("test=step_into_extension"))
     begin
       test_reset_state();
       test_single_entry();
       if ($test$plusargs("test=arm_near_end")) test_arm_near_end();
       else if ($test$plusargs("test=step_after_publish")) test_steps_after_publish();
       else if ($test$plusargs("test=steps_and_enable")) test_steps_and_enable();
+      else if ($test$plusargs("test=step_into_extension")) test_step_into_extension();
       else test_lock_edge_strobes(1'b1, $test$plusargs("test=lock_edge_last_entry"));
       if (errors == 0) $display("TEST PASSED");
       else $display("ERROR %0d checks failed", errors);
@@ -2615,6 +2685,7 @@ module tb;
     test_hold_across_change_and_step();
     test_replace_after_step_back();
     test_steps_across_change();
+    test_step_into_extension();
     if (!short_run) test_long_entries();
     test_steps_long_entries();
     test_steps_before_rollover();

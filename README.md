@@ -274,13 +274,6 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
 or one seed of it as `name@seed`):
 
-- `gate_random_steps` seed 9: a time step that lands in the extension of the last cycle of the old
-  list before a pending change (2.7 us before the change, more than the 1,024 ns that makes it swap
-  first) is resynchronised on the nominal cycle of the old list, ignoring the extension. The
-  executor loads entry 1 instead of the stretched last entry, so class 4 reads closed for about
-  812 cycles up to the change, where List change keeps the last cycle extended. Gates are closed
-  too long, never open too long. Its shaper credit stays frozen meanwhile, so the reference model
-  then reports class 2 frames sent ahead of class 4 and the port idle with class 4 eligible.
 - `gate_random_steps` seed 13: the gate model reports a class 4 frame selected in cycle 468,988
   while its gate is closed, and a class 2 frame on the wire under a closed gate in cycle 742,219.
   Not traced to the block or the model.
@@ -334,14 +327,14 @@ publication came to a nominal end, and no failure points to the fault of review 
 | `gate_random_steps` | 1, 2, 5 to 8, 10 to 12, 14 to 16, 18 to 20 | pass |
 | `gate_random_steps` | 3, 4 | pass after the preemption monitor fixes. The monitor reported the fragment after a cut as neither express nor cut for a hold. At seed 3 a class 6 frame (preemptable, CBS) at 1 Gb/s is cut at its first legal boundary, 252 bytes, and a 37 ns hold entry fell within the fragment before that word and ended before it. Yield ends the fragment on the first legal word after the hold, and the monitor judged the hold only at and after the cut. Seed 4 (a class 1 frame cut after 124 bytes at 5 Gb/s, with a stored class 4 head, gated and express, sent about 900 cycles later) passes with the two fixes, and whether a hold or that head (as at seed 13) caused its cut is not traced |
 | `gate_random_steps` | 13 | fails on the gate model: a class 4 frame selected at cycle 468,988 while its gate is closed, and a class 2 frame of cycle 742,219 on the wire under a closed gate. Not traced. The earlier preemption monitor report is gone: a class 3 frame is cut after 244 bytes while a class 0 head of 1,266 bytes (gated, express) is stored, and that head leaves some 8,000 cycles later. Yield lets an eligible express frame cut the fragment, and it leaves only if it is still eligible once the wire is free, so the remainder may go first. The monitor credited an express cause only when the express frame came next |
-| `gate_random_steps` | 9 | a class 2 frame sent ahead of a class 4 head (gated with CBS) that the reference model holds eligible, then the port idle with that head eligible for about 50,000 cycles, after a forward step that lands 2.7 us before a pending change. Traced to the block: the resync after that step ignores the extension of the last cycle before the change (Known issues). It is not a hang, because class 4 keeps sending at its shaper's pace once the credit it lost is made up |
+| `gate_random_steps` | 9 | pass after the resync fix of review row F27. It failed before with a class 2 frame sent ahead of a class 4 head (gated with CBS) that the reference model held eligible, then the port idle with that head eligible for about 50,000 cycles, after a forward step that lands 2.7 us before a pending change. The resync ignored the extension of the last cycle before the change |
 | `gate_random_steps` | 17 | pass. No pending step fell after the swap began. The third and second last phases now take a base time ahead and make a pending step after the swap began, or before it, or past the change time, when the seed has not made that kind yet |
 
 In the first runs of this sweep every `gate_random_steps` seed that finished (1 to 7 and 9)
 failed, because the preemption
 monitor took the first read of `CHANGE_TIME` after CONFIG_CHANGE as the change time, which the
 polling made a read of the previous value. It now takes only reads from the compile bound on.
-The preemption monitor reports at seeds 3, 4 and 13 were testbench faults. The gate model failures at seeds 9 and 13 have not been classified. After the monitor and test changes we reran seeds 3, 4, 11, 13 and 17 of `gate_random_steps`, with `preempt_random` 71, `preempt_hold_window` 53 and `gate_time_step` 47, on Verilator. The other seeds of the table were not rerun.
+The preemption monitor reports at seeds 3, 4 and 13 were testbench faults. The gate model failure at seed 13 has not been classified, and seed 9 was rerun on Verilator after the resync fix. After the monitor and test changes we reran seeds 3, 4, 11, 13 and 17 of `gate_random_steps`, with `preempt_random` 71, `preempt_hold_window` 53 and `gate_time_step` 47, on Verilator. The other seeds of the table were not rerun.
 The regression seeds (11 of `gate_random_steps`, 7 and 14 of `gate_random`) pass on Verilator.
 
 Targets and checks not met or not run:
