@@ -750,21 +750,21 @@ extended cycle. Each row names the run that showed it.
        its data only.
      - ``cbs_remainder_zeroing``, ``cbs_preempt_overhead``, ``cbs_bandwidth_preempt``, the shaper
        unit testbench and the credit-bounds proofs.
-   * - F-seed13
-     - ``gate_random_steps`` seed 13: a forward step lands in the extension of the last cycle
-       before a pending change, 2,035 ns before the change in phase 4 and 3,488 ns before it in
-       phase 6. The resync places the old list on its nominal cycle (``cycle_len_q`` back to the
-       cycle time, ``stretched_q`` cleared), loads entry 9 and entry 538, and the plan then cuts
-       that cycle at the change. List change keeps the stretched last entry (24 and 1,023) up to
-       the change. Entry 11 opens class 4 and entry 571 opens class 2 where the last entry closes
-       them, so a class 4 frame starts in cycle 468,988 and a class 2 frame in cycle 742,219. The
-       resync never compares its target with the pending change time, which is also the cause at
-       seed 9, where the gates stayed closed instead.
+   * - F27
+     - ``gate_random_steps`` seeds 9 and 13: a forward step lands in the extension of the last
+       cycle of the old list before a pending change (2.7 us, 2,035 ns and 3,488 ns before it),
+       more than 1,024 ns before the change. The resync placed the target on the nominal cycle and
+       the executor ran entries of a new nominal cycle up to the change, where the extended last
+       entry keeps running. At seed 9 class 4 read closed for about 812 cycles. At seed 13 entries
+       11 and 571 opened classes 4 and 2 where the last entry closes them, so a class 4 frame
+       started in cycle 468,988 and a class 2 frame in cycle 742,219 under closed gates.
      - high
-     - Open. A resync target between the nominal end of a cycle that the pending change extends
-       and the change time must load the last entry of that cycle, stretched to the change.
-     - ``gate_step_into_extension`` and ``gate_random_steps`` seeds 9 and 13, all known failing.
-   * - F-drop
+     - A target in the extension is placed in the extended cycle, and the executor loads the last
+       entry with a cycle that ends at the change time. The plan of the unarmed change is not
+       applied to it, and a cancel before the swap begins places the old list again.
+     - ``gate_step_into_extension``, ``gate_random_steps`` seeds 9 and 13 on Verilator, and the
+       gate engine unit case of steps into an extension (``+test=step_into_extension``).
+   * - F28
      - While heads were dropped in every cycle, a commit or a start in the same cycles delayed a
        drop past its refill read, and the drop could then wait for up to seven others at the single
        drop return, about 17 cycles from the pulse. The frame behind it was judged up to 9 cycles
