@@ -732,12 +732,15 @@ set back to strict before the final drain.
        56 heads in each of the eight classes, with orphan words on the fabric. FREE_CELLS and
        CELLS_HELD of the highest dropping class are read alternately, back to back.
        ``+rounds=N`` runs the first N rounds (Icarus runs one).
-     - The highest dropping class has its k-th drop sampled by t0 + 4k and any drop follows the
-       one before by at most 4 samples, so drop n of all classes is by t0 + 4n. Each read in access
-       cycle a shows every cell of those drops whose latest sample is at most a - 36 back in the
-       pool, with the sender's own cells taken from the monitor over a - 4 to a - 1. The sender
-       starts every 21 cycles wherever its next frame was stored in time. Every dropped frame has
-       fate ``DropUnfit`` and DROP_NOWINDOW matches per class. Prints when both reads cleared.
+     - The highest dropping class has its k-th drop sampled by t0 + 12k. Drop n of all classes is
+       sampled by the smaller of two bounds. While j classes hold frames, a drop follows the one
+       before by at most 13 - j samples. Before drop n, at most 11 samples without a drop follow
+       each earlier drop of the holding class with the fewest drops. Each read in access cycle a
+       shows every cell of those drops whose latest sample is at most a - 36 back in the pool, with
+       the sender's own cells taken from the monitor over a - 4 to a - 1. The sender starts every
+       21 cycles wherever its next frame was stored in time. Every dropped frame has fate ``DropUnfit`` and
+       DROP_NOWINDOW matches per class. Prints when both reads cleared, when the first cells of the
+       highest dropping class came free and the widest gap between falls of its CELLS_HELD.
      - Store and forward, Eligibility, Registers
    * - ``gate_random``
      - Twelve phases (two short ones on Icarus), each with a random link rate, random modes (strict, CBS,

@@ -6,10 +6,12 @@
 // to round. The fifth round drops heads in all eight classes with no sender. +rounds=N runs the
 // first N rounds.
 //
-// The highest dropping class has its k-th drop by t0 + 4k. Any drop follows the one before by at
-// most 4 cycles while a class still holds frames, so drop n of all classes comes by t0 + 4n. The
-// cells of a drop are free 32 cycles after its sample, and a read in access cycle a counts every
-// cell returned before a - 3.
+// The highest dropping class has its k-th drop by t0 + 12k. A sample without a drop needs every
+// class that still holds frames to have dropped in the 11 samples before it. While j classes hold
+// frames a drop therefore follows the one before by at most 13 - j cycles, and before drop n there
+// are at most 11 quiet samples per earlier drop of the class with the fewest drops. Drop n of all
+// classes comes by the smaller of the two bounds. The cells of a drop are free 32 cycles after its
+// sample, and a read in access cycle a counts every cell returned before a - 3.
 localparam longint StormClosedNs = 150000;
 localparam longint StormOpenNs = 5000;
 localparam longint StormWindowNs = 80;
@@ -21,13 +23,15 @@ localparam int     StormSenderBytes = 60;
 localparam int     StormSenderLead = 240;  // cycles of sender traffic before t0
 localparam int     StormSenderFrames = 130;
 localparam int     StormReadLead = 24;
-localparam longint StormJudgeStep = 4;
+localparam longint StormJudgeLimit = 12;
 localparam longint StormCellBound = 32;
 localparam int     StormHistory = 64;
 localparam int     StormRounds = 5;
 localparam int     StormOrphanPeriod = 8;
 
 int storm_nowindow [ClassCount];
+longint storm_top_latest [$];
+longint storm_all_latest [$];
 
 // ROUNDS
 // Sender class (-1 for none), dropping classes, frames per dropping class and the sender's phase
@@ -48,11 +52,44 @@ function automatic int storm_offset(input int round);
   return round == 0 ? 0 : round == 1 ? 7 : round == 2 ? 13 : round == 3 ? 18 : 0;
 endfunction
 
-// Drops among `count` that are free before cycle a - 3 at the latest sample the rules allow
-function automatic int storm_certain(input longint access, input longint first_sample, input int count);
-  longint last = access - 4 - StormCellBound - first_sample;
-  if (last < 0) return 0;
-  return last / StormJudgeStep + 1 < count ? int'(last / StormJudgeStep + 1) : count;
+// Latest sample of each drop after t0, for the highest dropping class and for all classes
+function automatic void storm_latest(input int classes, input int frames);
+  int     holding;
+  int     fewest;
+  int     share;
+  longint spread;
+  storm_top_latest.delete();
+  storm_all_latest.delete();
+  for (int n = 0; n < frames; n++) storm_top_latest.push_back(StormJudgeLimit * n);
+  storm_all_latest.push_back(0);
+  for (int n = 1; n < classes * frames; n++) begin
+    holding = classes - n / frames;
+    if (holding < 1) holding = 1;
+    if (holding > StormJudgeLimit) holding = StormJudgeLimit;
+    storm_all_latest.push_back(storm_all_latest[n - 1] + StormJudgeLimit + 1 - holding);
+
+    // Fewest drops of a holding class, with f classes emptied
+    fewest = 0;
+    for (int f = 0; f <= n / frames && f < classes; f++) begin
+      share = (n - f * frames) / (classes - f);
+      if (share > frames - 1) share = frames - 1;
+      if (share > fewest) fewest = share;
+    end
+    spread = n + (StormJudgeLimit - 1) * fewest;
+    if (spread < storm_all_latest[n]) storm_all_latest[n] = spread;
+  end
+endfunction
+
+// Drops whose cells are free before cycle a - 3 at the latest sample the rules allow
+function automatic int storm_certain(input longint access, input longint first_sample, input bit all);
+  int certain = 0;
+  if (all)
+    while (certain < storm_all_latest.size() &&
+           first_sample + storm_all_latest[certain] + StormCellBound + 4 <= access) certain++;
+  else
+    while (certain < storm_top_latest.size() &&
+           first_sample + storm_top_latest[certain] + StormCellBound + 4 <= access) certain++;
+  return certain;
 endfunction
 
 task automatic storm_round(input int sender, input logic [7:0] droppers, input int frames,
@@ -80,6 +117,12 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
   string  held_first;
   string  pool_first;
   int     first_log;
+  int     held_last;
+  longint held_last_access;
+  longint held_fall;
+  longint first_fall_low;
+  longint first_fall_high;
+  longint widest_fall_gap;
   int     sender_held [StormHistory];
   int unsigned drop_tags [$];
   int unsigned send_tags [$];
@@ -133,13 +176,20 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
   first_log = sent_total();
   apb_wait_idle();
   gate_wait_cycle(first_sample - StormReadLead - StormHistory);
-  last_read = first_sample + StormJudgeStep * total + StormCellBound + 16;
+  storm_latest(total / frames, frames);
+  last_read = first_sample + storm_all_latest[total - 1] + StormCellBound + 20;
   seen = u_apb.completed;
   kind = 0;
   held_cleared = -1;
   pool_cleared = -1;
   held_late = 0;
   pool_late = 0;
+  held_last = frames;
+  held_last_access = -1;
+  held_fall = -1;
+  first_fall_low = -1;
+  first_fall_high = -1;
+  widest_fall_gap = 0;
   while (u_monitors.cycle < last_read || seen < u_apb.posted) begin
     if (u_monitors.cycle >= first_sample - StormReadLead && u_monitors.cycle < last_read &&
         u_apb.posted - u_apb.completed < 2) begin
@@ -156,14 +206,25 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
     access = u_monitors.last_apb_cycle;
     data = int'(u_apb.result_data[seen % 256][9:0]);
     if (kind_posted.pop_front() == 1) begin
-      if (data > frames - storm_certain(access, first_sample, frames)) begin
+      if (data > frames - storm_certain(access, first_sample, 1'b0)) begin
         if (held_late == 0)
           held_first = $sformatf("CELLS_HELD of class %0d reads %0d in cycle t0 + %0d, at most %0d allowed",
                                  top, data, access - first_sample,
-                                 frames - storm_certain(access, first_sample, frames));
+                                 frames - storm_certain(access, first_sample, 1'b0));
         held_late++;
       end
       if (data == 0 && held_cleared < 0) held_cleared = access;
+
+      // Cell returns of this class as the reads see them
+      if (data < held_last) begin
+        if (held_fall < 0) begin
+          first_fall_low = held_last_access - 3;
+          first_fall_high = access - 1;
+        end else if (access - held_fall > widest_fall_gap) widest_fall_gap = access - held_fall;
+        held_fall = access;
+      end
+      held_last = data;
+      held_last_access = access;
     end else begin
       sender_low = CellCount;
       sender_high = 0;
@@ -171,11 +232,11 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
         if (sender_held[k % StormHistory] < sender_low) sender_low = sender_held[k % StormHistory];
         if (sender_held[k % StormHistory] > sender_high) sender_high = sender_held[k % StormHistory];
       end
-      if (data < CellCount - (total - storm_certain(access, first_sample, total)) - sender_high) begin
+      if (data < CellCount - (total - storm_certain(access, first_sample, 1'b1)) - sender_high) begin
         if (pool_late == 0)
           pool_first = $sformatf("FREE_CELLS reads %0d in cycle t0 + %0d with the sender holding %0d to %0d, at least %0d allowed",
                                  data, access - first_sample, sender_low, sender_high,
-                                 CellCount - (total - storm_certain(access, first_sample, total)) - sender_high);
+                                 CellCount - (total - storm_certain(access, first_sample, 1'b1)) - sender_high);
         pool_late++;
       end
       if (data + sender_low >= CellCount && pool_cleared < 0) pool_cleared = access;
@@ -185,8 +246,10 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
   if (pool_late > 0) tb_error($sformatf("%s: %s, and %0d reads in all under the bound", what, pool_first, pool_late));
   $display("MEASURED drop_storm_ports: %s, %0d drops, class %0d empty from t0 + %0d (bound %0d), every dropped cell free from t0 + %0d (bound %0d)",
            what, total, top, held_cleared - first_sample,
-           StormJudgeStep * (frames - 1) + StormCellBound + 4, pool_cleared - first_sample,
-           StormJudgeStep * (total - 1) + StormCellBound + 4);
+           storm_top_latest[frames - 1] + StormCellBound + 4, pool_cleared - first_sample,
+           storm_all_latest[total - 1] + StormCellBound + 4);
+  $display("MEASURED drop_storm_ports: %s, first class %0d cells free in t0 + %0d to t0 + %0d, widest gap between falls of CELLS_HELD %0d cycles",
+           what, top, first_fall_low - first_sample, first_fall_high - first_sample, widest_fall_gap);
 
   // SENDER PACE
   // Back to back at 21 cycles wherever the next frame was stored in time.

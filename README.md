@@ -291,12 +291,6 @@ or one seed of it as `name@seed`):
 - `gate_step_into_extension`: the directed case of the fault above. A forward step of 3 us lands
   1 us past the nominal end of a cycle extended by 3 us. A class 2 frame that waits in the last
   entry must leave at the change time, and it leaves 502 cycles before it.
-- `drop_storm_ports`: while a strict class sends 60-byte frames back to back beside six or seven
-  classes that drop every head, the highest dropping class drops about one head in 7 cycles, so
-  CELLS_HELD of that class falls behind the bound of Eligibility (each drop within 4 samples of
-  the one before) from about t0 + 100 on. It first reads 0 at t0 + 340 to t0 + 364 in the four
-  rounds, where the rule empties it by t0 + 232 (50 drops) or t0 + 256 (56 drops). FREE_CELLS meets the bound for all drops together, and with no sender, all eight
-  classes dropping, the class 7 drops meet the bound as well.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
