@@ -271,15 +271,9 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 
 ## Known issues
 
-Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
-or one seed of it as `name@seed`):
+No test of `make test` is known to fail, so `dv/tests/known_failing.list` is empty. A test that
+fails is listed there with its reason (an entry names a test, or one seed of it as `name@seed`).
 
-- `drop_storm_ports`: while a strict class sends 60-byte frames back to back beside six or seven
-  classes that drop every head, the highest dropping class drops about one head in 7 cycles, so
-  CELLS_HELD of that class falls behind the bound of Eligibility (each drop within 4 samples of
-  the one before) from about t0 + 100 on. It first reads 0 at t0 + 340 to t0 + 364 in the four
-  rounds, where the rule empties it by t0 + 232 (50 drops) or t0 + 256 (56 drops). FREE_CELLS meets the bound for all drops together, and with no sender, all eight
-  classes dropping, the class 7 drops meet the bound as well.
 
 Found by reasoning or by a proof attempt, with no test yet:
 
@@ -300,8 +294,9 @@ Found by reasoning or by a proof attempt, with no test yet:
 - After a burst of returned chains, the link reads of the read channels can wait behind up to 8
   appends in a row at the free list. No test has shown a starved read channel from it.
 - The refill bound of 11 cycles and the drop bounds are argued, asserted and checked by the
-  buffer manager unit testbench (`unit:buffer_mgr/drop_storm`), not proved. At the top level `drop_storm_ports`
-  drops in all eight classes at once.
+  buffer manager unit testbench (`unit:buffer_mgr/drop_storm`), not proved. At the top level
+  `drop_storm_ports` checks them at the ports, with drops in all eight classes at once in its last
+  round.
 - The top-level reference model accepts every discard of a remainder, so the 3.3 ns margin of the
   discard is checked only by the preemption unit testbench. While a head-drop verdict is open the
   monitor and the model do not compare `CELLS_HELD` and `FREE_CELLS`, and `drop_refill_timing`
