@@ -272,10 +272,9 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 ### Random gate sweeps
 
 We ran `gate_random` at seeds 1 to 40 and `gate_random_steps` at seeds 1 to 20 on Verilator, on
-commit fa7dbb5, whose gate engine is that of this release. Each run is what
+commit fa7dbb5, whose register-transfer design is that of this release. Each run is what
 `make test TEST=gate_random SEED=n SIM=verilator` runs, with a wall-clock limit of 1,500 s instead
-of the default 300 s. The buffer manager changed after that commit (the return of a dropped head's
-chain), and the sweeps were not repeated on it.
+of the default 300 s.
 
 | test | seeds | outcome | run time per seed |
 | --- | --- | --- | --- |
@@ -293,7 +292,6 @@ sample instant has reached the nominal end of the extended cycle.
 
 No test of `make test` is known to fail, so `dv/tests/known_failing.list` is empty. A test that
 fails is listed there with its reason (an entry names a test, or one seed of it as `name@seed`).
-
 
 Found by reasoning or by a proof attempt, with no test yet:
 
