@@ -169,11 +169,39 @@ descriptor again while the head still waits in its queue (``DropCellKept``).
 
 The free list therefore takes up to five returns in a cycle: an abort, one from each read channel
 and two head drops. Its return queue holds 8 chains, and a head drop waits while more than 3 are
-queued. The link memory has a single port, which serves in this order: the chain write of a frame
-in reception, the link reads of the read channels, the read of a popped list head while the
-prefetch has room, and last the append of a returned chain. A channel's link read therefore waits
-only for a chain write and the other channel, and a run of appends after a burst of drops can
-delay neither a channel nor the cell prefetch.
+queued. The abort and the channel returns cannot wait. The link memory has a single port, which
+serves in this order:
+
+- the chain write of a frame in reception,
+- the append of a returned chain that was refused in the last cycle,
+- the link reads of the read channels,
+- the read of a popped list head while the prefetch has room,
+- any other append.
+
+A chain leaves the return queue by a recycle into the prefetch, an adopt into an empty list or an
+append. In a cycle with a chain queued, only a chain write, a link read or a list pop can keep it
+there. In the next cycle only a chain write can, and chain writes never come in consecutive cycles
+because the enqueue asks for the next cell of a frame only 32 words after the last one
+(``ChainWriteTwice``). A queue that is not empty therefore loses a chain in at least one of any
+three cycles (``ReturnProgress``). A channel's link read waits for a
+chain write, the other channel and one aged append at most, and a run of appends after a burst of
+drops still cannot hold up the cell prefetch for more than one cycle.
+
+We have not shown a depth bound or a hold bound from this. The queue holds at most 3 chains when
+it accepts drops, so the drops themselves can never overflow it. The other returns must then arrive
+more slowly than the queue drains:
+
+- An abort can follow the one before it by 2 cycles, because a two-word runt takes a cell on its
+  first word and is aborted on its second. The one-cell chains of runts are recycled when they
+  reach the head of the queue while the prefetch has room, but a run of runt aborts behind
+  longer chains can match the drain rate of one chain in two cycles.
+- Each read channel returns one chain per frame, so at most one in 15 cycles.
+
+``ReturnNoOverflow`` checks the depth in every run. The hold of a drop is not bounded either. With
+every class holding a pending drop whose frame behind is known, the drops return one per cycle in
+turns, so the last of eight waits 7 cycles with the queue open, and each cycle in which aborts or
+channel returns keep the queue above 3 chains adds one. The mixed setup of
+``unit:buffer_mgr/drop_storm`` reaches this and fails ``DropLeaveWait``.
 
 The frame after the head is refilled from the descriptor RAM whenever the head leaves, by a start
 or a drop. A read can start in every cycle without a descriptor write (a commit into a queue that
@@ -197,8 +225,8 @@ pulse or a pending drop, and any read that has waited 2 cycles. The bounds follo
   drop is granted no more than 8 cycles after the pulse, after the seven other classes and one
   write at most. Its chain goes back in the next cycle on its own port, and the frame leaves one
   cycle later. The frame behind it is therefore judged from the sample 12 cycles after the
-  dropping sample at the latest, and its cells are free 11 cycles after that sample, provided the
-  return queue has room.
+  dropping sample at the latest, and its cells are free 11 cycles after that sample, as long as
+  the return queue takes the drop when it is ready.
   The buffer manager asserts both waits from the first pending cycle (``DropReturnWait`` and
   ``DropLeaveWait``, 9 cycles each).
 

@@ -671,9 +671,14 @@ extended cycle. Each row names the run that showed it.
        cycles while chain writes block appends, and the queue passes 8 entries. The state was not
        shown reachable from reset.
      - high if reachable
-     - Open. Only the head drop ports can be held back, which happens while more than 3 chains
-       wait. The drop bounds of the specification assume that this wait ends in time.
-     - None yet. ``cell_conservation_bmc`` (depth 14) does not reach it.
+     - Open. An append refused in one cycle now goes ahead of the link reads and the list pop,
+       so the queue loses a chain in at least one of any three cycles (``ReturnProgress``). This
+       does not bound the depth, because runt aborts can come every second cycle. A drop can
+       still wait past its bound of 9 cycles when all classes drop while aborts and both channels
+       return chains.
+     - ``unit:buffer_mgr/drop_storm`` (mixed setup, fails ``DropLeaveWait`` at seeds 1 to 10 and
+       is listed as known failing). ``cell_conservation_bmc`` (depth 14) does not reach the
+       overflow.
    * - F18
      - Two classes drop heads in turn while a higher class sends: every refill of the frame after a
        head goes to the lowest class, the sending class is popped with that frame unknown, and a

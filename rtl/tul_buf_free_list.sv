@@ -69,6 +69,9 @@ module tul_buf_free_list
   logic recycle;
   logic adopt;
   logic append;
+  logic append_waited_q;  // the queue kept its head through the last cycle
+  logic append_first;
+  logic return_leave;
 
   // PORT COPIES
   link_req_t [Readers-1:0] link_req;
@@ -117,12 +120,15 @@ module tul_buf_free_list
 
   // LINK MEMORY PORT
   // The chain write of a frame being received goes first, then the link reads of the channels, the
-  // read of a popped list head and last an append. Appends can come in every cycle during a burst
-  // of head drops, so they must never hold up a channel or the prefetch.
+  // read of a popped list head and last an append. An append that was refused in the last cycle
+  // goes ahead of the link reads and the list pop, so the queue loses a chain in at least one of
+  // any three cycles and the link reads wait one cycle more at most.
+  assign append_first = append_waited_q && return_count_q != '0 && !recycle && !adopt;
+
   always_comb begin
     reader_gnt = '0;
     for (int unsigned reader = 0; reader < Readers; reader++) begin
-      if (!chain_wr_i && reader_gnt == '0 && link_req[reader].valid) begin
+      if (!chain_wr_i && !append_first && reader_gnt == '0 && link_req[reader].valid) begin
         reader_gnt[reader] = 1'b1;
       end
     end
@@ -133,7 +139,7 @@ module tul_buf_free_list
   always_comb begin
     list_pop = 1'b0;
     list_pop_read = 1'b0;
-    if (!recycle && !fill_take && !adopt && prefetch_room && list_count_q != '0 &&
+    if (!recycle && !fill_take && !adopt && !append_first && prefetch_room && list_count_q != '0 &&
         !head_pending_q) begin
       if (list_count_q == cell_count_t'(1)) begin
         list_pop = 1'b1;
@@ -145,6 +151,7 @@ module tul_buf_free_list
   end
 
   assign append = return_count_q != '0 && !recycle && !adopt && !ram_busy && !list_pop;
+  assign return_leave = recycle || adopt || append;
 
   always_comb begin
     prefetch_push = 1'b1;
@@ -224,16 +231,17 @@ module tul_buf_free_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      return_rd_q    <= '0;
-      return_wr_q    <= '0;
-      return_count_q <= '0;
+      return_rd_q     <= '0;
+      return_wr_q     <= '0;
+      return_count_q  <= '0;
+      append_waited_q <= 1'b0;
     end else begin
       return_wr_q <= return_wr_q + ReturnPtrWidth'(return_pushes);
-      if (recycle || adopt || append) begin
+      if (return_leave) begin
         return_rd_q <= return_rd_q + 1'b1;
       end
-      return_count_q <= return_count_q + return_pushes -
-          (ReturnPtrWidth + 1)'(recycle || adopt || append);
+      return_count_q <= return_count_q + return_pushes - (ReturnPtrWidth + 1)'(return_leave);
+      append_waited_q <= return_count_q != '0 && !return_leave;
     end
   end
 
@@ -321,6 +329,23 @@ module tul_buf_free_list
     end
   end
 
+  // QUEUE PROGRESS
+  // Only a chain write can refuse an aged append, and chain writes never come in consecutive
+  // cycles, so a queue that is not empty loses a chain within three cycles.
+  localparam int unsigned ReturnStallMax = 2;
+
+  logic [1:0] return_stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_stall_q <= '0;
+    end else if (return_count_q == '0 || return_leave) begin
+      return_stall_q <= '0;
+    end else if (return_stall_q != '1) begin
+      return_stall_q <= return_stall_q + 1'b1;
+    end
+  end
+
   // ASSERTIONS
   `TUL_ASSERT_NEVER(TakeEmpty, take_i && !cell_valid_o, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(PrefetchOverflow, prefetch_push && !prefetch_room, clk_i, rst_ni)
@@ -331,5 +356,7 @@ module tul_buf_free_list
   end
   `TUL_ASSERT(ListBound, list_count_q <= cell_count_t'(NumCells), clk_i, rst_ni)
   `TUL_ASSERT_NEVER(PopWhilePending, list_pop && head_pending_q, clk_i, rst_ni)
+  `TUL_ASSERT(ReturnProgress, return_stall_q <= 2'(ReturnStallMax), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(ChainWriteTwice, chain_wr_i && $past(chain_wr_i), clk_i, rst_ni)
 
 endmodule

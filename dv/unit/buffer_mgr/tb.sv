@@ -231,11 +231,13 @@ module tb;
 
   // DROP STORMS
   // Classes that drop every head as fast as they can while other classes send
-  localparam int StormSetups = 6;
+  localparam int StormSetups = 7;
   localparam int StormFullClass = 7;  // sends and drops in the eight-class setup
   localparam int StormFullDepth = 40;  // frames queued per class before the eight-class storm
   localparam int StormFullLate = 64;  // frames that arrive during the eight-class storm
   localparam int StormLongBytes = 700;  // dropped in the four-class setup, sent frames are shorter
+  localparam int StormMixDepth = 24;  // frames queued per class before the mixed storm
+  localparam int StormMixLate = 96;  // runts and frames that arrive during the mixed storm
   bit storm_test;
   int storm_setup;
   int storm_frames;
@@ -245,6 +247,7 @@ module tb;
   bit storm_released;
   int storm_release_at;  // frames committed before the drops start
   bit storm_send[FrameSlots];
+  bit storm_abort[FrameSlots];  // cut after its first word, so its one cell comes back by abort
   bit frame_storm_send[FrameSlots];
   int storm_sent;
   int storm_dropped;
@@ -257,6 +260,8 @@ module tb;
   int worst_return_count;
   int room_wait;  // cycles a drop's chain has been held by a full return queue
   int worst_room_wait;
+  int seen_hold_unheld;  // drop held back in a cycle with an abort or a channel return
+  int seen_storm_mix;  // cycles of the mixed storm with a drop return, an abort and a channel return
 
   // HEAD DROPS
   bit drop_waiting[Classes];
@@ -457,6 +462,7 @@ module tb;
     end else if (phase == PhaseStorm) begin
       frame_class[seq] = storm_class[fabric_frames];
       frame_storm_send[seq] = storm_send[fabric_frames];
+      if (storm_abort[fabric_frames]) fabric_cut_at = 1;
     end else begin
       frame_class[seq] = $urandom_range(0, Classes - 1);
     end
@@ -1035,12 +1041,14 @@ module tb;
   // 4: classes 1 to 7 drop while class 0 sends
   // 5: all eight classes drop one-cell heads in every cycle they can, class 7 sends every fourth
   //    frame, and frames keep arriving and committing behind the drops
+  // 6: all eight classes drop heads of up to three cells while classes 0 and 7 send short frames
+  //    on both channels, and frames cut after their first word bring an abort every few cycles
   function automatic bit storm_may_send(int c);
     if (!storm_released) return 1'b0;
     if (storm_setup == 2) begin
       return frame_length[queue_seq[c][queue_rd[c]%FrameSlots]] < StormLongBytes;
     end
-    if (storm_setup == 5) return frame_storm_send[queue_seq[c][queue_rd[c]%FrameSlots]];
+    if (storm_setup >= 5) return frame_storm_send[queue_seq[c][queue_rd[c]%FrameSlots]];
     return !storm_dropper[c];
   endfunction
 
@@ -1048,6 +1056,7 @@ module tb;
     storm_class[storm_frames]  = c;
     storm_length[storm_frames] = length;
     storm_send[storm_frames]   = 1'b0;
+    storm_abort[storm_frames]  = 1'b0;
     storm_frames++;
   endtask
 
@@ -1087,6 +1096,33 @@ module tb;
         end
       end
       storm_dropped_expected = storm_frames - storm_sent_expected;
+      return;
+    end else if (setup == 6) begin
+      storm_sent_expected = 0;
+      storm_dropped_expected = 0;
+      for (int c = 0; c < Classes; c++) storm_dropper[c] = 1'b1;
+      for (int i = 0; i < StormMixDepth; i++) begin
+        for (int c = 0; c < Classes; c++) begin
+          add_storm_frame(c, $urandom_range(60, 3 * CellBytes));
+          if ((c == 0 || c == Classes - 1) && i % 3 == 1) begin
+            storm_send[storm_frames-1] = 1'b1;
+            storm_sent_expected++;
+          end else begin
+            storm_dropped_expected++;
+          end
+        end
+      end
+      storm_release_at = storm_frames;
+      for (int i = 0; i < StormMixLate; i++) begin
+        if (i % 3 != 2) begin
+          add_storm_frame($urandom_range(0, Classes - 1), $urandom_range(60, CellBytes));
+          storm_abort[storm_frames-1] = 1'b1;
+        end else begin
+          add_storm_frame((i % 2 == 0) ? 0 : Classes - 1, 60);
+          storm_send[storm_frames-1] = 1'b1;
+          storm_sent_expected++;
+        end
+      end
       return;
     end else if (setup > 2) begin
       sender = (setup == 3) ? 7 : 0;
@@ -1171,11 +1207,16 @@ module tb;
     if (dut.pending_push) seen_alloc_wait++;
     if (dut.u_free_list.recycle) seen_recycle++;
     if (dut.u_free_list.append) seen_append++;
+    if (phase == PhaseStorm && storm_setup == 6 && abort && chan_done != '0 &&
+        (dut.drop_return.valid || dut.drop_read_return.valid)) begin
+      seen_storm_mix++;
+    end
     if (dut.u_free_list.list_pop) seen_list_pop++;
     if (int'(dut.u_free_list.return_count_q) > worst_return_count) begin
       worst_return_count = int'(dut.u_free_list.return_count_q);
     end
     if (!dut.return_room && (dut.drop_request != '0 || dut.drop_read != '0)) begin
+      if (abort || chan_done != '0 || chan_discard != '0) seen_hold_unheld++;
       room_wait++;
       if (room_wait > worst_room_wait) worst_room_wait = room_wait;
     end else begin
@@ -1301,6 +1342,8 @@ module tb;
     worst_drop_wait = 0;
     worst_judge_wait = 0;
     worst_return_count = 0;
+    seen_hold_unheld = 0;
+    seen_storm_mix = 0;
     room_wait = 0;
     worst_room_wait = 0;
     for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) owner[buffer_cell] = -1;
@@ -1541,6 +1584,11 @@ module tb;
              worst_refill_wait, worst_drop_wait, worst_judge_wait);
     $display("worst return queue of the free list: %0d chains, drop held by it %0d cycles",
              worst_return_count, worst_room_wait);
+    $display("scenarios: drop held with an abort or channel return %0d, mixed storm returns %0d",
+             seen_hold_unheld, seen_storm_mix);
+    if (storm_test && (seen_hold_unheld == 0 || seen_storm_mix == 0)) begin
+      fail("the mixed storm never held a drop back against unheld returns");
+    end
     if (!storm_test && (lead_frames < LeadFrames || lead_behind == 0)) begin
       fail("lead phase did not send every frame or never reserved express behind preemptable");
     end

@@ -301,9 +301,10 @@ or one seed of it as `name@seed`):
 Found by reasoning or by a proof attempt, with no test yet:
 
 - A k-induction attempt on cell conservation gave a state in which the return queue of the free
-  list holds 7 chains, two channel returns and an abort arrive in back-to-back cycles while chain
-  writes block appends, and the queue passes 8 entries (review row F17). The state was not shown
-  reachable from reset, and `cell_conservation_bmc` at depth 14 does not reach it.
+  list passes 8 entries (review row F17). Chain writes cannot block appends in consecutive cycles,
+  and the queue loses a chain in at least one of any three cycles (`ReturnProgress`), but aborts
+  of two-word runts can come every second cycle, so no depth bound is shown from reset.
+  `cell_conservation_bmc` at depth 14 does not reach an overflow, and no test has shown one.
 - The worst first-row wait of the data RAM, 4 cycles, is argued and asserted (`FirstWait`), not
   proved.
 - `plan_ready_in_time` of the gate executor fired about 96 cycles after `GATE_ENABLED` was set
@@ -314,10 +315,9 @@ Found by reasoning or by a proof attempt, with no test yet:
   loaded.
 - From reading the executor only: a resync result loaded within a few cycles of a cycle boundary
   might reach the boundary before the cut plan of the new position is ready. No test shows it.
-- After a burst of returned chains, the link reads of the read channels can wait behind up to 8
-  appends in a row at the free list. No test has shown a starved read channel from it.
 - The refill bound of 11 cycles and the drop bounds are argued, asserted and checked by the
-  buffer manager unit testbench (`unit:buffer_mgr/drop_storm`), not proved. At the top level `drop_storm_ports`
+  buffer manager unit testbench (`unit:buffer_mgr/drop_storm`), not proved. The drop bounds fail
+  in its mixed setup (below). At the top level `drop_storm_ports`
   drops in all eight classes at once.
 - The top-level reference model accepts every discard of a remainder, so the 3.3 ns margin of the
   discard is checked only by the preemption unit testbench. While a head-drop verdict is open the
@@ -452,13 +452,14 @@ Deviations and weaknesses:
   its place.
 - `RELEASE_ADVANCE` reads 0, because the hold is evaluated at the transmit instant.
 - The cells of a head drop are free 11 cycles after its sample at the latest, and the frame
-  behind it shows by the sample 12 cycles after. Both are argued from the design on the condition
-  that the return queue of the free list has room. The queue holds back a drop only while more
-  than 3 chains wait, and how long that can last is not bounded by an argument (see F17 of the
-  design review). The buffer manager asserts both waits (`DropReturnWait`, `DropLeaveWait`). Its unit
-  testbench checks both bounds at the ports for every drop, with heads dropped in all eight classes
-  while one class sends and frames commit (`drop_storm`). In seeds 1 to 25 the queue held a drop
-  back for at most 2 cycles, and the frame behind showed at most 9 cycles after the pulse.
+  behind it shows by the sample 12 cycles after, only while the return queue of the free list
+  takes each drop when it is ready. The queue holds back drops while more than 3 chains wait, and
+  the drops go back one per cycle in turns. When all eight classes drop while runts are aborted and
+  both read channels return frames, a drop stays pending for more than 9 cycles and the frame
+  behind shows 11 cycles after the pulse, one sample late. The mixed setup of `drop_storm` fails
+  this way at seeds 1 to 10 (`DropLeaveWait`) and is listed as known failing. The buffer manager
+  asserts both waits (`DropReturnWait`, `DropLeaveWait`), and the unit testbench checks both
+  bounds at the ports for every drop.
 - The bound of 11 cycles from a start to the refill of the frame behind it is argued from the
   design. The buffer manager unit testbench checks the refill after every pop.
 - The credit monitor checks the specification's hiCredit, which for a gated with CBS class counts
