@@ -200,8 +200,8 @@ more slowly than the queue drains:
 ``ReturnNoOverflow`` checks the depth in every run. The hold of a drop is not bounded either. With
 every class holding a pending drop whose frame behind is known, the drops return one per cycle in
 turns, so the last of eight waits 7 cycles with the queue open, and each cycle in which aborts or
-channel returns keep the queue above 3 chains adds one. The mixed setup of
-``unit:buffer_mgr/drop_storm`` reaches this and fails ``DropLeaveWait``.
+channel returns keep the queue above 3 chains adds one. ``unit:buffer_mgr/drop_storm_mixed``
+reaches this and fails ``DropLeaveWait``.
 
 The frame after the head is refilled from the descriptor RAM whenever the head leaves, by a start
 or a drop. A read can start in every cycle without a descriptor write (a commit into a queue that

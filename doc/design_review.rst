@@ -676,7 +676,7 @@ extended cycle. Each row names the run that showed it.
        does not bound the depth, because runt aborts can come every second cycle. A drop can
        still wait past its bound of 9 cycles when all classes drop while aborts and both channels
        return chains.
-     - ``unit:buffer_mgr/drop_storm`` (mixed setup, fails ``DropLeaveWait`` at seeds 1 to 10 and
+     - ``unit:buffer_mgr/drop_storm_mixed`` (fails ``DropLeaveWait`` at seeds 1 to 10 and
        is listed as known failing). ``cell_conservation_bmc`` (depth 14) does not reach the
        overflow.
    * - F18

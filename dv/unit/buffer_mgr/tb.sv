@@ -239,6 +239,7 @@ module tb;
   localparam int StormMixDepth = 24;  // frames queued per class before the mixed storm
   localparam int StormMixLate = 96;  // runts and frames that arrive during the mixed storm
   bit storm_test;
+  bit storm_mixed;  // adds the mixed setup after the others
   int storm_setup;
   int storm_frames;
   int storm_length[FrameSlots];
@@ -1277,7 +1278,8 @@ module tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "short";
     seed_state = seed;
     void'($urandom(seed_state));
-    storm_test = (test_name == "drop_storm");
+    storm_mixed = (test_name == "drop_storm_mixed");
+    storm_test = (test_name == "drop_storm") || storm_mixed;
     if (test_name == "long") begin
       random_frames = RandomFramesLong;
     end else if (test_name == "short" || storm_test) begin
@@ -1484,7 +1486,7 @@ module tb;
                          storm_setup, storm_sent, storm_dropped, storm_sent_expected,
                          storm_dropped_expected));
         end
-        if (storm_setup + 1 < StormSetups) begin
+        if (storm_setup + 1 < (storm_mixed ? StormSetups : StormSetups - 1)) begin
           start_storm(storm_setup + 1);
         end else begin
           phase = PhaseFinal;
@@ -1586,7 +1588,7 @@ module tb;
              worst_return_count, worst_room_wait);
     $display("scenarios: drop held with an abort or channel return %0d, mixed storm returns %0d",
              seen_hold_unheld, seen_storm_mix);
-    if (storm_test && (seen_hold_unheld == 0 || seen_storm_mix == 0)) begin
+    if (storm_mixed && (seen_hold_unheld == 0 || seen_storm_mix == 0)) begin
       fail("the mixed storm never held a drop back against unheld returns");
     end
     if (!storm_test && (lead_frames < LeadFrames || lead_behind == 0)) begin

@@ -317,7 +317,7 @@ Found by reasoning or by a proof attempt, with no test yet:
   might reach the boundary before the cut plan of the new position is ready. No test shows it.
 - The refill bound of 11 cycles and the drop bounds are argued, asserted and checked by the
   buffer manager unit testbench (`unit:buffer_mgr/drop_storm`), not proved. The drop bounds fail
-  in its mixed setup (below). At the top level `drop_storm_ports`
+  in `unit:buffer_mgr/drop_storm_mixed` (below). At the top level `drop_storm_ports`
   drops in all eight classes at once.
 - The top-level reference model accepts every discard of a remainder, so the 3.3 ns margin of the
   discard is checked only by the preemption unit testbench. While a head-drop verdict is open the
@@ -456,8 +456,8 @@ Deviations and weaknesses:
   takes each drop when it is ready. The queue holds back drops while more than 3 chains wait, and
   the drops go back one per cycle in turns. When all eight classes drop while runts are aborted and
   both read channels return frames, a drop stays pending for more than 9 cycles and the frame
-  behind shows 11 cycles after the pulse, one sample late. The mixed setup of `drop_storm` fails
-  this way at seeds 1 to 10 (`DropLeaveWait`) and is listed as known failing. The buffer manager
+  behind shows 11 cycles after the pulse, one sample late. `unit:buffer_mgr/drop_storm_mixed`
+  fails this way at seeds 1 to 10 (`DropLeaveWait`) and is listed as known failing. The buffer manager
   asserts both waits (`DropReturnWait`, `DropLeaveWait`), and the unit testbench checks both
   bounds at the ports for every drop.
 - The bound of 11 cycles from a start to the refill of the frame behind it is argued from the
