@@ -82,8 +82,8 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
 `make mutants` and `make formal`. The design builds and tests from this repository alone. On a
-clean clone of this release with an empty HOME, on this 8-core machine, `.ci/run` passed in 69
-minutes, with another build and test run on the machine for its first 16 minutes.
+clean clone of this release with an empty HOME, on this 8-core machine, `.ci/run` passed in 76
+minutes (`make test` 188 passed, with `unit:buffer_mgr/drop_storm_mixed` known failing).
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
@@ -105,7 +105,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, and for the admin entry writes in R - 1 and R of four-entry changes on and off the time grid | `make unit UNIT=gate_engine`, `make test TEST=gate_copyback_short_alone` |
 | data RAM first word after a reservation | 8 cycles at most | 5 cycles worst over seeds 1, 2, 3, 7, 11, 19, 23 and 31, and every first word valid 3 cycles before its planned start in the 10 Gb/s lead case | `make unit UNIT=buffer_mgr SEED=n` |
-| line and branch coverage of rtl/ | 90% each | 97.0% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
+| line and branch coverage of rtl/ | 90% each | 97.1% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
 | 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | setup +214 ps at WC and +358 ps at BC; hold -19.7 ps at WC and -26.2 ps at BC before any hold repair (not met), synthesized netlist only | `make synth` |
 | area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 135,224 cells and 19,971 timing endpoints, synthesized netlist (not met) | `make synth` |
