@@ -272,9 +272,11 @@ A copy of the models without them ran the smoke test in 86 s against 148 s for t
 ### Random gate sweeps
 
 We ran `gate_random` at seeds 1 to 40 and `gate_random_steps` at seeds 1 to 20 on Verilator, on
-commit fa7dbb5, whose register-transfer design is that of this release. Each run is what
+commit fa7dbb5, whose gate engine is that of this release. Each run is what
 `make test TEST=gate_random SEED=n SIM=verilator` runs, with a wall-clock limit of 1,500 s instead
-of the default 300 s.
+of the default 300 s. The free list changed after that commit (a refused append goes ahead of the
+link reads), and the sweeps were not repeated on it. The regression seeds of both tests passed on
+the final design in `make test`.
 
 | test | seeds | outcome | run time per seed |
 | --- | --- | --- | --- |
