@@ -20,6 +20,18 @@ package tul_buf_pkg;
     frame_cells_t count;
   } chain_t;
 
+  function automatic frame_cells_t frame_cells(input len_t length);
+    return frame_cells_t'((length + len_t'(CellBytes - 1)) >> $clog2(CellBytes));
+  endfunction
+
+  function automatic chain_t head_chain(input logic valid, input cell_t first, input cell_t last,
+                                        input len_t length);
+    head_chain.valid = valid;
+    head_chain.first = first;
+    head_chain.last  = last;
+    head_chain.count = frame_cells(length);
+  endfunction
+
   typedef struct packed {
     logic  valid;
     cell_t cell_id;

@@ -288,7 +288,7 @@ module tul_buf_read_chan
     fresh.tclass = reserve_i.tclass;
     fresh.first_cell = reserve_cell_i;
     fresh.last_cell = reserve_last_i;
-    fresh.cells = frame_cells_t'((reserve_length_i + len_t'(CellBytes - 1)) >> 7);
+    fresh.cells = frame_cells(reserve_length_i);
     fresh.rows = frame_rows_t'((reserve_length_i + len_t'(RowBytes - 1)) >> 5);
     fresh.last_words_m1 = WordInRowWidth'(words - 1'b1);
     fresh.last_keep = keep_of(reserve_length_i[1:0]);

@@ -452,8 +452,7 @@ module tul_buffer_mgr
   );
 
   for (genvar c = 0; c < Classes; c++) begin : g_drop_pop
-    assign drop_now[c] = drop_pending_q[c] && (drop_returned_q[c] || drop_grant[c]) &&
-        pop_ready[c];
+    assign drop_now[c] = drop_pending_q[c] && (drop_returned_q[c] || drop_grant[c]) && pop_ready[c];
   end
 
   assign drop_class = class_t'(drop_index);
@@ -461,12 +460,9 @@ module tul_buffer_mgr
   assign drop_pending_d = (drop_pending_q | head_drop_i) & ~drop_now;
   assign drop_returned_d = (drop_returned_q | drop_grant | drop_read_grant) & ~drop_now;
 
-  always_comb begin
-    drop_return.valid = drop_valid;
-    drop_return.first = head_cell[drop_class];
-    drop_return.last  = head_last[drop_class];
-    drop_return.count = frame_cells_t'((heads[drop_class].length + len_t'(CellBytes - 1)) >> 7);
-  end
+  assign drop_return = head_chain(
+      drop_valid, head_cell[drop_class], head_last[drop_class], heads[drop_class].length
+  );
 
   // Refill reads are one at a time, so at most one class is set here
   always_comb begin
@@ -476,12 +472,14 @@ module tul_buffer_mgr
         drop_read_class = class_t'(c);
       end
     end
-    drop_read_return.valid = drop_read_grant != '0;
-    drop_read_return.first = head_cell[drop_read_class];
-    drop_read_return.last  = head_last[drop_read_class];
-    drop_read_return.count =
-        frame_cells_t'((heads[drop_read_class].length + len_t'(CellBytes - 1)) >> 7);
   end
+
+  assign drop_read_return = head_chain(
+      drop_read_grant != '0,
+      head_cell[drop_read_class],
+      head_last[drop_read_class],
+      heads[drop_read_class].length
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -688,12 +686,14 @@ module tul_buffer_mgr
   for (genvar c = 0; c < Classes; c++) begin : g_drop_bound
     `TUL_ASSERT(DropReturnWait,
                 drop_pending_q[c] && !drop_returned_q[c] |->
-                drop_wait_q[c] <= DropWaitWidth'(DropReturnMax), clk_i, rst_ni)
-    `TUL_ASSERT(DropLeaveWait,
-                drop_pending_q[c] |-> drop_wait_q[c] <= DropWaitWidth'(DropLeaveMax), clk_i, rst_ni)
+                drop_wait_q[c] <= DropWaitWidth'(DropReturnMax),
+                clk_i, rst_ni)
+    `TUL_ASSERT(DropLeaveWait, drop_pending_q[c] |-> drop_wait_q[c] <= DropWaitWidth'(DropLeaveMax),
+                clk_i, rst_ni)
     `TUL_ASSERT_NEVER(DropCellKept,
                       u_class_queues.desc_write && drop_returned_q[c] &&
-                      u_class_queues.desc_write_addr == head_cell[c], clk_i, rst_ni)
+                      u_class_queues.desc_write_addr == head_cell[c],
+                      clk_i, rst_ni)
   end
 
 endmodule
