@@ -82,7 +82,7 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
 `make mutants` and `make formal`. The design builds and tests from this repository alone. On a
-clean clone of this release with an empty HOME, on this 8-core machine, `.ci/run` passed in 76
+clean clone of commit 34039ed with an empty HOME, on this 8-core machine, `.ci/run` passed in 76
 minutes (`make test` 188 passed, with `unit:buffer_mgr/drop_storm_mixed` known failing).
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
