@@ -191,7 +191,7 @@ module tul_tx_select
       clk_i, rst_ni)
 
   // HEAD DROP
-  // One class per cycle, the highest first. The class is masked in the cycle after its drop,
+  // One class at a time, the highest first. The class is masked in the cycle after its drop,
   // because head_i still shows the dropped frame until the buffer manager has registered it.
   drop_event_t head_drop_event_d;
   drop_event_t head_drop_event_q;
@@ -207,6 +207,13 @@ module tul_tx_select
         head_drop_event_d.tclass = class_t'(c);
         head_drop_event_d.reason = DropNoWindow;
       end
+    end
+
+    // Every class is held off in the sample after a drop, so that the chains returned to the
+    // free pool never come faster than it can link them.
+    if (head_drop_event_q.valid) begin
+      head_drop_d = '0;
+      head_drop_event_d = '0;
     end
   end
 
@@ -225,6 +232,8 @@ module tul_tx_select
 
   `TUL_ASSERT(DropOneHot, $onehot0(head_drop_o), clk_i, rst_ni)
   `TUL_ASSERT(DropEventMatches, head_drop_event_o.valid == (head_drop_o != '0), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(DropsAdjacent, head_drop_event_o.valid && $past(head_drop_event_o.valid), clk_i,
+                    rst_ni)
   for (genvar c = 0; c < Classes; c++) begin : g_drop_check
     `TUL_ASSERT_NEVER(DropAndCand,
                       head_drop_o[c] && ((express_cand_o.valid && express_cand_o.tclass == class_t'(c)) ||
