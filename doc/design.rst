@@ -219,9 +219,9 @@ pulse or a pending drop, and any read that has waited 2 cycles. The bounds follo
 - A drop pulse puts its class in the first group in the pulse cycle. With no other read waiting,
   the drop leaves its queue no more than 2 cycles after the pulse, and the frame behind it is
   judged from the sample 4 cycles after the dropping sample at the latest.
-- Every drop needs one descriptor read, and the RAM gives one access per cycle. When heads are
-  dropped in every cycle, a commit or a start in the same cycles takes a slot that the drops cannot
-  make up, so a bound of 4 cycles cannot be kept with a single-port descriptor RAM. The read of a
+- Every drop needs one descriptor read, and the RAM gives one access per cycle. Drop pulses come
+  at least 2 cycles apart, but a commit or a start can still take the slot that a drop needs, and
+  the reads of pending drops take turns with the other reads of the first group. The read of a
   drop is granted no more than 8 cycles after the pulse, after the seven other classes and one
   write at most. Its chain goes back in the next cycle on its own port, and the frame leaves one
   cycle later. The frame behind it is therefore judged from the sample 12 cycles after the
@@ -352,7 +352,9 @@ the class, or against its released window for a preemptable class while preempti
 window is chosen by a mux in front of the compare, so the stage keeps its two adders. A frame that may still become a reservation is left alone: a class eligible in the
 previous sample, or picked from the sample before that, is not dropped. A dropped class is masked
 for one sample, because ``head_o`` still shows the frame until the buffer manager has registered
-the drop. One drop is issued per cycle, the highest class first.
+the drop. One drop is issued at a time, the highest class first. The registered drop pulse blocks
+the drop decision of every class in the next sample, so drops come at least 2 cycles apart and the
+chains returned to the free pool never arrive faster than it can link them (``DropsAdjacent``).
 
 The cycle model of the controller pipeline settled two rules that the plan left implicit:
 

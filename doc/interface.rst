@@ -377,10 +377,11 @@ that is kept fits at a sample of every opening of its window, whatever the phase
 day. A frame that ends within 3.3 ns of its window is dropped, also where the phase would let it
 fit.
 
-At most one frame is dropped per cycle, the highest class first, and the others follow in later
-samples. The drop is reported in cycle t + 1 with reason ``DropNoWindow`` and counted
-against class c. The frame behind it is judged from a sample between t + 2 and t + 12. The
-requests that can meet a head drop are settled as follows:
+At most one frame is dropped at a sample, the highest class first. A drop at the sample of cycle t
+blocks every class at the sample of cycle t + 1, and at t + 2 the highest class that still meets
+the conditions above is dropped. The drop is reported in cycle t + 1 with reason
+``DropNoWindow`` and counted against class c. The frame behind it is judged from a sample between
+t + 2 and t + 12. The requests that can meet a head drop are settled as follows:
 
 - A reservation never takes a frame that is being dropped. A frame in the two selection stages or
   reserved is not dropped, and a class is not eligible in the cycle after its drop.

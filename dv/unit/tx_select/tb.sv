@@ -8,6 +8,7 @@ module tb;
   localparam int FractionTrials = 4000;
   localparam int RaceCycles = 40_000;
   localparam int SettleCycles = 6;
+  localparam int BusyCycles = 12;
 
   // DUT CONNECTIONS
   logic clk;
@@ -95,6 +96,10 @@ module tb;
   int race_cands;
   int fraction_fit;
   int fraction_miss;
+  int paced_waits;  // samples with a frame to drop right after a drop
+  int paced_switches;  // drops that went to a class other than the highest one waiting before
+  bit model_dropped;  // the reference dropped a frame at the last sample
+  logic [Classes-1:0] drop_last;
   bit cand_last[Classes];
   bit cand_now[Classes];
 
@@ -128,16 +133,30 @@ module tb;
     return int'((wire_ps(length, rate) + DropMarginPs + 999) / 1000) - 1;
   endfunction
 
+  // DROP SPACING
+  // A drop at sample t blocks every class at t + 1, so two pulses never come in consecutive cycles.
+  always @(negedge clk) begin
+    if (rst_n && head_drop != '0 && drop_last != '0) begin
+      fail($sformatf("drops in consecutive cycles (%b then %b)", drop_last, head_drop));
+    end
+    drop_last = rst_n ? head_drop : '0;
+  end
+
   // BOUNDARY TRIALS
   // Every class gets a frame and a window at or just below its wire time, with no candidate in the
-  // pipeline. Each class that misses must be dropped exactly once, highest class first, and the
-  // others never. A preemptable class while preemption is active is judged on its released window,
-  // which is then placed at the boundary with a longer open window beside it.
+  // pipeline. Each class that misses must be dropped exactly once and the others never. Busy flags
+  // change at random for the first cycles of a trial, and the reference picks at each sample the
+  // highest class that misses, still shows its frame and is not busy, unless it dropped a frame at
+  // the sample before. A preemptable class while preemption is active is judged on its released
+  // window, which is then placed at the boundary with a longer open window beside it.
   task automatic boundary_trial();
     bit expect_drop[Classes];
     bit dropped[Classes];
+    bit model_pending[Classes];
+    logic [Classes-1:0] model_drop;
+    int waiting_class;
+    int held_class;
     int pending;
-    int last_class;
     link_rate = link_rate_e'($urandom_range(0, 3));
     preempt_active = $urandom_range(0, 1);
     if (preempt_active) released_trials++;
@@ -162,8 +181,9 @@ module tb;
       time_left[c] = $urandom_range(0, 1) ? window : 0;
       gate_open[c] = $urandom_range(0, 1);
       class_busy[c] = ($urandom_range(0, 5) == 0);
-      expect_drop[c] = head_valid[c] && !class_busy[c] && !fits_window(length, window, link_rate);
+      expect_drop[c] = head_valid[c] && !fits_window(length, window, link_rate);
       dropped[c] = 1'b0;
+      model_pending[c] = expect_drop[c];
       if (expect_drop[c]) pending++;
       if (expect_drop[c] && fits_window(length, longest[c], link_rate)) held_only_drops++;
       if (head_valid[c]) begin
@@ -172,13 +192,35 @@ module tb;
       end
     end
     drops_expected += pending;
-    last_class = Classes;
-    for (int t = 0; t < Classes * 2 + SettleCycles; t++) begin
+    held_class = -1;
+    for (int t = 0; t < BusyCycles + Classes * 2 + SettleCycles; t++) begin
+      // Reference for the coming sample
+      model_drop = '0;
+      waiting_class = -1;
+      for (int c = 0; c < Classes; c++) begin
+        if (model_pending[c] && head_valid[c] && !class_busy[c]) waiting_class = c;
+      end
+      if (waiting_class >= 0 && model_dropped) begin
+        paced_waits++;
+        held_class = waiting_class;
+      end else if (waiting_class >= 0) begin
+        model_drop[waiting_class] = 1'b1;
+        model_pending[waiting_class] = 1'b0;
+        if (held_class >= 0 && held_class != waiting_class) paced_switches++;
+        held_class = -1;
+      end else begin
+        held_class = -1;
+      end
+      model_dropped = model_drop != '0;
+
       @(negedge clk);
       cycle++;
       if (express_cand.valid || preempt_cand.valid) fail("candidate with no eligible class");
       if (head_drop_event.valid != (head_drop != '0)) fail("drop event and drop pulse disagree");
       if ($countones(head_drop) > 1) fail($sformatf("two drops at once (%b)", head_drop));
+      if (head_drop != model_drop) begin
+        fail($sformatf("drop pulse %b, reference %b (busy %b)", head_drop, model_drop, class_busy));
+      end
       for (int c = 0; c < Classes; c++) begin
         if (!head_drop[c]) continue;
         drops_seen++;
@@ -193,13 +235,13 @@ module tb;
         end else if (dropped[c]) begin
           fail($sformatf("class %0d dropped twice", c));
         end
-        if (c > last_class) fail($sformatf("class %0d dropped after class %0d", c, last_class));
-        last_class = c;
         dropped[c] = 1'b1;
       end
+
       // The buffer manager hides a dropped head from the next cycle on
       for (int c = 0; c < Classes; c++) begin
         if (head_drop[c]) head_valid[c] = 1'b0;
+        class_busy[c] = (t < BusyCycles) && ($urandom_range(0, 3) == 0);
       end
     end
     for (int c = 0; c < Classes; c++) begin
@@ -331,6 +373,10 @@ module tb;
     race_cands = 0;
     fraction_fit = 0;
     fraction_miss = 0;
+    paced_waits = 0;
+    paced_switches = 0;
+    model_dropped = 1'b0;
+    drop_last = '0;
     shaper_eligible = '0;
     link_rate = Rate10G;
     hold = 1'b0;
@@ -371,10 +417,13 @@ module tb;
              boundary_fit, boundary_miss, drops_seen, drops_expected);
     $display("boundary: %0d trials with preemption active, %0d drops of frames that fit only a held window",
              released_trials, held_only_drops);
+    $display("pacing: %0d samples held off after a drop, %0d drops to a class that was not waiting first",
+             paced_waits, paced_switches);
     $display("fraction: %0d frames that just fit, %0d that just miss", fraction_fit, fraction_miss);
     $display("race: %0d candidate cycles, %0d drops", race_cands, race_drops);
     if (drops_seen != drops_expected) fail("drop count differs from the reference");
-    if (boundary_fit == 0 || boundary_miss == 0 || held_only_drops == 0 || race_drops == 0 || race_cands == 0 ||
+    if (boundary_fit == 0 || boundary_miss == 0 || held_only_drops == 0 || paced_waits == 0 ||
+        paced_switches == 0 || race_drops == 0 || race_cands == 0 ||
         fraction_fit == 0 || fraction_miss == 0) begin
       fail("a required scenario was never exercised");
     end
