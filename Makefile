@@ -63,10 +63,10 @@ waiver-check:
 	scripts/waiver_check.sh lint/*
 
 # ELABORATION
-# The fakeram7 models are left out here and each macro is read as a blackbox from its ASAP7
+# The macro models are left out here and each macro is read as a blackbox from its ASAP7
 # Liberty file, as synthesis sees it, so the wrappers' port names are checked against the macros.
 ELAB_DIR   := build/elab
-MACRO_LIBS  = $(patsubst rtl/macros/%.sv,$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib,$(shell grep '^rtl/macros/fakeram7_[0-9]' $(FILELIST)))
+MACRO_LIBS  = $(patsubst rtl/macros/%.sv,$(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib,$(shell grep -E '^rtl/macros/fake(ram7|regfile)_[0-9]' $(FILELIST)))
 ELAB_SCRIPT = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
   read_slang -f $(ELAB_DIR)/elab.f --top $(TOP); \
   hierarchy -check -top $(TOP); proc; opt_clean; flatten; opt_clean; \

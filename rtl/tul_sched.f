@@ -9,7 +9,9 @@ rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_64x21.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/tul_ram_sp.sv
+rtl/tul_ram_2p.sv
 rtl/tul_regfile_apb.sv
 rtl/tul_regfile_counters.sv
 rtl/tul_regfile_slope.sv

@@ -12,8 +12,9 @@ export VERILOG_INCLUDE_DIRS = $(TUL_ROOT)/rtl
 export SDC_FILE             = $(dir $(DESIGN_CONFIG))constraints.sdc
 
 # MACROS
-# Every kind that tul_ram_sp can choose is listed, whichever the current array shapes pick.
-TUL_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x21
+# Every kind that tul_ram_sp and tul_ram_2p can choose is listed, whichever the current array
+# shapes pick.
+TUL_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x21 fakeregfile_128x64
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(TUL_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(TUL_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)

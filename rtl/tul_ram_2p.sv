@@ -1,0 +1,125 @@
+// Two-port RAM wrapper, one read and one write port, on fakeregfile macros or, when small, on flops.
+module tul_ram_2p #(
+    parameter  int unsigned Depth     = 128,
+    parameter  int unsigned Width     = 64,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,  // for the assertions only
+    input  logic                 rd_en_i,
+    input  logic [AddrWidth-1:0] rd_addr_i,
+    output logic [    Width-1:0] rd_data_o,
+    input  logic                 wr_en_i,
+    input  logic [AddrWidth-1:0] wr_addr_i,
+    input  logic [    Width-1:0] wr_data_i
+);
+
+  `include "tul_assert.svh"
+
+  // MACRO SHAPE
+  localparam int unsigned FlopBitsMax = 4096;
+  localparam int unsigned InstancesMax = 16;
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroAddrWidth = 7;
+
+  localparam bit UseFlops = (Depth * Width <= FlopBitsMax);
+  localparam int unsigned DepthTiles = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned WidthTiles = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned PadWidth = WidthTiles * MacroWidth;
+  localparam int unsigned BankWidth = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
+
+  if (Depth < 2 || Width < 1) begin : g_bad_shape
+    $fatal(1, "tul_ram_2p: Depth must be at least 2 and Width at least 1");
+  end
+
+  if (UseFlops) begin : g_flops
+    logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem[wr_addr_i] <= wr_data_i;
+      end
+      if (rd_en_i) begin
+        rd_data_q <= mem[rd_addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+
+  end else if (DepthTiles * WidthTiles > InstancesMax) begin : g_too_large
+    $fatal(1, "tul_ram_2p: array needs more macros than InstancesMax");
+
+  end else begin : g_macros
+    logic [MacroAddrWidth-1:0] rd_macro_addr;
+    logic [MacroAddrWidth-1:0] wr_macro_addr;
+    logic [BankWidth-1:0] rd_bank;
+    logic [BankWidth-1:0] wr_bank;
+    logic [BankWidth-1:0] rd_bank_q;  // bank of the last read
+    logic [PadWidth-1:0] wr_data_pad;
+    logic [PadWidth-1:0] bank_rd_data[DepthTiles];
+    logic [PadWidth-1:0] rd_data_pad;
+
+    // ADDRESS SPLIT
+    if (AddrWidth > MacroAddrWidth) begin : g_banked
+      assign rd_macro_addr = rd_addr_i[MacroAddrWidth-1:0];
+      assign wr_macro_addr = wr_addr_i[MacroAddrWidth-1:0];
+      assign rd_bank = BankWidth'(rd_addr_i[AddrWidth-1:MacroAddrWidth]);
+      assign wr_bank = BankWidth'(wr_addr_i[AddrWidth-1:MacroAddrWidth]);
+    end else begin : g_single
+      assign rd_macro_addr = MacroAddrWidth'(rd_addr_i);
+      assign wr_macro_addr = MacroAddrWidth'(wr_addr_i);
+      assign rd_bank = '0;
+      assign wr_bank = '0;
+    end
+
+    assign wr_data_pad = PadWidth'(wr_data_i);
+
+    // MACRO ARRAY
+    for (genvar row = 0; row < DepthTiles; row++) begin : g_row
+      logic rd_select;
+      logic wr_select;
+      assign rd_select = rd_en_i && (rd_bank == BankWidth'(row));
+      assign wr_select = wr_en_i && (wr_bank == BankWidth'(row));
+
+      for (genvar col = 0; col < WidthTiles; col++) begin : g_col
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (rd_select),
+            .wen_in   (wr_select),
+            .raddr_in (rd_macro_addr),
+            .waddr_in (wr_macro_addr),
+            .wdata_in (wr_data_pad[col*MacroWidth+:MacroWidth]),
+            .wmask_in ('1),
+            .rdata_out(bank_rd_data[row][col*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+
+    // READ RETURN
+    // The bank register is not reset because it only steers data that is unknown before the first read.
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_bank_q <= rd_bank;
+      end
+    end
+
+    assign rd_data_pad = bank_rd_data[rd_bank_q];
+    assign rd_data_o   = rd_data_pad[Width-1:0];
+
+    if (PadWidth > Width) begin : g_pad_unused
+      logic unused_pad;
+      assign unused_pad = ^rd_data_pad[PadWidth-1:Width];
+    end
+  end
+
+  // ASSERTIONS
+  `TUL_ASSERT(ReadKnown, rd_en_i |-> !$isunknown(rd_addr_i), clk_i, rst_ni)
+  `TUL_ASSERT(WriteKnown, wr_en_i |-> !$isunknown(wr_addr_i), clk_i, rst_ni)
+  `TUL_ASSERT(ReadInRange, rd_en_i |-> (32'(rd_addr_i) < Depth), clk_i, rst_ni)
+  `TUL_ASSERT(WriteInRange, wr_en_i |-> (32'(wr_addr_i) < Depth), clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(ReadWriteSame, rd_en_i && wr_en_i && rd_addr_i == wr_addr_i, clk_i, rst_ni)
+
+endmodule
