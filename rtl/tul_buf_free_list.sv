@@ -3,7 +3,7 @@ module tul_buf_free_list
   import tul_pkg::*;
   import tul_buf_pkg::*;
 #(
-    parameter int unsigned Returns = 3,
+    parameter int unsigned Returns = 4,
     parameter int unsigned Readers = 2
 ) (
     input logic clk_i,
@@ -20,8 +20,8 @@ module tul_buf_free_list
     input cell_t chain_to_i,
 
     // RETURNED CHAINS
-    input  chain_t return_i     [Returns],
-    output logic   return_room_o,           // every port can return a chain this cycle
+    input chain_t abort_i,           // chain of an aborted frame
+    input chain_t return_i[Returns],
 
     // LINK READS OF THE CHANNELS
     input  link_req_t link_req_i  [Readers],
@@ -33,8 +33,23 @@ module tul_buf_free_list
 
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchPtrWidth = 2;
-  localparam int unsigned ReturnDepth = 8;
-  localparam int unsigned ReturnPtrWidth = 3;
+  localparam int unsigned SpareDepth = 2;
+  localparam int unsigned SpareCountWidth = 2;
+  localparam int unsigned QueuePorts = Returns + 1;
+  localparam int unsigned ReturnDepth = 9;
+  localparam int unsigned ReturnPtrWidth = 4;
+  localparam int unsigned ReturnCountWidth = 4;
+
+  typedef logic [ReturnPtrWidth-1:0] return_ptr_t;
+  typedef logic [ReturnCountWidth-1:0] return_count_t;
+
+  // SPARE STACK
+  cell_t spare_q[SpareDepth];
+  logic [SpareCountWidth-1:0] spare_count_q;
+  logic spare_push;
+  logic spare_take;
+  logic spare_slot;
+  cell_t spare_top;
 
   // PREFETCH
   cell_t prefetch_q[PrefetchDepth];
@@ -43,6 +58,7 @@ module tul_buf_free_list
   logic [PrefetchPtrWidth:0] prefetch_count_q;
   logic prefetch_room;
   logic prefetch_push;
+  logic prefetch_take;
   cell_t prefetch_cell;
 
   // FILL COUNTER
@@ -56,101 +72,123 @@ module tul_buf_free_list
   logic head_pending_q;  // link of the popped head still being read
   logic list_pop;
   logic list_pop_read;
+  logic list_read_q;
 
   // RETURN QUEUE
   chain_t return_q[ReturnDepth];
-  logic [ReturnPtrWidth-1:0] return_rd_q;
-  logic [ReturnPtrWidth-1:0] return_wr_q;
-  logic [ReturnPtrWidth:0] return_count_q;
-  logic [ReturnPtrWidth:0] return_pushes;
-  logic [ReturnPtrWidth-1:0] return_slot[Returns];
+  return_ptr_t return_rd_q;
+  return_ptr_t return_wr_q;
+  return_count_t return_count_q;
+  return_count_t return_pushes;
+  return_ptr_t return_slot[QueuePorts];
   chain_t return_head;
   logic unused_return_valid;
   logic recycle;
   logic adopt;
   logic append;
-  logic append_waited_q;  // the queue kept its head through the last cycle
-  logic append_first;
   logic return_leave;
 
   // PORT COPIES
   link_req_t [Readers-1:0] link_req;
-  chain_t [Returns-1:0] returned;
+  chain_t [QueuePorts-1:0] queued;
 
-  // LINK MEMORY PORT
-  logic ram_req;
-  logic ram_we;
-  cell_t ram_addr;
-  cell_t ram_wdata;
-  cell_t ram_rdata;
-  logic ram_busy;
+  // LINK MEMORY PORTS
   logic [Readers-1:0] reader_gnt;
-  logic list_read_q;
+  logic ram_rd_en;
+  cell_t ram_rd_addr;
+  cell_t ram_rd_data;
+  logic ram_wr_en;
+  cell_t ram_wr_addr;
+  cell_t ram_wr_data;
+
+  function automatic return_ptr_t return_wrap(input logic [ReturnPtrWidth:0] position);
+    return (position >= (ReturnPtrWidth + 1)'(ReturnDepth)) ?
+        return_ptr_t'(position - (ReturnPtrWidth + 1)'(ReturnDepth)) : return_ptr_t'(position);
+  endfunction
 
   for (genvar reader = 0; reader < Readers; reader++) begin : g_link_req
     assign link_req[reader] = link_req_i[reader];
   end
 
-  for (genvar port = 0; port < Returns; port++) begin : g_returned
-    assign returned[port] = return_i[port];
-  end
+  // A one-cell abort goes to the spare stack and never enters the queue
+  assign spare_push = abort_i.valid && abort_i.count == FrameCellsWidth'(1);
 
-  assign prefetch_room = (prefetch_count_q < (PrefetchPtrWidth + 1)'(PrefetchDepth));
-  assign return_room_o = (return_count_q <= (ReturnPtrWidth + 1)'(ReturnDepth - Returns));
-  assign return_head = return_q[return_rd_q];
-  assign unused_return_valid = return_head.valid;
-
-  // RETURN HANDLING
-  // A single-cell chain goes straight to the prefetch, so that a burst of dropped runt frames never
-  // touches the link memory.
   always_comb begin
-    recycle = 1'b0;
-    adopt   = 1'b0;
-    if (return_count_q != '0) begin
-      if (return_head.count == FrameCellsWidth'(1) && prefetch_room) begin
-        recycle = 1'b1;
-      end else if (list_count_q == '0) begin
-        adopt = 1'b1;
-      end
+    queued[0] = abort_i;
+    queued[0].valid = abort_i.valid && !spare_push;
+    for (int unsigned port = 0; port < Returns; port++) begin
+      queued[1+port] = return_i[port];
     end
   end
 
-  // PREFETCH SOURCES
+  assign prefetch_room = (prefetch_count_q < (PrefetchPtrWidth + 1)'(PrefetchDepth));
+  assign return_head = return_q[return_rd_q];
+  assign unused_return_valid = return_head.valid;
+
+  // SPARE STACK
+  // A take uses a spare cell first. Open frames holding one cell and spare cells together never
+  // number more than the two frames that can be open, so the stack never overflows.
+  assign spare_take = take_i && spare_count_q != '0;
+  assign prefetch_take = take_i && spare_count_q == '0;
+  assign spare_top = spare_q[spare_count_q[1]];
+  assign spare_slot = spare_take ? spare_count_q[1] : spare_count_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (spare_push) begin
+      spare_q[spare_slot] <= abort_i.first;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spare_count_q <= '0;
+    end else begin
+      spare_count_q <= spare_count_q + SpareCountWidth'(spare_push) -
+          SpareCountWidth'(spare_take);
+    end
+  end
+
+  // RETURN HANDLING
+  // A single-cell chain goes straight to the prefetch and a chain that finds the list empty, or
+  // emptied by this cycle's pop, becomes the list, so neither needs the write port.
+  always_comb begin
+    recycle = 1'b0;
+    if (return_count_q != '0 && return_head.count == FrameCellsWidth'(1) && prefetch_room) begin
+      recycle = 1'b1;
+    end
+  end
+
   assign fill_take = !recycle && prefetch_room && (fill_q < cell_count_t'(NumCells));
 
-  // LINK MEMORY PORT
-  // The chain write of a frame being received goes first, then the link reads of the channels, the
-  // read of a popped list head and last an append. An append that was refused in the last cycle
-  // goes ahead of the link reads and the list pop, so the queue loses a chain in at least one of
-  // any three cycles and the link reads wait one cycle more at most.
-  assign append_first = append_waited_q && return_count_q != '0 && !recycle && !adopt;
-
+  // READ PORT
+  // The link reads of the channels go first, then the read of a popped list head.
   always_comb begin
     reader_gnt = '0;
     for (int unsigned reader = 0; reader < Readers; reader++) begin
-      if (!chain_wr_i && !append_first && reader_gnt == '0 && link_req[reader].valid) begin
+      if (reader_gnt == '0 && link_req[reader].valid) begin
         reader_gnt[reader] = 1'b1;
       end
     end
   end
 
-  assign ram_busy = chain_wr_i || reader_gnt != '0;
-
   always_comb begin
     list_pop = 1'b0;
     list_pop_read = 1'b0;
-    if (!recycle && !fill_take && !adopt && !append_first && prefetch_room && list_count_q != '0 &&
-        !head_pending_q) begin
+    if (!recycle && !fill_take && prefetch_room && list_count_q != '0 && !head_pending_q) begin
       if (list_count_q == cell_count_t'(1)) begin
         list_pop = 1'b1;
-      end else if (!ram_busy) begin
+      end else if (reader_gnt == '0) begin
         list_pop = 1'b1;
         list_pop_read = 1'b1;
       end
     end
   end
 
-  assign append = return_count_q != '0 && !recycle && !adopt && !ram_busy && !list_pop;
+  // WRITE PORT
+  // The chain write of a frame being received goes first, then an append to the list tail.
+  assign adopt = return_count_q != '0 && !recycle &&
+      (list_count_q == '0 || (list_pop && !list_pop_read));
+  assign append = return_count_q != '0 && !recycle && !adopt && !chain_wr_i;
   assign return_leave = recycle || adopt || append;
 
   always_comb begin
@@ -167,81 +205,69 @@ module tul_buf_free_list
 
   // LINK MEMORY ACCESS
   always_comb begin
-    ram_req   = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = list_head_q;
-    ram_wdata = chain_to_i;
-    if (chain_wr_i) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = chain_from_i;
-    end else if (reader_gnt != '0) begin
-      ram_req = 1'b1;
-      for (int unsigned reader = 0; reader < Readers; reader++) begin
-        if (reader_gnt[reader]) begin
-          ram_addr = link_req[reader].cell_id;
-        end
+    ram_rd_en   = reader_gnt != '0 || list_pop_read;
+    ram_rd_addr = list_head_q;
+    for (int unsigned reader = 0; reader < Readers; reader++) begin
+      if (reader_gnt[reader]) begin
+        ram_rd_addr = link_req[reader].cell_id;
       end
-    end else if (list_pop_read) begin
-      ram_req = 1'b1;
-    end else if (append) begin
-      ram_req   = 1'b1;
-      ram_we    = 1'b1;
-      ram_addr  = list_tail_q;
-      ram_wdata = return_head.first;
     end
+
+    ram_wr_en   = chain_wr_i || append;
+    ram_wr_addr = chain_wr_i ? chain_from_i : list_tail_q;
+    ram_wr_data = chain_wr_i ? chain_to_i : return_head.first;
   end
 
   for (genvar reader = 0; reader < Readers; reader++) begin : g_gnt
     assign link_gnt_o[reader] = reader_gnt[reader];
   end
 
-  tul_ram_sp #(
+  tul_ram_2p #(
       .Depth(NumCells),
       .Width(CellWidth)
   ) u_link_ram (
-      .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_addr),
+      .rd_data_o(ram_rd_data),
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(ram_wr_addr),
+      .wr_data_i(ram_wr_data)
   );
 
-  assign link_rdata_o = ram_rdata;
+  assign link_rdata_o = ram_rd_data;
 
   // RETURN QUEUE PUSHES
   always_comb begin
     return_pushes = '0;
-    for (int unsigned port = 0; port < Returns; port++) begin
-      return_slot[port] = return_wr_q + ReturnPtrWidth'(return_pushes);
-      if (returned[port].valid) begin
+    for (int unsigned port = 0; port < QueuePorts; port++) begin
+      return_slot[port] = return_wrap({1'b0, return_wr_q} + (ReturnPtrWidth + 1)'(return_pushes));
+      if (queued[port].valid) begin
         return_pushes = return_pushes + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned port = 0; port < Returns; port++) begin
-      if (returned[port].valid) begin
-        return_q[return_slot[port]] <= returned[port];
+    for (int unsigned port = 0; port < QueuePorts; port++) begin
+      if (queued[port].valid) begin
+        return_q[return_slot[port]] <= queued[port];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      return_rd_q     <= '0;
-      return_wr_q     <= '0;
-      return_count_q  <= '0;
-      append_waited_q <= 1'b0;
+      return_rd_q    <= '0;
+      return_wr_q    <= '0;
+      return_count_q <= '0;
     end else begin
-      return_wr_q <= return_wr_q + ReturnPtrWidth'(return_pushes);
+      return_wr_q <= return_wrap({1'b0, return_wr_q} + (ReturnPtrWidth + 1)'(return_pushes));
       if (return_leave) begin
-        return_rd_q <= return_rd_q + 1'b1;
+        return_rd_q <= return_wrap({1'b0, return_rd_q} + 1'b1);
       end
-      return_count_q <= return_count_q + return_pushes - (ReturnPtrWidth + 1)'(return_leave);
-      append_waited_q <= return_count_q != '0 && !return_leave;
+      return_count_q <= return_count_q + return_pushes - return_count_t'(return_leave);
     end
   end
 
@@ -265,7 +291,7 @@ module tul_buf_free_list
     end else begin
       list_read_q <= list_pop_read;
       if (list_read_q) begin
-        list_head_q    <= ram_rdata;
+        list_head_q    <= ram_rd_data;
         head_pending_q <= 1'b0;
       end
       if (list_pop_read) begin
@@ -277,7 +303,7 @@ module tul_buf_free_list
         list_count_q <= cell_count_t'(return_head.count);
       end else if (append) begin
         list_tail_q  <= return_head.last;
-        list_count_q <= list_count_q + cell_count_t'(return_head.count);
+        list_count_q <= list_count_q + cell_count_t'(return_head.count) - cell_count_t'(list_pop);
       end else if (list_pop) begin
         list_count_q <= list_count_q - 1'b1;
       end
@@ -300,16 +326,16 @@ module tul_buf_free_list
       if (prefetch_push) begin
         prefetch_wr_q <= prefetch_wr_q + 1'b1;
       end
-      if (take_i) begin
+      if (prefetch_take) begin
         prefetch_rd_q <= prefetch_rd_q + 1'b1;
       end
       prefetch_count_q <= prefetch_count_q + (PrefetchPtrWidth + 1)'(prefetch_push) -
-          (PrefetchPtrWidth + 1)'(take_i);
+          (PrefetchPtrWidth + 1)'(prefetch_take);
     end
   end
 
-  assign cell_valid_o = (prefetch_count_q != '0);
-  assign cell_o       = prefetch_q[prefetch_rd_q];
+  assign cell_valid_o = spare_count_q != '0 || prefetch_count_q != '0;
+  assign cell_o       = (spare_count_q != '0) ? spare_top : prefetch_q[prefetch_rd_q];
 
   // POOL SIZE
   // Cells the pool holds in every form, for the conservation checks
@@ -320,43 +346,30 @@ module tul_buf_free_list
     /* verilator lint_off UNUSEDSIGNAL */
     chain_t entry;
     /* verilator lint_on UNUSEDSIGNAL */
-    pool_cells = cell_count_t'(NumCells) - fill_q + cell_count_t'(prefetch_count_q) + list_count_q;
+    pool_cells = cell_count_t'(NumCells) - fill_q + cell_count_t'(prefetch_count_q) +
+        cell_count_t'(spare_count_q) + list_count_q;
     for (int unsigned i = 0; i < ReturnDepth; i++) begin
-      entry = return_q[return_rd_q+ReturnPtrWidth'(i)];
-      if ((ReturnPtrWidth + 1)'(i) < return_count_q) begin
+      entry = return_q[return_wrap({1'b0, return_rd_q} + (ReturnPtrWidth + 1)'(i))];
+      if (return_count_t'(i) < return_count_q) begin
         pool_cells = pool_cells + cell_count_t'(entry.count);
       end
-    end
-  end
-
-  // QUEUE PROGRESS
-  // Only a chain write can refuse an aged append, and chain writes never come in consecutive
-  // cycles, so a queue that is not empty loses a chain within three cycles.
-  localparam int unsigned ReturnStallMax = 2;
-
-  logic [1:0] return_stall_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      return_stall_q <= '0;
-    end else if (return_count_q == '0 || return_leave) begin
-      return_stall_q <= '0;
-    end else if (return_stall_q != '1) begin
-      return_stall_q <= return_stall_q + 1'b1;
     end
   end
 
   // ASSERTIONS
   `TUL_ASSERT_NEVER(TakeEmpty, take_i && !cell_valid_o, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(PrefetchOverflow, prefetch_push && !prefetch_room, clk_i, rst_ni)
-  `TUL_ASSERT(ReturnNoOverflow,
-              return_count_q + return_pushes <= (ReturnPtrWidth + 1)'(ReturnDepth), clk_i, rst_ni)
-  for (genvar port = 0; port < Returns; port++) begin : g_return_check
-    `TUL_ASSERT(ReturnCount, returned[port].valid |-> returned[port].count != '0, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(SpareOverflow,
+                    spare_push && !spare_take && spare_count_q == SpareCountWidth'(SpareDepth),
+                    clk_i, rst_ni)
+  `TUL_ASSERT(ReturnNoOverflow, return_count_q + return_pushes <= return_count_t'(ReturnDepth),
+              clk_i, rst_ni)
+  for (genvar port = 0; port < QueuePorts; port++) begin : g_return_check
+    `TUL_ASSERT(ReturnCount, queued[port].valid |-> queued[port].count != '0, clk_i, rst_ni)
   end
   `TUL_ASSERT(ListBound, list_count_q <= cell_count_t'(NumCells), clk_i, rst_ni)
   `TUL_ASSERT_NEVER(PopWhilePending, list_pop && head_pending_q, clk_i, rst_ni)
-  `TUL_ASSERT(ReturnProgress, return_stall_q <= 2'(ReturnStallMax), clk_i, rst_ni)
+  `TUL_ASSERT(ReturnService, return_count_q != '0 && !chain_wr_i |-> return_leave, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(ChainWriteTwice, chain_wr_i && $past(chain_wr_i), clk_i, rst_ni)
 
 endmodule

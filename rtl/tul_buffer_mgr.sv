@@ -42,7 +42,8 @@ module tul_buffer_mgr
   localparam int unsigned OpenCountWidth = 2;
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned PendingPtrWidth = 2;
-  localparam int unsigned ReturnPorts = 5;
+  localparam int unsigned ReturnPorts = 5;  // the abort, then the chain ports
+  localparam int unsigned ChainPorts = 4;  // both channels and both drop ports
   localparam int unsigned MaxFrameCells = 16;  // a 2044-byte frame
   localparam int unsigned ClassIndexWidth = (Classes > 1) ? $clog2(Classes) : 1;
 
@@ -98,9 +99,8 @@ module tul_buffer_mgr
   cell_t free_cell;
   logic chain_wr;
   cell_t chain_from;
-  chain_t returns[ReturnPorts];
+  chain_t returns[ChainPorts];
   chain_t abort_return;
-  logic return_room;
   link_req_t link_req[2];
   logic link_gnt[2];
   cell_t link_rdata;
@@ -131,7 +131,6 @@ module tul_buffer_mgr
   logic [Classes-1:0] drop_request;
   logic [Classes-1:0] drop_grant;
   logic [Classes-1:0] drop_read;  // pending drop whose descriptor was read in the last cycle
-  logic [Classes-1:0] drop_read_grant;
   chain_t drop_read_return;
   class_t drop_read_class;
   logic [Classes-1:0] drop_popped_q;  // the last pop of the class was a head drop
@@ -277,11 +276,10 @@ module tul_buffer_mgr
     abort_return.first = aborted.first;
     abort_return.last = aborted.last;
     abort_return.count = aborted.delivered;
-    returns[0] = abort_return;
-    returns[1] = chan_return[0];
-    returns[2] = chan_return[1];
-    returns[3] = drop_return;
-    returns[4] = drop_read_return;
+    returns[0] = chan_return[0];
+    returns[1] = chan_return[1];
+    returns[2] = drop_return;
+    returns[3] = drop_read_return;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,22 +343,22 @@ module tul_buffer_mgr
 
   // FREE CELL POOL
   tul_buf_free_list #(
-      .Returns(ReturnPorts),
+      .Returns(ChainPorts),
       .Readers(2)
   ) u_free_list (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .take_i       (serve_take),
-      .cell_valid_o (free_cell_valid),
-      .cell_o       (free_cell),
-      .chain_wr_i   (chain_wr),
-      .chain_from_i (chain_from),
-      .chain_to_i   (free_cell),
-      .return_i     (returns),
-      .return_room_o(return_room),
-      .link_req_i   (link_req),
-      .link_gnt_o   (link_gnt),
-      .link_rdata_o (link_rdata)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (serve_take),
+      .cell_valid_o(free_cell_valid),
+      .cell_o      (free_cell),
+      .chain_wr_i  (chain_wr),
+      .chain_from_i(chain_from),
+      .chain_to_i  (free_cell),
+      .abort_i     (abort_return),
+      .return_i    (returns),
+      .link_req_i  (link_req),
+      .link_gnt_o  (link_gnt),
+      .link_rdata_o(link_rdata)
   );
 
   // OCCUPANCY COUNTERS
@@ -430,7 +428,8 @@ module tul_buffer_mgr
   // The chain of a dropped head goes back as soon as the frame behind it is known or being read,
   // and the frame leaves its queue once its chain is back and that frame is known. A drop whose
   // descriptor was read in the last cycle has a return port of its own, so it never waits for
-  // another drop. The others take turns from the class after the last one.
+  // another drop. The others take turns from the class after the last one. The free list takes
+  // every return in the cycle it is offered.
   // A returned cell can be handed out while its head still waits in the queue. Its descriptor has
   // been read by then, which is why no chain goes back before that read (DropCellKept).
   for (genvar c = 0; c < Classes; c++) begin : g_drop_return
@@ -445,7 +444,7 @@ module tul_buffer_mgr
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(drop_request),
-      .enable_i (return_room),
+      .enable_i (1'b1),
       .grant_o  (drop_grant),
       .valid_o  (drop_valid),
       .index_o  (drop_index)
@@ -456,9 +455,8 @@ module tul_buffer_mgr
   end
 
   assign drop_class = class_t'(drop_index);
-  assign drop_read_grant = return_room ? drop_read : '0;
   assign drop_pending_d = (drop_pending_q | head_drop_i) & ~drop_now;
-  assign drop_returned_d = (drop_returned_q | drop_grant | drop_read_grant) & ~drop_now;
+  assign drop_returned_d = (drop_returned_q | drop_grant | drop_read) & ~drop_now;
 
   assign drop_return = head_chain(
       drop_valid, head_cell[drop_class], head_last[drop_class], heads[drop_class].length
@@ -475,7 +473,7 @@ module tul_buffer_mgr
   end
 
   assign drop_read_return = head_chain(
-      drop_read_grant != '0,
+      drop_read != '0,
       head_cell[drop_read_class],
       head_last[drop_read_class],
       heads[drop_read_class].length

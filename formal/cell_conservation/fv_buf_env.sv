@@ -281,9 +281,12 @@ module fv_buf_env
   end
 
   // HEAD DROP
-  // Only a head that is shown, not reserved and not just started or cancelled
+  // Only a head that is shown, not reserved and not just started or cancelled, and never in the
+  // cycle after another drop
+  logic dropped_q;
+
   assign dropping = choice_i.drop && head[choice_i.pick[1:0]].valid && !reserved[choice_i.pick[1:0]] &&
-      cooldown_q[choice_i.pick[1:0]] == '0 && choice_i.pick[ClassWidth-1] == 1'b0;
+      cooldown_q[choice_i.pick[1:0]] == '0 && choice_i.pick[ClassWidth-1] == 1'b0 && !dropped_q;
 
   always_comb begin
     head_drop = '0;
@@ -296,9 +299,11 @@ module fv_buf_env
     if (!rst_no) begin
       slot_q     <= '0;
       cooldown_q <= '0;
+      dropped_q  <= 1'b0;
     end else begin
       slot_q     <= slot_d;
       cooldown_q <= cooldown_d;
+      dropped_q  <= dropping;
     end
   end
 

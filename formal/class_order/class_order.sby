@@ -13,7 +13,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -I . --top fv_class_order tul_pkg.sv tul_buf_pkg.sv tul_ram_sp.sv fakeram7_model.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_64x21.sv fv_fakeram7_256x256.sv fv_buf_pkg.sv tul_rr_arbiter.sv tul_buf_free_list.sv tul_buf_class_queues.sv tul_buf_read_chan.sv tul_buf_ram_arb.sv tul_buffer_mgr.sv fv_buf_env.sv fv_order_watch.sv fv_class_order.sv
+read_slang -DFORMAL -I . --top fv_class_order tul_pkg.sv tul_buf_pkg.sv tul_ram_sp.sv tul_ram_2p.sv fakeram7_model.sv fakeram7_256x32.sv fakeram7_2048x39.sv fakeram7_64x21.sv fakeregfile_128x64.sv fv_fakeram7_256x256.sv fv_buf_pkg.sv tul_rr_arbiter.sv tul_buf_free_list.sv tul_buf_class_queues.sv tul_buf_read_chan.sv tul_buf_ram_arb.sv tul_buffer_mgr.sv fv_buf_env.sv fv_order_watch.sv fv_class_order.sv
 prep -top fv_class_order
 setundef -undriven -anyseq
 
@@ -23,10 +23,12 @@ setundef -undriven -anyseq
 ../../rtl/tul_pkg.sv
 ../../rtl/tul_buf_pkg.sv
 ../../rtl/tul_ram_sp.sv
+../../rtl/tul_ram_2p.sv
 ../../rtl/macros/fakeram7_model.sv
 ../../rtl/macros/fakeram7_256x32.sv
 ../../rtl/macros/fakeram7_2048x39.sv
 ../../rtl/macros/fakeram7_64x21.sv
+../../rtl/macros/fakeregfile_128x64.sv
 ../../rtl/tul_rr_arbiter.sv
 ../../rtl/tul_buf_free_list.sv
 ../../rtl/tul_buf_class_queues.sv
