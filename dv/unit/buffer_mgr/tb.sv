@@ -13,7 +13,8 @@ module tb;
   localparam int StallCycles = 20_000;
   localparam int AllocLatencyMax = 4;
   localparam int LineRateCycles = 21;
-  localparam int DropFreeMax = 30;  // pulse to the chain return, cells free by sample + 32
+  localparam int DropFreeMax = 10;  // pulse to the chain return, counted in cells_free by pulse + 11
+  localparam int DropWaitMax = 9;  // cycles a drop stays pending after its first
   localparam int DropJudgeMax = 11;  // pulse to the frame behind on head_o, sample + 12
   localparam int RefillWaitMax = 10;  // cycles the frame after a started head may stay unknown
   localparam int RefillDropWaitMax = 12;  // the same after a dropped head
@@ -237,7 +238,8 @@ module tb;
   localparam int StormFullLate = 64;  // frames that arrive during the eight-class storm
   localparam int StormLongBytes = 700;  // dropped in the four-class setup, sent frames are shorter
   localparam int StormMixDepth = 24;  // frames queued per class before the mixed storm
-  localparam int StormMixLate = 96;  // runts and frames that arrive during the mixed storm
+  localparam int StormMixLate = 400;  // runts and cut frames that arrive during the mixed storm
+  localparam int StormMixPeriod = 8;  // pattern of the late frames of the mixed storm
   bit storm_test;
   bit storm_mixed;  // adds the mixed setup after the others
   int storm_setup;
@@ -259,13 +261,18 @@ module tb;
   int worst_drop_wait;
   int worst_judge_wait;
   int worst_return_count;
-  int room_wait;  // cycles a drop's chain has been held by a full return queue
-  int worst_room_wait;
-  int seen_hold_unheld;  // drop held back in a cycle with an abort or a channel return
+  int worst_pending;  // cycles a drop has stayed pending after its first
+  int pending_cycles[Classes];
   int seen_storm_mix;  // cycles of the mixed storm with a drop return, an abort and a channel return
+  int seen_abort_run;  // aborts in consecutive cycles
+  int seen_spare_reuse;  // cell handed out in the cycle after its one-cell abort
+  int seen_return_wait;  // queued chain kept back by a chain write
+  bit abort_last;
+  bit spare_pushed_last;
 
   // HEAD DROPS
   bit drop_waiting[Classes];
+  bit dropped_last;  // a head drop went out in the last cycle
   int drop_seq[Classes];
   int drop_cycle[Classes];
   int judge_due[Classes];  // cycle by which the frame behind a drop must show, -1 if none
@@ -542,7 +549,9 @@ module tb;
         if (cells_free == '0) begin
           seen_no_cell++;
           drop_frame(seq);
-          fabric_idle = $urandom_range(0, 2);
+          // Runts on a full buffer retry at once, so the first request after a chain return
+          // waits while the cells reach the prefetch and its frame is aborted meanwhile.
+          fabric_idle = (phase == PhaseRunts) ? 0 : $urandom_range(0, 2);
           return;
         end
         alloc_req.valid = 1'b1;
@@ -968,13 +977,20 @@ module tb;
   // the frame behind it must show within DropJudgeMax cycles of the pulse, and its chain must come
   // back whole within DropFreeMax cycles.
   task automatic drive_head_drop();
+    bit paced;
     head_drop = '0;
+    paced = dropped_last;
+    dropped_last = 1'b0;
     for (int c = 0; c < Classes; c++) begin
       if (drop_waiting[c] && cycle - drop_cycle[c] > DropFreeMax) begin
         fail($sformatf("head drop of class %0d not returned after %0d cycles", c, DropFreeMax));
         drop_waiting[c] = 1'b0;
       end
     end
+
+    // Selection makes no drop in the cycle after one
+    if (paced) return;
+
     // Storm droppers go highest class first, as selection does, in every cycle one can
     if (phase == PhaseStorm) begin
       if (!storm_released) return;
@@ -983,14 +999,14 @@ module tb;
           drop_head(c);
         end
       end
-      return;
+    end else if (phase == PhaseRandom && $urandom_range(0, 149) == 0) begin
+      for (int j = 0; j < Classes; j++) begin
+        int c;
+        c = (j + cycle) % Classes;
+        if (may_drop(c) && head_drop == '0) drop_head(c);
+      end
     end
-    if (phase != PhaseRandom || $urandom_range(0, 149) != 0) return;
-    for (int j = 0; j < Classes; j++) begin
-      int c;
-      c = (j + cycle) % Classes;
-      if (may_drop(c) && head_drop == '0) drop_head(c);
-    end
+    dropped_last = (head_drop != '0);
   endtask
 
   function automatic bit may_drop(int c);
@@ -1033,6 +1049,23 @@ module tb;
     end
   endtask
 
+  // DROP WAIT
+  // A drop stays pending from the cycle after its pulse until its frame leaves the queue.
+  task automatic check_drop_wait();
+    for (int c = 0; c < Classes; c++) begin
+      if (dut.drop_pending_q[c]) begin
+        pending_cycles[c]++;
+        if (pending_cycles[c] - 1 > worst_pending) worst_pending = pending_cycles[c] - 1;
+        if (pending_cycles[c] - 1 == DropWaitMax + 1) begin
+          fail($sformatf("drop of class %0d pending %0d cycles after its first", c,
+                         DropWaitMax + 1));
+        end
+      end else begin
+        pending_cycles[c] = 0;
+      end
+    end
+  endtask
+
   // DROP STORM SETUPS
   // 0: classes 3 and 4 drop 30 frames each while class 7 sends three frames
   // 1: the same with class 1 sending, below the droppers
@@ -1042,8 +1075,9 @@ module tb;
   // 4: classes 1 to 7 drop while class 0 sends
   // 5: all eight classes drop one-cell heads in every cycle they can, class 7 sends every fourth
   //    frame, and frames keep arriving and committing behind the drops
-  // 6: all eight classes drop heads of up to three cells while classes 0 and 7 send short frames
-  //    on both channels, and frames cut after their first word bring an abort every few cycles
+  // 6: all eight classes drop heads of up to three cells while classes 0 and 7 send 60-byte frames
+  //    on both channels. Frames cut after their first word bring an abort in every cycle of a run,
+  //    and two-word runts one in every second cycle.
   function automatic bit storm_may_send(int c);
     if (!storm_released) return 1'b0;
     if (storm_setup == 2) begin
@@ -1104,24 +1138,25 @@ module tb;
       for (int c = 0; c < Classes; c++) storm_dropper[c] = 1'b1;
       for (int i = 0; i < StormMixDepth; i++) begin
         for (int c = 0; c < Classes; c++) begin
-          add_storm_frame(c, $urandom_range(60, 3 * CellBytes));
-          if ((c == 0 || c == Classes - 1) && i % 3 == 1) begin
+          if ((c == 0 || c == Classes - 1) && i % 3 != 0) begin
+            add_storm_frame(c, 60);
             storm_send[storm_frames-1] = 1'b1;
             storm_sent_expected++;
           end else begin
+            add_storm_frame(c, $urandom_range(60, 3 * CellBytes));
             storm_dropped_expected++;
           end
         end
       end
       storm_release_at = storm_frames;
       for (int i = 0; i < StormMixLate; i++) begin
-        if (i % 3 != 2) begin
+        int step;
+        step = i % StormMixPeriod;
+        if (step < 5) begin
           add_storm_frame($urandom_range(0, Classes - 1), $urandom_range(60, CellBytes));
           storm_abort[storm_frames-1] = 1'b1;
         end else begin
-          add_storm_frame((i % 2 == 0) ? 0 : Classes - 1, 60);
-          storm_send[storm_frames-1] = 1'b1;
-          storm_sent_expected++;
+          add_storm_frame($urandom_range(0, Classes - 1), $urandom_range(5, 8));
         end
       end
       return;
@@ -1208,21 +1243,15 @@ module tb;
     if (dut.pending_push) seen_alloc_wait++;
     if (dut.u_free_list.recycle) seen_recycle++;
     if (dut.u_free_list.append) seen_append++;
-    if (phase == PhaseStorm && storm_setup == 6 && abort && chan_done != '0 &&
-        (dut.drop_return.valid || dut.drop_read_return.valid)) begin
-      seen_storm_mix++;
-    end
     if (dut.u_free_list.list_pop) seen_list_pop++;
     if (int'(dut.u_free_list.return_count_q) > worst_return_count) begin
       worst_return_count = int'(dut.u_free_list.return_count_q);
     end
-    if (!dut.return_room && (dut.drop_request != '0 || dut.drop_read != '0)) begin
-      if (abort || chan_done != '0 || chan_discard != '0) seen_hold_unheld++;
-      room_wait++;
-      if (room_wait > worst_room_wait) worst_room_wait = room_wait;
-    end else begin
-      room_wait = 0;
-    end
+    if (dut.u_free_list.return_count_q != '0 && !dut.u_free_list.return_leave) seen_return_wait++;
+    if (abort && abort_last) seen_abort_run++;
+    if (spare_pushed_last && dut.u_free_list.spare_take) seen_spare_reuse++;
+    abort_last = abort;
+    spare_pushed_last = dut.u_free_list.spare_push;
   endtask
 
   task automatic measure_waits();
@@ -1243,6 +1272,15 @@ module tb;
       end
     end
   endtask
+
+  // MIXED RETURNS
+  // Sampled at the rising edge, where the inputs and the drop returns belong to the same cycle
+  always @(posedge clk) begin
+    if (rst_n && phase == PhaseStorm && storm_setup == 6 && dut.abort_i && dut.chan_done_i != '0 &&
+        (dut.drop_return.valid || dut.drop_read_return.valid)) begin
+      seen_storm_mix++;
+    end
+  end
 
   // READ REQUEST HOLD
   // A data RAM read that loses arbitration must stay raised, with its address, until it is
@@ -1344,10 +1382,14 @@ module tb;
     worst_drop_wait = 0;
     worst_judge_wait = 0;
     worst_return_count = 0;
-    seen_hold_unheld = 0;
+    worst_pending = 0;
     seen_storm_mix = 0;
-    room_wait = 0;
-    worst_room_wait = 0;
+    seen_abort_run = 0;
+    seen_spare_reuse = 0;
+    seen_return_wait = 0;
+    abort_last = 1'b0;
+    spare_pushed_last = 1'b0;
+    dropped_last = 1'b0;
     for (int buffer_cell = 0; buffer_cell < NumCells; buffer_cell++) owner[buffer_cell] = -1;
     for (int c = 0; c < Classes; c++) begin
       model_held[c] = 0;
@@ -1360,6 +1402,7 @@ module tb;
       drop_waiting[c] = 1'b0;
       judge_due[c] = -1;
       refill_wait[c] = 0;
+      pending_cycles[c] = 0;
     end
     for (int ch = 0; ch < 2; ch++) begin
       channel_count[ch] = 0;
@@ -1399,6 +1442,7 @@ module tb;
       check_heads();
       check_alloc_rsp();
       check_refills();
+      check_drop_wait();
       measure_waits();
       count_scenarios();
 
@@ -1584,12 +1628,13 @@ module tb;
              lead_frames, lead_express, lead_behind, lead_margin);
     $display("worst wait: refill %0d cycles, head drop %0d cycles, frame behind a drop %0d cycles",
              worst_refill_wait, worst_drop_wait, worst_judge_wait);
-    $display("worst return queue of the free list: %0d chains, drop held by it %0d cycles",
-             worst_return_count, worst_room_wait);
-    $display("scenarios: drop held with an abort or channel return %0d, mixed storm returns %0d",
-             seen_hold_unheld, seen_storm_mix);
-    if (storm_mixed && (seen_hold_unheld == 0 || seen_storm_mix == 0)) begin
-      fail("the mixed storm never held a drop back against unheld returns");
+    $display("worst return queue of the free list: %0d chains, worst drop pending %0d cycles",
+             worst_return_count, worst_pending);
+    $display(
+        "scenarios: mixed storm returns %0d, abort runs %0d, spare reuse %0d, queued chain kept %0d",
+        seen_storm_mix, seen_abort_run, seen_spare_reuse, seen_return_wait);
+    if (storm_mixed && (seen_storm_mix == 0 || seen_abort_run == 0 || seen_spare_reuse == 0)) begin
+      fail("the mixed storm never met drop returns, aborts and channel returns in one cycle");
     end
     if (!storm_test && (lead_frames < LeadFrames || lead_behind == 0)) begin
       fail("lead phase did not send every frame or never reserved express behind preemptable");
