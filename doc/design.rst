@@ -68,7 +68,7 @@ Memories
        one macro.
    * - link
      - 512 x next cell
-     - ``tul_ram_sp``
+     - four ``fakeregfile_128x64`` through ``tul_ram_2p``, one read and one write port
    * - descriptor
      - 512 x frame fields
      - ``tul_ram_sp``. Written for the first cell of a frame.
@@ -137,9 +137,9 @@ Buffer manager
 
 Each class is a list of frames and each frame a chain of cells. The class keeps its head frame and
 the frame after it in registers, so selection always knows the head frame's length and frames of
-one class leave back to back. The free list is a linked list with a small prefetch. After reset
-cells are handed out by a fill counter, so no initialisation sweep is needed and the fabric can send
-in the first cycle after reset.
+one class leave back to back. The free list is a linked list with a small prefetch and two spare
+cells. After reset cells are handed out by a fill counter, so no initialisation sweep is needed and
+the fabric can send in the first cycle after reset.
 
 A read channel is reserved for a class's head frame without popping it. It prefetches rows into its
 own FIFO of two rows and delivers the first word no later than ``ChanLatencyMax`` = 8 cycles after
@@ -154,9 +154,8 @@ step without walking its links. Besides the return after the final word, two pat
 
 - Head drop. Selection's drop pulse marks the class, and ``head_o`` shows the class empty from the
   next cycle. The chain goes back to the free list as soon as the descriptor of the dropped head
-  has been read, or at once when no read is needed, while the return queue has room for a return
-  on every port. The frame leaves its queue once its chain is back and the frame behind it is
-  known, in any number of classes per cycle.
+  has been read, or at once when no read is needed. The frame leaves its queue once its chain is
+  back and the frame behind it is known, in any number of classes per cycle.
 - Channel discard. The started frame at the front of a read channel is closed. Its rows in the
   FIFO are skipped at the read side, a row or link read still in flight for it is ignored when it
   returns, and a frame reserved behind it becomes the front frame.
@@ -168,40 +167,51 @@ never returned before that read, because a returned cell can be handed out and w
 descriptor again while the head still waits in its queue (``DropCellKept``).
 
 The free list therefore takes up to five returns in a cycle: an abort, one from each read channel
-and two head drops. Its return queue holds 8 chains, and a head drop waits while more than 3 are
-queued. The abort and the channel returns cannot wait. The link memory has a single port, which
-serves in this order:
+and two head drops. It takes every return in the cycle it is offered.
 
-- the chain write of a frame in reception,
-- the append of a returned chain that was refused in the last cycle,
-- the link reads of the read channels,
-- the read of a popped list head while the prefetch has room,
-- any other append.
+- The chain of an aborted frame that holds exactly one cell goes onto a spare stack of two cells,
+  never into the return queue. A take uses a spare cell first and the prefetch only when the
+  stack is empty. At most two frames are open in reception (``OpenMax``), and a take from the
+  prefetch happens only with the stack empty, so the spare cells and the open frames that hold
+  exactly one cell never number more than two and the stack cannot overflow (``SpareOverflow``).
+- A spare cell can be handed out in the cycle after its abort. No row of the aborted frame is
+  written after that, because the enqueue withdraws the rows it has not written at the abort, the
+  data RAM takes every row write in the cycle it is offered (``WriteTaken``), and the abort reaches
+  the buffer manager one cycle later through the enqueue's output register.
+- Every other return enters a return queue of 9 chains. A chain leaves it by a recycle into the
+  prefetch (one cell, while the prefetch has room), an adopt into an empty list, or an append to
+  the list tail.
 
-A chain leaves the return queue by a recycle into the prefetch, an adopt into an empty list or an
-append. In a cycle with a chain queued, only a chain write, a link read or a list pop can keep it
-there. In the next cycle only a chain write can, and chain writes never come in consecutive cycles
-because the enqueue asks for the next cell of a frame only 32 words after the last one
-(``ChainWriteTwice``). A queue that is not empty therefore loses a chain in at least one of any
-three cycles (``ReturnProgress``). A channel's link read waits for a
-chain write, the other channel and one aged append at most, and a run of appends after a burst of
-drops still cannot hold up the cell prefetch for more than one cycle.
+The link memory has one read port and one write port, which serve in these orders:
 
-We have not shown a depth bound or a hold bound from this. The queue holds at most 3 chains when
-it accepts drops, so the drops themselves can never overflow it. The other returns must then arrive
-more slowly than the queue drains:
+- write: the chain write of a frame in reception, then an append,
+- read: the link reads of the read channels, then the read of a popped list head while the
+  prefetch has room.
 
-- An abort can follow the one before it by 2 cycles, because a two-word runt takes a cell on its
-  first word and is aborted on its second. The one-cell chains of runts are recycled when they
-  reach the head of the queue while the prefetch has room, but a run of runt aborts behind
-  longer chains can match the drain rate of one chain in two cycles.
-- Each read channel returns one chain per frame, so at most one in 15 cycles.
+A read and a write never meet at one address (``ReadWriteSame`` in ``tul_ram_2p``). The write goes
+to the list tail or to the last cell of a frame in reception, and the read to the head of a list
+that holds at least two cells or to a cell of a queued frame. An append can therefore share a cycle
+with a list pop. When that pop takes the last cell of the list, the returned chain becomes the list
+instead of being appended.
 
-``ReturnNoOverflow`` checks the depth in every run. The hold of a drop is not bounded either. With
-every class holding a pending drop whose frame behind is known, the drops return one per cycle in
-turns, so the last of eight waits 7 cycles with the queue open, and each cycle in which aborts or
-channel returns keep the queue above 3 chains adds one. ``unit:buffer_mgr/drop_storm_mixed``
-reaches this and fails ``DropLeaveWait``.
+Only an append needs a port, so the queue loses a chain in every cycle except one in which its head
+needs the write port and a chain write takes it (``ReturnService``). Chain writes never come in
+consecutive cycles, because the enqueue asks for the next cell of a frame only 32 words after the
+last one (``ChainWriteTwice``). The depth of 9 comes from the arrivals in a window of W cycles that
+starts with the queue empty:
+
+- multi-cell aborts, at most ceil(W / 33), because a frame of two cells has at least 33 words,
+- channel returns, at most ceil(W / 15) per channel, one per frame,
+- drop returns, at most ceil((W + 8) / 2) and at most 2 per cycle, because drop pulses are at least
+  2 cycles apart (interface specification, Eligibility) and each chain returns within 9 cycles of
+  its pulse,
+- chain writes, at most ceil(W / 29), one per 32 words less the 3 cycles a request can wait.
+
+The chains queued plus those pushed in the last cycle of the window are at most the arrivals minus
+(W - 2) plus the chain writes. This peaks at 9 for W = 3 (one abort, two channel returns, six drop
+returns and one chain write) and falls for longer windows, because fewer than one chain arrives
+per cycle on average. ``ReturnNoOverflow`` asserts the depth in every run. The bound is argued and
+asserted, not proved.
 
 The frame after the head is refilled from the descriptor RAM whenever the head leaves, by a start
 or a drop. A read can start in every cycle without a descriptor write (a commit into a queue that
@@ -225,8 +235,8 @@ pulse or a pending drop, and any read that has waited 2 cycles. The bounds follo
   drop is granted no more than 8 cycles after the pulse, after the seven other classes and one
   write at most. Its chain goes back in the next cycle on its own port, and the frame leaves one
   cycle later. The frame behind it is therefore judged from the sample 12 cycles after the
-  dropping sample at the latest, and its cells are free 11 cycles after that sample, as long as
-  the return queue takes the drop when it is ready.
+  dropping sample at the latest, and its cells are free 11 cycles after that sample, because the
+  free list takes every return in the cycle it is offered.
   The buffer manager asserts both waits from the first pending cycle (``DropReturnWait`` and
   ``DropLeaveWait``, 9 cycles each).
 
@@ -238,14 +248,14 @@ the queue, and the shaper bank ignores it.
 
 Cells are conserved: free cells plus the cells held by frames in reception, in the queues and on the
 wire always make 512. The buffer manager asserts this every cycle. It also asserts that the free
-pool (the cells the fill counter has not handed out, the prefetch, the linked list and the return
-queue) holds exactly the free count plus one cell for each allocation request still waiting.
+pool (the cells the fill counter has not handed out, the spare stack, the prefetch, the linked list
+and the return queue) holds exactly the free count plus one cell for each allocation request still waiting.
 
 We prove two properties of the buffer manager at 4 classes with ``make formal``. Both harnesses
 use the same bench (``formal/cell_conservation/fv_buf_env.sv``), which holds the reset, the buffer
 manager and legal enqueue and transmit traffic from free inputs: one frame in reception at a time
 with 1 to 3 cells, and any mix of commits, aborts, reservations, starts, cancels, word reads,
-discards and head drops. The data macros return free values, because no property depends on the
+discards and head drops, with drop pulses at least 2 cycles apart. The data macros return free values, because no property depends on the
 data. Both proofs are bounded, and a 1-cell frame takes about 12 cycles from its first cell request
 to the return of its chain, so each depth covers several overlapping frame lifetimes.
 
@@ -261,16 +271,17 @@ to the return of its chain, so each depth covers several overlapping frame lifet
      - the counters sum to 512, the free pool holds the free count plus the waiting requests, and
        each class's held count equals a count kept from the port traffic alone
      - 14 cycles
-     - 4 min 20 s
+     - 2 min 19 s
    * - class order
      - of two consecutive frames of one class, picked at their commit, the second never leaves
        its queue (start or head drop) before the first
      - 20 cycles
-     - 9 min 6 s
+     - 3 min 38 s
 
-Run times are wall-clock times of the bounded task alone (``make formal PROOF=name_bmc``) on a
-shared 8-core machine, and each proof also has a cover task that reaches an abort, a head drop, a
-done, a discard and a cancel within its depth. The same checks run as concurrent assertions in the
+Run times are wall-clock times of the bounded tasks, run two at a time with the two cover tasks
+(``make formal FORMAL_JOBS=2`` with ``PROOF`` naming the four tasks) on a shared 8-core machine.
+Each proof also has a cover task that reaches an abort, a head drop, a done, a discard and a
+cancel within its depth. The same checks run as concurrent assertions in the
 unit testbench (``make unit UNIT=buffer_mgr`` on Verilator): ``Conservation`` and ``FreePool`` in
 the buffer manager, and the order watch of the proof armed at random commits. The per-class held
 count is compared with the testbench model in a procedural check, not in a concurrent assertion.
@@ -1135,12 +1146,12 @@ classes, and its properties are written again as concurrent assertions for Veril
      - Verilator run
    * - cell conservation
      - BMC, depth 14, pass
-     - 4 min 20 s
+     - 2 min 19 s
      - ``Conservation``, ``FreePool``
      - ``make unit UNIT=buffer_mgr``
    * - class order
      - BMC, depth 20, pass
-     - 9 min 6 s
+     - 3 min 38 s
      - ``ClassOrder`` (order watch)
      - ``make unit UNIT=buffer_mgr``
    * - credit bounds (loCredit)

@@ -671,14 +671,11 @@ extended cycle. Each row names the run that showed it.
        cycles while chain writes block appends, and the queue passes 8 entries. The state was not
        shown reachable from reset.
      - high if reachable
-     - Open. An append refused in one cycle now goes ahead of the link reads and the list pop,
-       so the queue loses a chain in at least one of any three cycles (``ReturnProgress``). This
-       does not bound the depth, because runt aborts can come every second cycle. A drop can
-       still wait past its bound of 9 cycles when all classes drop while aborts and both channels
-       return chains.
-     - ``unit:buffer_mgr/drop_storm_mixed`` (fails ``DropLeaveWait`` at seeds 1 to 10 and
-       is listed as known failing). ``cell_conservation_bmc`` (depth 14) does not reach the
-       overflow.
+     - Fixed by the change in F29. One-cell aborts no longer enter the queue, appends wait only
+       for a chain write, and the queue depth of 9 is argued from the arrival rates with paced
+       drops and asserted (``ReturnNoOverflow``), not proved.
+     - ``unit:buffer_mgr/drop_storm_mixed`` at seeds 1 to 10. ``cell_conservation_bmc`` (depth 14)
+       does not reach an overflow.
    * - F18
      - Two classes drop heads in turn while a higher class sends: every refill of the frame after a
        head goes to the lowest class, the sending class is popped with that frame unknown, and a
@@ -781,3 +778,19 @@ extended cycle. Each row names the run that showed it.
        the frame leaves its queue apart from the return. Both waits are asserted.
      - ``unit:buffer_mgr/drop_storm`` (eight-class storm with starts and commits, both bounds
        checked at the ports for every drop).
+   * - F29
+     - While heads were dropped in every cycle, two-word runts were aborted every second cycle and
+       both read channels returned chains, the return queue of the free list stayed above 3 chains,
+       the drops were held back and a drop stayed pending past its bound of 9 cycles, so the frame
+       behind showed 11 cycles after the pulse. Counting link memory accesses showed that no queue
+       depth is bounded while drops come every cycle, because every appended chain needs a write
+       and every cell popped from the list a read on the single port.
+     - high
+     - The free list keeps two spare cells for the chains of one-cell aborts, and a take uses them
+       first. The link memory has one read and one write port (``tul_ram_2p``), so only a chain
+       write keeps a queued chain back. Selection makes no head drop at the sample after one, and
+       the free list takes every return in the cycle it is offered. The return queue holds 9
+       chains, the smallest depth its arrival argument supports (design notes, Buffer manager).
+     - ``unit:buffer_mgr/drop_storm_mixed`` (one-word frames cut before their end and two-word
+       runts beside drops in every class and both channels returning, the drop bounds checked for
+       every drop), ``unit:buffer_mgr`` and ``unit:buffer_mgr/drop_storm``.

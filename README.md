@@ -39,7 +39,9 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
 - 64 KiB buffer of 512 cells in eight `fakeram7_256x256` macros, per-class frame queues, two read
   channels of two rows each with row prefetch, data RAM grants in order of need (enqueue write,
   refill, first row of a reserved frame, prefetch), two enqueue row buffers, and head drop and
-  channel discard that return a frame's chain unread.
+  channel discard that return a frame's chain unread. The free list takes every returned chain in
+  the cycle it arrives, keeps two spare cells for one-cell aborts, and links cells in a memory
+  with one read and one write port (four `fakeregfile_128x64`).
 - Gate control list of 1,024 entries after IEEE 802.1Q clause 8.6.9: admin and operational lists,
   compile, change time by modular reduction for base times any number of cycles in the past (one
   reducer shared by the change logic and the resync after a step),
@@ -161,8 +163,8 @@ with a load of 15 to 35 on the 8 cores. It fails on negative slack, on a constra
 a report that is missing or cannot be parsed.
 
 The figures below are from one run of `make synth` on this release's design before its last
-change, the 3.3 ns margin of the head drop and remainder discard (two constant adds in selection
-and the preemption controller). The run fails, because hold is negative at both corners. Hold is
+changes, the 3.3 ns margin of the head drop and remainder discard (two constant adds in selection
+and the preemption controller) and the link memory on `fakeregfile_128x64` macros. The run fails, because hold is negative at both corners. Hold is
 repaired only after clock tree synthesis in the layout flow, which has not been run on this
 release, so the hold figures below are the unrepaired netlist against a 40 ps hold uncertainty.
 The run before the row buffer and reducer changes gave 146,096 cells, and the one before the
@@ -292,23 +294,15 @@ sample instant has reached the nominal end of the extended cycle.
 
 ## Known issues
 
-Failing tests, each listed in `dv/tests/known_failing.list` with its reason (an entry names a test,
-or one seed of it as `name@seed`):
-
-- `unit:buffer_mgr/drop_storm_mixed`: all eight classes hold pending head drops while runts are
-  aborted every few cycles and both read channels return chains. The free list takes one drop a
-  cycle and holds drops back while more than 3 chains wait in its return queue, so a drop stays
-  pending past 9 cycles (`DropLeaveWait`) and the frame behind it shows 11 cycles after the pulse,
-  later than Eligibility allows (class 0 in cycle 50,652 at seed 1, and every seed from 1 to 10).
-  No bound on this wait is shown (review row F17).
+No test is listed in `dv/tests/known_failing.list` (an entry names a test, or one seed of it as
+`name@seed`, with its reason).
 
 Found by reasoning or by a proof attempt, with no test yet:
 
-- A k-induction attempt on cell conservation gave a state in which the return queue of the free
-  list passes 8 entries (review row F17). Chain writes cannot block appends in consecutive cycles,
-  and the queue loses a chain in at least one of any three cycles (`ReturnProgress`), but aborts
-  of two-word runts can come every second cycle, so no depth bound is shown from reset.
-  `cell_conservation_bmc` at depth 14 does not reach an overflow, and no test has shown one.
+- The return queue depth of 9 chains of the free list (`ReturnNoOverflow`) and the bound of two
+  spare cells (`SpareOverflow`) are argued and asserted, not proved. The depth argument relies on
+  drop pulses at least 2 cycles apart. `cell_conservation_bmc` at depth 14 does not reach an
+  overflow, and no test has shown one.
 - The worst first-row wait of the data RAM, 4 cycles, is argued and asserted (`FirstWait`), not
   proved.
 - `plan_ready_in_time` of the gate executor fired about 96 cycles after `GATE_ENABLED` was set
@@ -320,9 +314,9 @@ Found by reasoning or by a proof attempt, with no test yet:
 - From reading the executor only: a resync result loaded within a few cycles of a cycle boundary
   might reach the boundary before the cut plan of the new position is ready. No test shows it.
 - The refill bound of 11 cycles and the drop bounds are argued, asserted and checked by the
-  buffer manager unit testbench (`unit:buffer_mgr/drop_storm`), not proved. The drop bounds fail
-  in `unit:buffer_mgr/drop_storm_mixed` (above). At the top level `drop_storm_ports` checks them at
-  the ports, with drops in all eight classes at once in its last round.
+  buffer manager unit testbench (`unit:buffer_mgr/drop_storm` and
+  `unit:buffer_mgr/drop_storm_mixed`), not proved. At the top level `drop_storm_ports` checks them
+  at the ports, with drops in all eight classes at once in its last round.
 - The top-level reference model accepts every discard of a remainder, so the 3.3 ns margin of the
   discard is checked only by the preemption unit testbench. While a head-drop verdict is open the
   monitor and the model do not compare `CELLS_HELD` and `FREE_CELLS`, and `drop_refill_timing`
@@ -426,14 +420,9 @@ Deviations and weaknesses:
   its place.
 - `RELEASE_ADVANCE` reads 0, because the hold is evaluated at the transmit instant.
 - The cells of a head drop are free 11 cycles after its sample at the latest, and the frame
-  behind it shows by the sample 12 cycles after, only while the return queue of the free list
-  takes each drop when it is ready. The queue holds back drops while more than 3 chains wait, and
-  the drops go back one per cycle in turns. When all eight classes drop while runts are aborted and
-  both read channels return frames, a drop stays pending for more than 9 cycles and the frame
-  behind shows 11 cycles after the pulse, one sample late. `unit:buffer_mgr/drop_storm_mixed`
-  fails this way at seeds 1 to 10 (`DropLeaveWait`) and is listed as known failing. The buffer manager
-  asserts both waits (`DropReturnWait`, `DropLeaveWait`), and the unit testbench checks both
-  bounds at the ports for every drop.
+  behind it shows by the sample 12 cycles after, because the free list takes every return in the
+  cycle it arrives. This is argued and asserted (`DropReturnWait`, `DropLeaveWait`), not proved,
+  and the unit testbench checks both bounds at the ports for every drop.
 - The bound of 11 cycles from a start to the refill of the frame behind it is argued from the
   design. The buffer manager unit testbench checks the refill after every pop.
 - The credit monitor checks the specification's hiCredit, which for a gated with CBS class counts
