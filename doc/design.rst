@@ -236,7 +236,8 @@ pulse or a pending drop, and any read that has waited 2 cycles. The bounds follo
   write at most. Its chain goes back in the next cycle on its own port, and the frame leaves one
   cycle later. The frame behind it is therefore judged from the sample 12 cycles after the
   dropping sample at the latest, and its cells are free 11 cycles after that sample, because the
-  free list takes every return in the cycle it is offered.
+  free list takes every return in the cycle it is offered. The specification gives 12 cycles for
+  both, which is what the assertions below allow.
   The buffer manager asserts both waits from the first pending cycle (``DropReturnWait`` and
   ``DropLeaveWait``, 9 cycles each).
 

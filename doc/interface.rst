@@ -256,7 +256,7 @@ of one class can leave back to back at every link rate.
 A queued frame can also be removed without being sent, by a head drop (see Eligibility) or by the
 transmit path discarding a preempted remainder. Its cells return to the free pool in one step and
 its data is not read again. A frame dropped at the head of its class is hidden from selection from
-the second cycle after the sample that dropped it, and its cells are free no more than 32 cycles
+the second cycle after the sample that dropped it, and its cells are free no more than 12 cycles
 after that sample. The cells of a discarded remainder are free in the cycle after the transmit path
 ends it.
 

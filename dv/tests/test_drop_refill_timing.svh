@@ -3,7 +3,7 @@
 // frames each, so four classes drop at once. Class 4 is the highest, so its drops go first: the
 // first at the first sample t0 of the change, and each later one two to four samples after the one
 // before. Its short frame is then judged by t0 + 16, and each drop returns its six cells within
-// 32 cycles of its sample.
+// 12 cycles of its sample.
 localparam longint TimingClosedNs = 150000;
 localparam longint TimingOpenNs = 5000;
 localparam longint TimingWindowNs = 2000;
@@ -16,7 +16,7 @@ localparam int     TimingLowLong = 20;  // classes 2 and 1
 localparam int     TimingReads = 120;
 localparam int     TimingReadLead = 24;  // cycles of reads before t0
 localparam longint TimingDropStep = 4;  // latest sample of the next judgement after a drop
-localparam longint TimingCellBound = 32;
+localparam longint TimingCellBound = 12;
 
 function automatic int timing_cells(input int length);
   return (length + 127) / 128;

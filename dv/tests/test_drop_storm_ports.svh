@@ -10,7 +10,7 @@
 // class that still holds frames to have dropped in the 11 samples before it. While j classes hold
 // frames a drop therefore follows the one before by at most 13 - j cycles, and before drop n there
 // are at most 11 quiet samples per earlier drop of the class with the fewest drops. Drop n of all
-// classes comes by the smaller of the two bounds. The cells of a drop are free 32 cycles after its
+// classes comes by the smaller of the two bounds. The cells of a drop are free 12 cycles after its
 // sample, and a read in access cycle a counts every cell returned before a - 3.
 localparam longint StormClosedNs = 150000;
 localparam longint StormOpenNs = 5000;
@@ -24,7 +24,7 @@ localparam int     StormSenderLead = 240;  // cycles of sender traffic before t0
 localparam int     StormSenderFrames = 130;
 localparam int     StormReadLead = 24;
 localparam longint StormJudgeLimit = 12;
-localparam longint StormCellBound = 32;
+localparam longint StormCellBound = 12;
 localparam int     StormHistory = 64;
 localparam int     StormRounds = 5;
 localparam int     StormOrphanPeriod = 8;

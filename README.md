@@ -419,8 +419,8 @@ Deviations and weaknesses:
   frame reserved, on the wire or preempted is refused, and the cut made for it sends nothing in
   its place.
 - `RELEASE_ADVANCE` reads 0, because the hold is evaluated at the transmit instant.
-- The cells of a head drop are free 11 cycles after its sample at the latest, and the frame
-  behind it shows by the sample 12 cycles after, because the free list takes every return in the
+- The cells of a head drop are free 11 cycles after its sample at the latest (the specification
+  allows 12), and the frame behind it shows by the sample 12 cycles after, because the free list takes every return in the
   cycle it arrives. This is argued and asserted (`DropReturnWait`, `DropLeaveWait`), not proved,
   and the unit testbench checks both bounds at the ports for every drop.
 - The bound of 11 cycles from a start to the refill of the frame behind it is argued from the
