@@ -202,16 +202,16 @@ starts with the queue empty:
 
 - multi-cell aborts, at most ceil(W / 33), because a frame of two cells has at least 33 words,
 - channel returns, at most ceil(W / 15) per channel, one per frame,
-- drop returns, at most ceil((W + 8) / 2) and at most 2 per cycle, because drop pulses are at least
-  2 cycles apart (interface specification, Eligibility) and each chain returns within 9 cycles of
-  its pulse,
+- drop returns, at most ceil((W + 9) / 2) and at most 2 per cycle, because drop pulses are at least
+  2 cycles apart (interface specification, Eligibility) and each chain returns within 10 cycles of
+  its pulse (``DropReturnWait``),
 - chain writes, at most ceil(W / 29), one per 32 words less the 3 cycles a request can wait.
 
 The chains queued plus those pushed in the last cycle of the window are at most the arrivals minus
-(W - 2) plus the chain writes. This peaks at 9 for W = 3 (one abort, two channel returns, six drop
-returns and one chain write) and falls for longer windows, because fewer than one chain arrives
-per cycle on average. ``ReturnNoOverflow`` asserts the depth in every run. The bound is argued and
-asserted, not proved.
+(W - 2) plus the chain writes. This peaks at 9 for W = 3 and W = 4 (one abort, two channel returns,
+six or seven drop returns and one chain write) and falls for longer windows, because fewer than one
+chain arrives per cycle on average. ``ReturnNoOverflow`` asserts the depth in every run. The bound
+is argued and asserted, not proved.
 
 The frame after the head is refilled from the descriptor RAM whenever the head leaves, by a start
 or a drop. A read can start in every cycle without a descriptor write (a commit into a queue that

@@ -790,7 +790,11 @@ extended cycle. Each row names the run that showed it.
        first. The link memory has one read and one write port (``tul_ram_2p``), so only a chain
        write keeps a queued chain back. Selection makes no head drop at the sample after one, and
        the free list takes every return in the cycle it is offered. The return queue holds 9
-       chains, the smallest depth its arrival argument supports (design notes, Buffer manager).
+       chains, the smallest depth its arrival argument supports (design notes, Buffer manager). A
+       review of the change before it was built found that the PDK's behavioural model of
+       ``fakeregfile_128x64`` has other pins than its Liberty view, so the project's model follows
+       the Liberty pins, and that the argument must count chain writes by their 32-word spacing and
+       drop returns from the pulses of W + 9 cycles.
      - ``unit:buffer_mgr/drop_storm_mixed`` (one-word frames cut before their end and two-word
        runts beside drops in every class and both channels returning, the drop bounds checked for
        every drop), ``unit:buffer_mgr`` and ``unit:buffer_mgr/drop_storm``.
