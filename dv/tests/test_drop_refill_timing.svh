@@ -1,9 +1,11 @@
 // At 2.5 Gb/s a change opens classes 1 to 4 for 2,000 ns, too short for a 700-byte frame. Classes
 // 4 and 3 hold four such frames and a 100-byte frame each, and classes 2 and 1 twenty 700-byte
-// frames each, so four classes drop at once. Class 4 is the highest, so its drops go first: the
-// first at the first sample t0 of the change, and each later one two to four samples after the one
-// before. Its short frame is then judged by t0 + 16, and each drop returns its six cells within
-// 12 cycles of its sample.
+// frames each, so four classes drop at once. Class 4 is the highest, so its first drop is at the
+// first sample t0 of the change. Its next frame is judged 2 to 12 samples after a drop, and a drop
+// of a lower class in the sample before can hold it back by one more, so each later drop comes 2
+// to 13 samples after the one before. Its short frame is then eligible from t0 + 8 to t0 + 52,
+// and each drop returns its six cells within 12 cycles of its sample and never before it. Class 3
+// can send its own short frame first, and class 4 then waits for the wire.
 localparam longint TimingClosedNs = 150000;
 localparam longint TimingOpenNs = 5000;
 localparam longint TimingWindowNs = 2000;
@@ -15,7 +17,8 @@ localparam int     TimingTopLong = 4;  // 700-byte frames ahead of the short one
 localparam int     TimingLowLong = 20;  // classes 2 and 1
 localparam int     TimingReads = 120;
 localparam int     TimingReadLead = 24;  // cycles of reads before t0
-localparam longint TimingDropStep = 4;  // latest sample of the next judgement after a drop
+localparam longint TimingJudgeFirst = 2;  // earliest sample of the next judgement after a drop
+localparam longint TimingJudgeLimit = 12;  // latest one
 localparam longint TimingCellBound = 12;
 
 function automatic int timing_cells(input int length);
@@ -38,6 +41,8 @@ task automatic test_drop_refill_timing();
   longint short_low;
   longint short_high;
   longint due;
+  longint latest;
+  int     returnable;
   int     first_ticket;
   int     seen_tickets;
   int     full;
@@ -109,14 +114,24 @@ task automatic test_drop_refill_timing();
                          k, read_cycle[k - 1], read_cycle[k]));
 
   // CELLS BACK WITHIN THE BOUND
-  // Drop k has its sample no later than t0 + 4k, so its cells show from t0 + 4k + 33 on.
+  // Drop k has its sample from t0 + 2k to t0 + 13k. A read in access cycle a counts every cell
+  // returned before a - 3 and none from a on. The cell of the short frame can return from its
+  // earliest start on.
   for (int k = 0; k < TimingReads; k++) begin
     if (read_cycle[k] <= first_sample && read_held[k] != full)
       tb_error($sformatf("CELLS_HELD of class 4 read %0d in cycle %s, before any drop", read_held[k],
                          timing_offset(read_cycle[k], first_sample)));
+    returnable = 0;
+    for (int drop = 0; drop < TimingTopLong; drop++)
+      if (first_sample + TimingJudgeFirst * drop < read_cycle[k]) returnable += timing_cells(TimingLongBytes);
+    if (read_cycle[k] > first_sample + TimingJudgeFirst * TimingTopLong + TxLeadCycles)
+      returnable += timing_cells(TimingShortBytes);
+    if (read_held[k] < full - returnable)
+      tb_error($sformatf("CELLS_HELD of class 4 read %0d in cycle %s, at least %0d allowed", read_held[k],
+                         timing_offset(read_cycle[k], first_sample), full - returnable));
   end
   for (int drop = 0; drop < TimingTopLong; drop++) begin
-    due = first_sample + TimingDropStep * drop + TimingCellBound + 1;
+    due = first_sample + (TimingJudgeLimit + 1) * drop + TimingCellBound + 4;
     expected_left = full - (drop + 1) * timing_cells(TimingLongBytes);
     found = -1;
     for (int k = 0; k < TimingReads && found < 0; k++) if (read_cycle[k] >= due) found = k;
@@ -135,12 +150,16 @@ task automatic test_drop_refill_timing();
   gate_wait_until(change + (TimingWindowNs + 1000) * 1000);
   short_high = gate_port_of(short_tags[4]);
   short_low = gate_port_of(short_tags[3]);
+  latest = first_sample + (TimingJudgeLimit + 1) * TimingTopLong + TxLeadCycles;
+  if (short_low >= 0 && short_low < short_high &&
+      short_low + frame_wire_cycles(TimingShortBytes, 1) > latest)
+    latest = short_low + frame_wire_cycles(TimingShortBytes, 1);
   if (short_high < 0) tb_error("the 100-byte frame of class 4 never left");
-  else if (short_high < first_sample + 2 * TimingTopLong + TxLeadCycles ||
-           short_high > first_sample + TimingDropStep * TimingTopLong + TxLeadCycles)
-    tb_error($sformatf("the 100-byte frame of class 4 left in cycle %s, expected t0 + %0d to t0 + %0d",
-                       timing_offset(short_high, first_sample), 2 * TimingTopLong + TxLeadCycles,
-                       TimingDropStep * TimingTopLong + TxLeadCycles));
+  else if (short_high < first_sample + TimingJudgeFirst * TimingTopLong + TxLeadCycles ||
+           short_high > latest)
+    tb_error($sformatf("the 100-byte frame of class 4 left in cycle %s, expected t0 + %0d to %s",
+                       timing_offset(short_high, first_sample), TimingJudgeFirst * TimingTopLong + TxLeadCycles,
+                       timing_offset(latest, first_sample)));
   if (short_low < 0) tb_error("the 100-byte frame of class 3 never left");
   $display("MEASURED drop_refill_timing: short frames of classes 4 and 3 left in cycles %s and %s",
            timing_offset(short_high, first_sample), timing_offset(short_low, first_sample));

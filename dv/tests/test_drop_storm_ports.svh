@@ -1,4 +1,4 @@
-// HEAD DROPS IN EVERY CYCLE, SEEN AT THE PORTS
+// HEAD DROP STORM, SEEN AT THE PORTS
 // Six or seven gated classes store one-cell frames of 110 to 128 bytes behind a closed gate. A list
 // change then gives them an 80 ns window, which none of them fits at 10 Gb/s, so every head is
 // dropped from the first sample t0 of the change on. A strict class sends 60-byte frames through
@@ -6,12 +6,17 @@
 // to round. The fifth round drops heads in all eight classes with no sender. +rounds=N runs the
 // first N rounds.
 //
-// The highest dropping class has its k-th drop by t0 + 12k. A sample without a drop needs every
-// class that still holds frames to have dropped in the 11 samples before it. While j classes hold
-// frames a drop therefore follows the one before by at most 13 - j cycles, and before drop n there
-// are at most 11 quiet samples per earlier drop of the class with the fewest drops. Drop n of all
-// classes comes by the smaller of the two bounds. The cells of a drop are free 12 cycles after its
-// sample, and a read in access cycle a counts every cell returned before a - 3.
+// A drop at sample t blocks the sample of t + 1, so drop n of all classes comes no earlier than
+// t0 + 2n. The frame behind a drop is judged by t + 12, and a drop of a lower class in the sample
+// before can hold it back by one more, so the highest dropping class has its k-th drop by t0 + 13k.
+// An unblocked sample s without a drop needs every class that still holds frames to have dropped
+// in the ten samples from s - 11 to s - 2, and those hold at most five drops. While j classes hold
+// frames a drop therefore follows the one before by at most 14 - 2j cycles, and by exactly 2 while
+// six or more hold frames. Before drop n there are also at most ten such samples per earlier drop
+// of the class with the fewest drops. Drop n of all classes comes by the smaller of the two bounds.
+// The cells of a drop are free 12 cycles after its sample and never before it, and a read in access
+// cycle a counts every cell returned before a - 3 and none from a on. Each read is checked against
+// both the latest and the earliest drops.
 localparam longint StormClosedNs = 150000;
 localparam longint StormOpenNs = 5000;
 localparam longint StormWindowNs = 80;
@@ -24,6 +29,7 @@ localparam int     StormSenderLead = 240;  // cycles of sender traffic before t0
 localparam int     StormSenderFrames = 130;
 localparam int     StormReadLead = 24;
 localparam longint StormJudgeLimit = 12;
+localparam longint StormDropSpacing = 2;
 localparam longint StormCellBound = 12;
 localparam int     StormHistory = 64;
 localparam int     StormRounds = 5;
@@ -57,16 +63,18 @@ function automatic void storm_latest(input int classes, input int frames);
   int     holding;
   int     fewest;
   int     share;
+  longint step;
   longint spread;
   storm_top_latest.delete();
   storm_all_latest.delete();
-  for (int n = 0; n < frames; n++) storm_top_latest.push_back(StormJudgeLimit * n);
+  for (int n = 0; n < frames; n++) storm_top_latest.push_back((StormJudgeLimit + 1) * n);
   storm_all_latest.push_back(0);
   for (int n = 1; n < classes * frames; n++) begin
     holding = classes - n / frames;
     if (holding < 1) holding = 1;
-    if (holding > StormJudgeLimit) holding = StormJudgeLimit;
-    storm_all_latest.push_back(storm_all_latest[n - 1] + StormJudgeLimit + 1 - holding);
+    step = StormJudgeLimit + StormDropSpacing - StormDropSpacing * holding;
+    if (step < StormDropSpacing) step = StormDropSpacing;
+    storm_all_latest.push_back(storm_all_latest[n - 1] + step);
 
     // Fewest drops of a holding class, with f classes emptied
     fewest = 0;
@@ -75,7 +83,7 @@ function automatic void storm_latest(input int classes, input int frames);
       if (share > frames - 1) share = frames - 1;
       if (share > fewest) fewest = share;
     end
-    spread = n + (StormJudgeLimit - 1) * fewest;
+    spread = StormDropSpacing * n + (StormJudgeLimit - StormDropSpacing) * fewest;
     if (spread < storm_all_latest[n]) storm_all_latest[n] = spread;
   end
 endfunction
@@ -90,6 +98,14 @@ function automatic int storm_certain(input longint access, input longint first_s
     while (certain < storm_top_latest.size() &&
            first_sample + storm_top_latest[certain] + StormCellBound + 4 <= access) certain++;
   return certain;
+endfunction
+
+// Drops with a sample before cycle a, at two cycles apart from t0 on
+function automatic int storm_possible(input longint access, input longint first_sample, input int drops);
+  longint possible = 0;
+  if (access > first_sample) possible = (access - first_sample - 1) / StormDropSpacing + 1;
+  if (possible > drops) possible = drops;
+  return int'(possible);
 endfunction
 
 task automatic storm_round(input int sender, input logic [7:0] droppers, input int frames,
@@ -114,8 +130,12 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
   int     paced;
   int     held_late;
   int     pool_late;
+  int     held_early;
+  int     pool_early;
   string  held_first;
   string  pool_first;
+  string  held_early_first;
+  string  pool_early_first;
   int     first_log;
   int     held_last;
   longint held_last_access;
@@ -184,6 +204,8 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
   pool_cleared = -1;
   held_late = 0;
   pool_late = 0;
+  held_early = 0;
+  pool_early = 0;
   held_last = frames;
   held_last_access = -1;
   held_fall = -1;
@@ -213,6 +235,13 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
                                  frames - storm_certain(access, first_sample, 1'b0));
         held_late++;
       end
+      if (data < frames - storm_possible(access, first_sample, frames)) begin
+        if (held_early == 0)
+          held_early_first = $sformatf("CELLS_HELD of class %0d reads %0d in cycle t0 + %0d, at least %0d allowed",
+                                       top, data, access - first_sample,
+                                       frames - storm_possible(access, first_sample, frames));
+        held_early++;
+      end
       if (data == 0 && held_cleared < 0) held_cleared = access;
 
       // Cell returns of this class as the reads see them
@@ -239,11 +268,22 @@ task automatic storm_round(input int sender, input logic [7:0] droppers, input i
                                  CellCount - (total - storm_certain(access, first_sample, 1'b1)) - sender_high);
         pool_late++;
       end
+      if (data > CellCount - (total - storm_possible(access, first_sample, total)) - sender_low) begin
+        if (pool_early == 0)
+          pool_early_first = $sformatf("FREE_CELLS reads %0d in cycle t0 + %0d with the sender holding %0d to %0d, at most %0d allowed",
+                                       data, access - first_sample, sender_low, sender_high,
+                                       CellCount - (total - storm_possible(access, first_sample, total)) - sender_low);
+        pool_early++;
+      end
       if (data + sender_low >= CellCount && pool_cleared < 0) pool_cleared = access;
     end
   end
   if (held_late > 0) tb_error($sformatf("%s: %s, and %0d reads in all over the bound", what, held_first, held_late));
   if (pool_late > 0) tb_error($sformatf("%s: %s, and %0d reads in all under the bound", what, pool_first, pool_late));
+  if (held_early > 0)
+    tb_error($sformatf("%s: %s, and %0d reads in all under the bound", what, held_early_first, held_early));
+  if (pool_early > 0)
+    tb_error($sformatf("%s: %s, and %0d reads in all over the bound", what, pool_early_first, pool_early));
   $display("MEASURED drop_storm_ports: %s, %0d drops, class %0d empty from t0 + %0d (bound %0d), every dropped cell free from t0 + %0d (bound %0d)",
            what, total, top, held_cleared - first_sample,
            storm_top_latest[frames - 1] + StormCellBound + 4, pool_cleared - first_sample,
