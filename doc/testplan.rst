@@ -719,10 +719,11 @@ set back to strict before the final drain.
        and 1 twenty 700-byte frames each. A change opens all four for 2,000 ns, too short for
        700 bytes. CELLS_HELD of class 4 is read every other cycle from 24 cycles before the first
        sample t0 of the change.
-     - With each class 4 drop sampled 2 to 4 cycles after the one before, starting at t0, every
-       drop returns its 6 cells by 33 cycles after its latest sample, no cells return before t0,
-       and the class 4 short frame leaves in t0 + 20 to t0 + 28. DROP_NOWINDOW is 4, 4, 20 and
-       20. Prints the cycles at which CELLS_HELD fell and both short frames left.
+     - With each class 4 drop sampled 2 to 13 cycles after the one before, starting at t0, every
+       drop returns its 6 cells within 12 cycles of its sample and never before it (a read counts
+       returns before its access cycle less 3), and the class 4 short frame leaves in t0 + 20 to
+       t0 + 64, or later only while the class 3 short frame is on the wire. DROP_NOWINDOW is 4, 4,
+       20 and 20. Prints the cycles at which CELLS_HELD fell and both short frames left.
      - Store and forward, Eligibility
    * - ``drop_storm_ports``
      - 10 Gb/s. Four rounds in which six or seven gated classes hold 50 to 56 one-cell frames of
@@ -732,11 +733,13 @@ set back to strict before the final drain.
        56 heads in each of the eight classes, with orphan words on the fabric. FREE_CELLS and
        CELLS_HELD of the highest dropping class are read alternately, back to back.
        ``+rounds=N`` runs the first N rounds (Icarus runs one).
-     - The highest dropping class has its k-th drop sampled by t0 + 12k. Drop n of all classes is
-       sampled by the smaller of two bounds. While j classes hold frames, a drop follows the one
-       before by at most 13 - j samples. Before drop n, at most 11 samples without a drop follow
+     - Drop n of all classes is sampled no earlier than t0 + 2n. The highest dropping class has its
+       k-th drop sampled by t0 + 13k. Drop n of all classes is sampled by the smaller of two
+       bounds. While j classes hold frames, a drop follows the one before by at most
+       max(2, 14 - 2j) samples. Before drop n, at most ten unblocked samples without a drop follow
        each earlier drop of the holding class with the fewest drops. Each read in access cycle a
-       shows every cell of those drops whose latest sample is at most a - 36 back in the pool, with
+       shows every cell of those drops whose latest sample is at most a - 16 back in the pool and
+       none of a drop whose earliest sample is a or later, with
        the sender's own cells taken from the monitor over a - 4 to a - 1. The sender starts every
        21 cycles wherever its next frame was stored in time. Every dropped frame has fate ``DropUnfit`` and
        DROP_NOWINDOW matches per class. Prints when both reads cleared, when the first cells of the
