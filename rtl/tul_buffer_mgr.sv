@@ -694,4 +694,51 @@ module tul_buffer_mgr
                       clk_i, rst_ni)
   end
 
+  // RETURN SPACING
+  // The depth of the free list's return queue rests on these gaps between the returns and chain
+  // writes that other units make. Drop pulses are spaced by selection (DropsAdjacent).
+  localparam int unsigned ChainWriteGap = 29;
+  localparam int unsigned AbortGap = 33;  // aborts of more than one cell
+  localparam int unsigned ChanReturnGap = 15;
+  localparam int unsigned GapWidth = 6;
+
+  typedef logic [GapWidth-1:0] gap_t;
+
+  gap_t chain_wr_gap_q;
+  gap_t abort_gap_q;
+  gap_t chan_return_gap_q[2];
+  logic long_abort;
+
+  assign long_abort = abort_return.valid && abort_return.count != frame_cells_t'(1);
+
+  function automatic gap_t gap_next(input logic event_now, input gap_t gap);
+    if (event_now) begin
+      return gap_t'(1);
+    end
+    return (gap == '1) ? gap : gap + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_wr_gap_q <= '1;
+      abort_gap_q <= '1;
+      chan_return_gap_q[0] <= '1;
+      chan_return_gap_q[1] <= '1;
+    end else begin
+      chain_wr_gap_q <= gap_next(chain_wr, chain_wr_gap_q);
+      abort_gap_q <= gap_next(long_abort, abort_gap_q);
+      chan_return_gap_q[0] <= gap_next(chan_return[0].valid, chan_return_gap_q[0]);
+      chan_return_gap_q[1] <= gap_next(chan_return[1].valid, chan_return_gap_q[1]);
+    end
+  end
+
+  `TUL_ASSERT(ChainWriteSpacing, chain_wr |-> chain_wr_gap_q >= gap_t'(ChainWriteGap), clk_i,
+              rst_ni)
+  `TUL_ASSERT(AbortSpacing, long_abort |-> abort_gap_q >= gap_t'(AbortGap), clk_i, rst_ni)
+  for (genvar ch = 0; ch < 2; ch++) begin : g_return_spacing
+    `TUL_ASSERT(ChanReturnSpacing,
+                chan_return[ch].valid |-> chan_return_gap_q[ch] >= gap_t'(ChanReturnGap), clk_i,
+                rst_ni)
+  end
+
 endmodule
