@@ -742,6 +742,33 @@ set back to strict before the final drain.
        DROP_NOWINDOW matches per class. Prints when both reads cleared, when the first cells of the
        highest dropping class came free and the widest gap between falls of its CELLS_HELD.
      - Store and forward, Eligibility, Registers
+   * - ``drop_storm_runts``
+     - 10 Gb/s, preemption active with ``ADD_FRAG_SIZE`` 3, class 6 preemptable and class 5 express.
+       Four rounds. List A opens classes 5 and 6 for 120 us and then holds class 6 alone, which cuts
+       a 1,500-byte class 6 frame, so its remainder waits. Classes 0 to 4 and 7 store 40 to 58
+       frames of 110 to 128 bytes each, class 5 three of 760 to 1,000 bytes and class 6 three of 240
+       to 300 bytes. List C then takes over in the held entry with a 500 ns cycle that opens every
+       class for 80 ns, classes 5 and 6 for 120 ns more and class 5 for 150 ns more, so the heads of
+       all eight classes are dropped and no legal fragment of the remainder fits. From 150 to 330
+       cycles before t0 the fabric sends three preemptable and three express frames in turn, then 9
+       express and 21 preemptable frames in random order among 8 bursts of 8 to 16 back-to-back
+       runts (two-word frames of 5 to 8 bytes and start words without ``tlast``), and a last burst,
+       with up to 2 idle cycles between items. All these frames fit their windows. FREE_CELLS,
+       CELLS_HELD of class 7 and the eight DROP_NOWINDOW counters are read in turn, back to back.
+       ``+rounds=N`` runs the first N rounds (Icarus runs one).
+     - Drop n of all classes is sampled by the bound of ``drop_storm_ports``, taken over classes
+       holding 3 to 58 such frames. Each FREE_CELLS read in access cycle a shows every cell of the
+       drops whose latest sample is at most a - 36 back in the pool, and the remainder's cells from
+       t0 + 7, with the cells of all other frames taken from the monitor over a - 4 to a - 1. Class
+       7 has drop k sampled from t0 + 2k to t0 + 12k, so its DROP_NOWINDOW shows it from t0 + 12k +
+       5 and not up to t0 + 2k, and its CELLS_HELD from t0 + 12k + 36. No counter moves up to t0.
+       Between any two complete counter snapshots the added drops fit in the samples from 4 cycles
+       before the first read to the last read with no drops in adjacent samples. An express and a
+       preemptable fragment end while drops are still pending. Fates are ``DropUnfit``,
+       ``Discarded``, ``Left``, ``DropShort`` and ``DropAborted``, DROP_NOWINDOW matches per class
+       and DROP_REMAINDER of class 6 counts one per round. Prints when class 7 emptied, the latest
+       read that missed a class 7 drop, the tightest FREE_CELLS margin and the densest run of drops.
+     - Store and forward, Eligibility, Discard of a remainder, Registers
    * - ``gate_random``
      - Twelve phases (two short ones on Icarus), each with a random link rate, random modes (strict, CBS,
        gated, gated with CBS) and a random list: 1 to 32 entries, one phase with 1,024, intervals

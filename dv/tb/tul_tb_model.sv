@@ -290,6 +290,19 @@ package tul_tb_model_pkg;
     int     verdict;
     longint since;
     if (queue_count[cls] == 0) return;
+
+    // A preempted frame at the head waits for its remainder, which has a discard rule of its own.
+    // The encoder only shows the discard at the next preemptable start, so the frames behind it
+    // that fit no window are left open until then.
+    if (cls == mac_open_class) begin
+      for (int k = 1; k < queue_count[cls]; k++) begin
+        if (fr_open[queue_at(cls, k)]) continue;
+        if (head_verdict(cls, k) == VerdictKeep) break;
+        fr_open[queue_at(cls, k)] = 1'b1;
+        fr_open_cycle[queue_at(cls, k)] = longint'(tb_now());
+      end
+      return;
+    end
     frame = queue_at(cls, 0);
     verdict = head_verdict(cls, 0);
     if (verdict == VerdictDrop) begin

@@ -177,6 +177,7 @@ endfunction
 `include "test_gate_step_into_extension.svh"
 `include "test_rate_leave_1g.svh"
 `include "test_drop_storm_ports.svh"
+`include "test_drop_storm_runts.svh"
 
 // DISPATCH
 // An if chain, because Icarus cannot compare strings in a case statement.
@@ -280,6 +281,7 @@ bit   test_done;
 `TUL_TEST_PROCESS(gate_step_into_extension)
 `TUL_TEST_PROCESS(rate_leave_1g)
 `TUL_TEST_PROCESS(drop_storm_ports)
+`TUL_TEST_PROCESS(drop_storm_runts)
 
 task automatic run_test(input string name);
   -> test_start;
