@@ -61,11 +61,11 @@ def module_cells(stat_text, stat_path):
 
 
 def module_macros(netlist_text):
-    """fakeram7 instances per module of the hierarchical netlist."""
+    """fakeram7 and fakeregfile instances per module of the hierarchical netlist."""
     macros = {}
     for body in re.split(r"^module ", netlist_text, flags=re.MULTILINE)[1:]:
         name = body.split("(")[0].strip().lstrip("\\")
-        found = re.findall(r"^\s*(fakeram7_\w+)\s+\S+", body, re.MULTILINE)
+        found = re.findall(r"^\s*((?:fakeram7|fakeregfile)_\w+)\s+\S+", body, re.MULTILINE)
         if found:
             macros[name] = found
     return macros
@@ -166,7 +166,7 @@ def main():
         netlist_path = args.results / "1_2_yosys.v"
         macros = module_macros(read_report(netlist_path))
         if not macros:
-            raise ReportError(f"{netlist_path}: no fakeram7 instance")
+            raise ReportError(f"{netlist_path}: no fakeram7 or fakeregfile instance")
         rows = unit_rows(counts, macros, stat_path)
 
         check_path = args.reports / "synth_check_setup.rpt"
