@@ -41,7 +41,7 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
   refill, first row of a reserved frame, prefetch), two enqueue row buffers, and head drop and
   channel discard that return a frame's chain unread. The free list takes every returned chain in
   the cycle it arrives, keeps two spare cells for one-cell aborts, and links cells in a memory
-  with one read and one write port (four `fakeregfile_128x64`).
+  with one read and one write port (one `fakeregfile_128x64`, four links to a row).
 - Gate control list of 1,024 entries after IEEE 802.1Q clause 8.6.9: admin and operational lists,
   compile, change time by modular reduction for base times any number of cycles in the past (one
   reducer shared by the change logic and the resync after a step),
@@ -109,8 +109,8 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 5 cycles worst over seeds 1, 2, 3, 7, 11, 19, 23 and 31, and every first word valid 3 cycles before its planned start in the 10 Gb/s lead case | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 97.1% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | setup +214 ps at WC and +358 ps at BC; hold -19.7 ps at WC and -26.2 ps at BC before any hold repair (not met), synthesized netlist only | `make synth` |
-| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 135,224 cells and 19,971 timing endpoints, synthesized netlist (not met) | `make synth` |
+| 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | setup +220 ps at WC and +359 ps at BC; hold -19.7 ps at WC and -26.2 ps at BC before any hold repair (not met), synthesized netlist only | `make synth` |
+| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 142,434 cells and 20,446 timing endpoints, synthesized netlist (not met) | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -162,32 +162,31 @@ that cells can be counted per unit. The run takes about 9 minutes on an idle mac
 with a load of 15 to 35 on the 8 cores. It fails on negative slack, on a constraint problem, or on
 a report that is missing or cannot be parsed.
 
-The figures below are from one run of `make synth` on this release's design before its last
-changes, the 3.3 ns margin of the head drop and remainder discard (two constant adds in selection
-and the preemption controller) and the link memory on `fakeregfile_128x64` macros. The run fails, because hold is negative at both corners. Hold is
-repaired only after clock tree synthesis in the layout flow, which has not been run on this
-release, so the hold figures below are the unrepaired netlist against a 40 ps hold uncertainty.
+The figures below are from one run of `make synth` on this release's design. The run fails,
+because hold is negative at both corners. Hold is repaired only after clock tree synthesis in the
+layout flow, which has not been run on this release, so the hold figures below are the unrepaired
+netlist against a 40 ps hold uncertainty.
 The run before the row buffer and reducer changes gave 146,096 cells, and the one before the
 shaper, register file and time base changes 155,164.
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 6,195 | |
-| buffer manager | 23,484 | 8 `fakeram7_256x256`, 4 `fakeram7_256x32` |
-| gate engine | 63,720 | 8 `fakeram7_256x256` |
+| enqueue | 5,973 | |
+| buffer manager | 24,994 | 8 `fakeram7_256x256`, 2 `fakeram7_256x32`, 1 `fakeregfile_128x64` |
+| gate engine | 68,842 | 8 `fakeram7_256x256` |
 | shaper | 17,039 | |
-| selection | 5,931 | |
-| preemption controller | 5,754 | |
-| register file | 13,096 | 1 `fakeram7_256x32` |
+| selection | 6,752 | |
+| preemption controller | 5,805 | |
+| register file | 13,024 | 1 `fakeram7_256x32` |
 | top level | 5 | |
-| total | 135,224 | 21 |
+| total | 142,434 | 20 |
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +214 ps | 0 of 19,971 |
-| setup | BC | +358 ps | 0 of 19,971 |
-| hold | WC | -19.7 ps | 132 of 19,971 |
-| hold | BC | -26.2 ps | 2,472 of 19,971 |
+| setup | WC | +220 ps | 0 of 20,446 |
+| setup | BC | +359 ps | 0 of 20,446 |
+| hold | WC | -19.7 ps | 130 of 20,446 |
+| hold | BC | -26.2 ps | 2,599 of 20,446 |
 
 The worst hold paths run from input ports straight into a flop (`s_axis_tdata_i` into the
 enqueue's word register, `ptp_nsec_i` into the time base) and between flops with no cell between
@@ -198,24 +197,24 @@ removal are not checked either, as the reset tree is not buffered before placeme
 a share of every margin, and we therefore also count the setup endpoints at WC with less than 1 ns
 of slack, which hold more than about two adder delays of logic:
 
-- Register file, 727 endpoints, worst +616 ps from `paddr_i`. Most of them lie behind the
+- Register file, 908 endpoints, worst +559 ps from `paddr_i`. Most of them lie behind the
   counter RAM, whose address comes from the APB address in the setup cycle.
-- Shaper, 359 endpoints, worst +846 ps from `mac_link_rate_i` into the credit registers.
-- Preemption controller, 134 endpoints, worst +710 ps from `tx_ready_i`.
-- Buffer manager, 22 endpoints in the two read channels, worst +565 ps on a path from
+- Shaper, 361 endpoints, worst +837 ps from `mac_link_rate_i` into the credit registers.
+- Preemption controller, 154 endpoints, worst +713 ps from `tx_ready_i`.
+- Buffer manager, 22 endpoints in the two read channels, worst +498 ps on a path from
   `tx_ready_i`, which the constraints let arrive at half the period.
-- Gate engine, 11 endpoints, worst +764 ps from `ptp_frac_i` into the time base.
-- Five port paths, worst `psel_i` to `pslverr_o` with +214 ps.
+- Gate engine, 6 endpoints, worst +809 ps from `ptp_frac_i` into the time base.
+- Five port paths, worst `psel_i` to `pslverr_o` with +220 ps.
 
 The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
 the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
 with +75 ps. The enqueue now registers the request and the abort, and no enqueue endpoint has
-less than 1 ns of slack (worst +1,419 ps, from the held-cell counts into the enqueue's row state).
+less than 1 ns of slack (worst +1,246 ps, from the held-cell counts into the enqueue's row state).
 
 ### Layout
 
 `make pnr` lays out `tul_sched_top` whole in one run of the stock flow in `build/pnr`, from the same
-`syn/config.mk` and `syn/constraints.sdc` as `make synth`. The flow's macro placer places the 21
+`syn/config.mk` and `syn/constraints.sdc` as `make synth`. The flow's macro placer places the 20
 macros with the halo of the config, and the core is sized for 40% utilization. Every run goes
 through floorplan, placement, clock tree, global and detailed routing on `PNR_CORES` threads (3
 unless given). `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup,
@@ -327,7 +326,7 @@ Found by reasoning or by a proof attempt, with no test yet:
 
 Targets and checks not met or not run:
 
-- Area. `make synth` gives 135,224 standard cells against the architecture's 50,000 (table
+- Area. `make synth` gives 142,434 standard cells against the architecture's 50,000 (table
   under Synthesis). Two rounds of reduction were made: the shaper, register file and time base
   first, then the read channel and enqueue row buffers and one modular reducer shared by the
   change logic and the resync. The executor's list entries (each held whole in several
