@@ -68,7 +68,7 @@ Memories
        one macro.
    * - link
      - 512 x next cell
-     - four ``fakeregfile_128x64`` through ``tul_ram_2p``, one read and one write port
+     - one ``fakeregfile_128x64`` through ``tul_ram_2p`` (four links to a row), one read and one write port
    * - descriptor
      - 512 x frame fields
      - ``tul_ram_sp``. Written for the first cell of a frame.

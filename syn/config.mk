@@ -40,7 +40,7 @@ export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 export SYNTH_KEEP_MODULES      = $(foreach unit,$(TUL_UNITS),tul_$(unit)$$tul_sched_top.u_$(unit))
 
 # FLOORPLAN
-# The 21 macros are placed by the flow's macro placer with the halo above.
+# The 20 macros are placed by the flow's macro placer with the halo above.
 export CORE_UTILIZATION = 40
 
 # The reset net is not buffered before placement, so the floorplan's timing repair would work on
