@@ -210,8 +210,9 @@ starts with the queue empty:
 The chains queued plus those pushed in the last cycle of the window are at most the arrivals minus
 (W - 2) plus the chain writes. This peaks at 9 for W = 3 and W = 4 (one abort, two channel returns,
 six or seven drop returns and one chain write) and falls for longer windows, because fewer than one
-chain arrives per cycle on average. ``ReturnNoOverflow`` asserts the depth in every run. The bound
-is argued and asserted, not proved.
+chain arrives per cycle on average. ``ReturnNoOverflow`` asserts the depth in every run, and
+``formal/free_list`` proves it from the gaps above, which the buffer manager asserts
+(``ChainWriteSpacing``, ``AbortSpacing``, ``ChanReturnSpacing``).
 
 The frame after the head is refilled from the descriptor RAM whenever the head leaves, by a start
 or a drop. A read can start in every cycle without a descriptor write (a commit into a queue that

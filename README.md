@@ -139,11 +139,18 @@ machine with 8 jobs. On the same machine under a load of 30 to 40, `gate_exclusi
 | `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 10 s to 307 s a task, 1,848 s in all |
 | `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 71 s |
 | `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | pass | 81 s |
+| `free_list_arrivals`, `free_list_arrivals_late` | the return queue under its slowest service, with its assumed return gaps, never holds more than 9 chains (drop returns up to 9 and 10 cycles after the pulse) | `abc pdr` | pass, unbounded | 118 s, 140 s |
+| `free_list_queue` | the free list's return queue never holds more than that queue (`ReturnNoOverflow`) | k-induction, k = 2 | pass | 1 s |
+| `free_list_spare` | the spare stack never overflows (`SpareOverflow`) | k-induction, k = 2 | pass | 1 s |
 
 The hiCredit harness models selection as one frame chosen at a time, released no earlier than 12
 cycles after its sample and once the wire is free, with the class under test winning every
 sample in which it is eligible with a head frame. Its cover task (`credit_bounds_upper_cover`,
 18 s) reaches a credit exactly at hiCredit in step 37 with D + 24 a multiple of 4.
+
+The free list's cover task (`free_list_cover`, 25 s) reaches two spare cells and a return queue
+plus pushes of exactly 9 chains, so the depth of 9 is needed under the assumed gaps. The free list
+times are from a `make formal` run with 2 jobs, not from `.ci/run`.
 
 The cover tasks of the buffer, credit and gate exclusion proofs also pass, which shows that the
 events their harnesses name are reached within the depth (`formal/gate_exclusion/README.md`). The
@@ -299,9 +306,11 @@ No test is listed in `dv/tests/known_failing.list` (an entry names a test, or on
 Found by reasoning or by a proof attempt, with no test yet:
 
 - The return queue depth of 9 chains of the free list (`ReturnNoOverflow`) and the bound of two
-  spare cells (`SpareOverflow`) are argued and asserted, not proved. The depth argument relies on
-  drop pulses at least 2 cycles apart. `cell_conservation_bmc` at depth 14 does not reach an
-  overflow, and no test has shown one.
+  spare cells (`SpareOverflow`) are proved on the free list alone (`free_list_*`), under assumed
+  gaps between the returns and chain writes that the other units make. The buffer manager asserts
+  those gaps in every Verilator run (`ChainWriteSpacing`, `AbortSpacing`, `ChanReturnSpacing`, and
+  `DropsAdjacent` in selection), but they are argued, not proved, and the proof's model of the
+  open frames is not checked against the buffer manager's records.
 - The worst first-row wait of the data RAM, 4 cycles, is argued and asserted (`FirstWait`), not
   proved.
 - `plan_ready_in_time` of the gate executor fired about 96 cycles after `GATE_ENABLED` was set
