@@ -727,8 +727,8 @@ module tul_buffer_mgr
     end else begin
       chain_wr_gap_q <= gap_next(chain_wr, chain_wr_gap_q);
       abort_gap_q <= gap_next(long_abort, abort_gap_q);
-      chan_return_gap_q[0] <= gap_next(chan_return[0].valid, chan_return_gap_q[0]);
-      chan_return_gap_q[1] <= gap_next(chan_return[1].valid, chan_return_gap_q[1]);
+      chan_return_gap_q[0] <= gap_next(done_return[0].valid, chan_return_gap_q[0]);
+      chan_return_gap_q[1] <= gap_next(done_return[1].valid, chan_return_gap_q[1]);
     end
   end
 
@@ -737,7 +737,7 @@ module tul_buffer_mgr
   `TUL_ASSERT(AbortSpacing, long_abort |-> abort_gap_q >= gap_t'(AbortGap), clk_i, rst_ni)
   for (genvar ch = 0; ch < 2; ch++) begin : g_return_spacing
     `TUL_ASSERT(ChanReturnSpacing,
-                chan_return[ch].valid |-> chan_return_gap_q[ch] >= gap_t'(ChanReturnGap), clk_i,
+                done_return[ch].valid |-> chan_return_gap_q[ch] >= gap_t'(ChanReturnGap), clk_i,
                 rst_ni)
   end
 

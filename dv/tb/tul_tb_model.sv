@@ -282,6 +282,16 @@ package tul_tb_model_pkg;
     tb_note($sformatf("head tag 0x%08h of class %0d fits no window", fr_tag[frame], cls));
   endfunction
 
+  // Frames behind the head that the block may drop in turn
+  function automatic void open_behind(input int cls);
+    for (int k = 1; k < queue_count[cls]; k++) begin
+      if (fr_open[queue_at(cls, k)]) continue;
+      if (head_verdict(cls, k) == VerdictKeep) break;
+      fr_open[queue_at(cls, k)] = 1'b1;
+      fr_open_cycle[queue_at(cls, k)] = longint'(tb_now());
+    end
+  endfunction
+
   // A head frame that no window of its class can hold at the current rate leaves the queue. A
   // head whose verdict was left open stays until a later frame of its class leaves, or until the
   // list has run long enough to have sent it.
@@ -295,12 +305,7 @@ package tul_tb_model_pkg;
     // The encoder only shows the discard at the next preemptable start, so the frames behind it
     // that fit no window are left open until then.
     if (cls == mac_open_class) begin
-      for (int k = 1; k < queue_count[cls]; k++) begin
-        if (fr_open[queue_at(cls, k)]) continue;
-        if (head_verdict(cls, k) == VerdictKeep) break;
-        fr_open[queue_at(cls, k)] = 1'b1;
-        fr_open_cycle[queue_at(cls, k)] = longint'(tb_now());
-      end
+      open_behind(cls);
       return;
     end
     frame = queue_at(cls, 0);
@@ -316,13 +321,7 @@ package tul_tb_model_pkg;
     end
     if (!fr_open[frame]) return;
 
-    // frames behind an open head that the block may drop in turn
-    for (int k = 1; k < queue_count[cls]; k++) begin
-      if (fr_open[queue_at(cls, k)]) continue;
-      if (head_verdict(cls, k) == VerdictKeep) break;
-      fr_open[queue_at(cls, k)] = 1'b1;
-      fr_open_cycle[queue_at(cls, k)] = longint'(tb_now());
-    end
+    open_behind(cls);
 
     since = fr_open_cycle[frame] > gm_promoted_cycle() ? fr_open_cycle[frame] : gm_promoted_cycle();
     if (!gm_pending() && longint'(tb_now()) > since + gm_doubt_limit_cycles()) take_unfit_head(cls);
