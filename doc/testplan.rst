@@ -761,10 +761,13 @@ set back to strict before the final drain.
        ``+rounds=N`` runs the first N rounds (Icarus runs one).
      - Drop n of all classes is sampled by the bound of ``drop_storm_ports``, taken over classes
        holding 3 to 58 such frames. Each FREE_CELLS read in access cycle a shows every cell of the
-       drops whose latest sample is at most a - 36 back in the pool, and the remainder's cells from
-       t0 + 7, with the cells of all other frames taken from the monitor over a - 4 to a - 1. Class
-       7 has drop k sampled from t0 + 2k to t0 + 12k, so its DROP_NOWINDOW shows it from t0 + 12k +
-       5 and not up to t0 + 2k, and its CELLS_HELD from t0 + 12k + 36. No counter moves up to t0.
+       drops whose latest sample is at most a - 16 back in the pool, and the remainder's cells from
+       t0 + 7, with the cells of all other frames taken from the monitor over a - 4 to a - 1. It
+       also shows no more free cells than if the smallest of those frames had been dropped two
+       samples apart from t0 and the remainder's cells had stayed held up to t0 + 3. Class
+       7 has drop k sampled from t0 + 2k to t0 + 13k, so its DROP_NOWINDOW shows it from
+       t0 + 13k + 5 and not up to t0 + 2k, and its CELLS_HELD shows the return from t0 + 13k + 16
+       and not up to t0 + 2k. No counter moves up to t0.
        Between any two complete counter snapshots the added drops fit in the samples from 4 cycles
        before the first read to the last read with no drops in adjacent samples. An express and a
        preemptable fragment end while drops are still pending. Fates are ``DropUnfit``,

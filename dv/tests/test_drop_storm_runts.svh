@@ -1,9 +1,15 @@
 // HEAD DROPS IN EVERY CLASS BESIDE RUNTS AND BOTH TRANSMIT PATHS
-// Class 7 only ever holds frames that fit no window, so each of its drops is followed by the next
-// one no more than 12 samples later. Drop k of class 7 (from 0) is sampled by t0 + 12k, reported
-// in the cycle after and counted within three cycles more, so a DROP_NOWINDOW read in access
-// cycle t0 + 12k + 5 or later shows it, and one in t0 + 2k or earlier does not. Its cells are
-// free by t0 + 12k + 32, which a read of CELLS_HELD in access cycle t0 + 12k + 36 or later shows.
+// Every class holds frames that fit no window when list C takes over at sample t0. Classes 5 and 6
+// hold three each ahead of their sender frames, and the runts are dropped at the fabric port, so
+// neither changes the pacing of the head drops. A drop at sample t blocks the sample of t + 1, so
+// drop n of all classes comes no earlier than t0 + 2n. Class 7 is the highest class and holds
+// nothing else, so its drop k (from 0) is sampled from t0 + 2k to t0 + 13k, the one extra sample
+// being a drop of a lower class just before its next frame is judged. The drop is reported in the
+// cycle after its sample and counted within three cycles more, so DROP_NOWINDOW shows it in a read
+// in access cycle t0 + 13k + 5 or later and not in one up to t0 + 2k. Its cell is free by
+// t0 + 13k + 12 and not before its sample, so CELLS_HELD shows the return from access cycle
+// t0 + 13k + 16 on and not up to t0 + 2k. FREE_CELLS is checked the same way against the latest
+// and the earliest drops of all classes.
 localparam longint RuntStormReleaseNs = 120000;
 localparam longint RuntStormHoldNs = 35000;
 localparam longint RuntStormOpenNs = 5000;
@@ -26,7 +32,8 @@ localparam int     RuntStormBursts = 8;
 localparam int     RuntStormReadLead = 24;
 localparam int     RuntStormReadKinds = 2 + ClassCount;
 localparam longint RuntStormJudgeLimit = 12;
-localparam longint RuntStormCellBound = 32;
+localparam longint RuntStormDropSpacing = 2;
+localparam longint RuntStormCellBound = 12;
 localparam longint RuntStormCountLag = 4;
 localparam int     RuntStormHistory = 64;
 localparam int     RuntStormSnapshots = 512;
@@ -64,10 +71,11 @@ int     runt_storm_snap_reads [RuntStormSnapshots];
 int     runt_storm_snap_sum [RuntStormSnapshots];
 
 // BOUNDS
-// Latest sample of drop n after t0, over every class. A sample without a drop needs every class
-// that still holds such frames to have dropped in the 11 samples before it. So while j classes
-// hold frames a drop follows the one before by at most 13 - j samples, and before drop n there
-// are at most 11 quiet samples per drop of the holding class with the fewest drops.
+// Latest sample of drop n after t0, over every class. An unblocked sample s without a drop needs
+// every class that still holds such frames to have dropped from s - 11 to s - 2, and those ten
+// samples hold at most five drops. So while j classes hold frames a drop follows the one before by
+// at most max(2, 14 - 2j) samples, and before drop n there are at most ten such samples per drop of
+// the holding class with the fewest drops.
 function automatic void runt_storm_bounds();
   int     holders;
   int     total;
@@ -75,6 +83,7 @@ function automatic void runt_storm_bounds();
   int     holding;
   int     fewest;
   int     share;
+  longint step;
   longint latest;
   longint spread;
   holders = runt_storm_counts.size();
@@ -90,8 +99,9 @@ function automatic void runt_storm_bounds();
       if (emptied <= n) holding = holders - f - 1;
     end
     if (holding < 1) holding = 1;
-    if (holding > RuntStormJudgeLimit) holding = RuntStormJudgeLimit;
-    latest = runt_storm_all_latest[n - 1] + RuntStormJudgeLimit + 1 - holding;
+    step = RuntStormJudgeLimit + RuntStormDropSpacing - RuntStormDropSpacing * holding;
+    if (step < RuntStormDropSpacing) step = RuntStormDropSpacing;
+    latest = runt_storm_all_latest[n - 1] + step;
 
     // Fewest drops of a holding class, with the f smallest classes emptied
     fewest = 0;
@@ -102,7 +112,7 @@ function automatic void runt_storm_bounds();
       if (share > fewest) fewest = share;
       emptied += runt_storm_counts[f];
     end
-    spread = n + (RuntStormJudgeLimit - 1) * fewest;
+    spread = RuntStormDropSpacing * n + (RuntStormJudgeLimit - RuntStormDropSpacing) * fewest;
     if (spread < latest) latest = spread;
     runt_storm_all_latest.push_back(latest);
   end
@@ -138,11 +148,31 @@ function automatic int runt_storm_open_cells(input longint access, input longint
   return cells;
 endfunction
 
+// Class 7 drops whose latest sample plus delay is at most access
 function automatic int runt_storm_top_certain(input longint access, input longint first_sample,
                                               input int frames, input longint delay);
   int certain = 0;
-  while (certain < frames && first_sample + RuntStormJudgeLimit * certain + delay <= access) certain++;
+  while (certain < frames && first_sample + (RuntStormJudgeLimit + 1) * certain + delay <= access) certain++;
   return certain;
+endfunction
+
+// Drops with a sample before cycle access, at two cycles apart from t0 on
+function automatic int runt_storm_possible(input longint access, input longint first_sample, input int drops);
+  longint possible = 0;
+  if (access > first_sample) possible = (access - first_sample - 1) / RuntStormDropSpacing + 1;
+  if (possible > drops) possible = drops;
+  return int'(possible);
+endfunction
+
+// Cells that a FREE_CELLS read in access cycle `access` must still miss, taking the smallest frames
+// for the drops that may have been sampled before it
+function automatic int runt_storm_kept_cells(input longint access, input longint first_sample);
+  int possible;
+  int cells;
+  possible = runt_storm_possible(access, first_sample, runt_storm_doomed_cells.size());
+  cells = 0;
+  for (int i = possible; i < runt_storm_doomed_cells.size(); i++) cells += runt_storm_doomed_cells[i];
+  return cells;
 endfunction
 
 function automatic int runt_storm_cells(input int length);
@@ -198,7 +228,9 @@ task automatic runt_storm_round(input int frames, input int lead, input int gap,
   int     drops;
   int     pool_margin;
   int     pool_late;
+  int     pool_early;
   int     held_late;
+  int     held_early;
   int     count_late;
   int     count_early;
   int     rate_late;
@@ -213,7 +245,9 @@ task automatic runt_storm_round(input int frames, input int lead, input int gap,
   int     preempt_done;
   int     from_fragment;
   string  pool_first;
+  string  pool_early_first;
   string  held_first;
+  string  held_early_first;
   string  count_first;
   string  rate_first;
   int unsigned long_tag;
@@ -332,7 +366,9 @@ task automatic runt_storm_round(input int frames, input int lead, input int gap,
   top_worst = -1;
   pool_margin = CellCount;
   pool_late = 0;
+  pool_early = 0;
   held_late = 0;
+  held_early = 0;
   count_late = 0;
   count_early = 0;
   for (int s = 0; s < RuntStormSnapshots; s++) begin
@@ -398,6 +434,16 @@ task automatic runt_storm_round(input int frames, input int lead, input int gap,
         pool_late++;
       end
 
+      // Other frames may hold no cells at all, and the remainder's cells return in t0 + 3
+      upper = CellCount - runt_storm_kept_cells(access, first_sample);
+      if (access <= first_sample + 3) upper -= long_cells;
+      if (data > upper) begin
+        if (pool_early == 0)
+          pool_early_first = $sformatf("FREE_CELLS reads %0d in cycle t0 + %0d, at most %0d allowed",
+                                       data, access - first_sample, upper);
+        pool_early++;
+      end
+
     // Class 7 cells
     end else if (read_kind == 1) begin
       upper = frames - runt_storm_top_certain(access, first_sample, frames, RuntStormCellBound + 4);
@@ -406,6 +452,13 @@ task automatic runt_storm_round(input int frames, input int lead, input int gap,
           held_first = $sformatf("CELLS_HELD of class 7 reads %0d in cycle t0 + %0d, at most %0d allowed",
                                  data, access - first_sample, upper);
         held_late++;
+      end
+      lower = frames - runt_storm_possible(access, first_sample, frames);
+      if (data < lower) begin
+        if (held_early == 0)
+          held_early_first = $sformatf("CELLS_HELD of class 7 reads %0d in cycle t0 + %0d, at least %0d allowed",
+                                       data, access - first_sample, lower);
+        held_early++;
       end
       if (data == 0 && held_cleared < 0) held_cleared = access;
 
@@ -426,8 +479,7 @@ task automatic runt_storm_round(input int frames, input int lead, input int gap,
       end
       if (cls == 7) begin
         lower = runt_storm_top_certain(access, first_sample, frames, 1 + RuntStormCountLag);
-        upper = 0;
-        while (upper < frames && first_sample + 2 * upper + 1 <= access) upper++;
+        upper = runt_storm_possible(access, first_sample, frames);
         if (value < lower) begin
           if (count_late == 0)
             count_first = $sformatf("DROP_NOWINDOW of class 7 counts %0d drops in cycle t0 + %0d, at least %0d required",
@@ -440,13 +492,17 @@ task automatic runt_storm_round(input int frames, input int lead, input int gap,
                                     value, access - first_sample, upper);
           count_early++;
         end
-        if (value < frames && access - first_sample - RuntStormJudgeLimit * value > top_worst)
-          top_worst = access - first_sample - RuntStormJudgeLimit * value;
+        if (value < frames && access - first_sample - (RuntStormJudgeLimit + 1) * value > top_worst)
+          top_worst = access - first_sample - (RuntStormJudgeLimit + 1) * value;
       end
     end
   end
   if (pool_late > 0) tb_error($sformatf("%s: %s, and %0d reads in all under the bound", what, pool_first, pool_late));
+  if (pool_early > 0)
+    tb_error($sformatf("%s: %s, and %0d reads in all over the bound", what, pool_early_first, pool_early));
   if (held_late > 0) tb_error($sformatf("%s: %s, and %0d reads in all over the bound", what, held_first, held_late));
+  if (held_early > 0)
+    tb_error($sformatf("%s: %s, and %0d reads in all under the bound", what, held_early_first, held_early));
   if (count_late + count_early > 0)
     tb_error($sformatf("%s: %s, and %0d counter reads in all outside the bounds", what, count_first,
                        count_late + count_early));
@@ -496,9 +552,9 @@ task automatic runt_storm_round(input int frames, input int lead, input int gap,
     tb_error($sformatf("%s: test setup, %0d express and %0d preemptable fragments ended while heads were still being dropped",
                        what, express_done, preempt_done));
 
-  $display("MEASURED drop_storm_runts: %s, %0d drops, class 7 empty from t0 + %0d (bound %0d), latest read missing class 7 drop k at t0 + 12k + %0d (bound %0d)",
+  $display("MEASURED drop_storm_runts: %s, %0d drops, class 7 empty from t0 + %0d (bound %0d), latest read missing class 7 drop k at t0 + 13k + %0d (bound %0d)",
            what, total, held_cleared - first_sample,
-           RuntStormJudgeLimit * (frames - 1) + RuntStormCellBound + 4, top_worst, RuntStormCountLag);
+           (RuntStormJudgeLimit + 1) * (frames - 1) + RuntStormCellBound + 4, top_worst, RuntStormCountLag);
   $display("MEASURED drop_storm_runts: %s, tightest FREE_CELLS margin %0d cells, densest drops %0d in %0d samples, drops counted up to t0 + %0d, %0d express and %0d preemptable fragments ended in the storm",
            what, pool_margin, densest_drops, densest_span, drops_seen_until - first_sample,
            express_done, preempt_done);
