@@ -324,7 +324,9 @@ Found by reasoning or by a proof attempt, with no test yet:
 - The refill bound of 11 cycles and the drop bounds are argued, asserted and checked by the
   buffer manager unit testbench (`unit:buffer_mgr/drop_storm` and
   `unit:buffer_mgr/drop_storm_mixed`), not proved. At the top level `drop_storm_ports` checks them
-  at the ports, with drops in all eight classes at once in its last round.
+  at the ports, with drops in all eight classes at once in its last round, and `drop_storm_runts`
+  with drops in all eight classes beside runt bursts, a discarded remainder and both transmit
+  paths.
 - The top-level reference model accepts every discard of a remainder, so the 3.3 ns margin of the
   discard is checked only by the preemption unit testbench. While a head-drop verdict is open the
   monitor and the model do not compare `CELLS_HELD` and `FREE_CELLS`, and `drop_refill_timing`
