@@ -211,8 +211,10 @@ The chains queued plus those pushed in the last cycle of the window are at most 
 (W - 2) plus the chain writes. This peaks at 9 for W = 3 and W = 4 (one abort, two channel returns,
 six or seven drop returns and one chain write) and falls for longer windows, because fewer than one
 chain arrives per cycle on average. ``ReturnNoOverflow`` asserts the depth in every run, and
-``formal/free_list`` proves it from the gaps above, which the buffer manager asserts
-(``ChainWriteSpacing``, ``AbortSpacing``, ``ChanReturnSpacing``).
+``formal/free_list`` proves it from the gaps above. The units that make the gaps assert them:
+the enqueue (``NextCellSpacing``, ``LongAbortSpacing``, with ``AllocLatency`` of the buffer manager
+for the chain writes), the preemption controller (``ChanEndSpacing``) and selection
+(``DropsAdjacent``).
 
 The frame after the head is refilled from the descriptor RAM whenever the head leaves, by a start
 or a drop. A read can start in every cycle without a descriptor write (a commit into a queue that

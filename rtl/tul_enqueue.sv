@@ -441,4 +441,44 @@ module tul_enqueue
                     clk_i, rst_ni)
   `TUL_ASSERT_NEVER(AbortWithAlloc, abort && alloc && !word_q.start, clk_i, rst_ni)
 
+`ifdef TUL_SVA
+  // Gaps that the free list's return queue depth rests on: a frame asks for its next cell only
+  // 32 words after the last one, and a frame of more than one cell has at least 33 words.
+  localparam int unsigned NextCellGap = 32;
+  localparam int unsigned LongAbortGap = 33;
+  localparam int unsigned GapWidth = 6;
+
+  typedef logic [GapWidth-1:0] gap_t;
+
+  gap_t next_cell_gap_q;
+  gap_t long_abort_gap_q;
+  logic next_cell;
+  logic long_abort;
+
+  assign next_cell  = alloc_q.valid && !alloc_q.first;
+  assign long_abort = abort_q && abort_cells_q > frame_cells_t'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_cell_gap_q  <= '1;
+      long_abort_gap_q <= '1;
+    end else begin
+      if (next_cell) begin
+        next_cell_gap_q <= gap_t'(1);
+      end else if (next_cell_gap_q != '1) begin
+        next_cell_gap_q <= next_cell_gap_q + 1'b1;
+      end
+      if (long_abort) begin
+        long_abort_gap_q <= gap_t'(1);
+      end else if (long_abort_gap_q != '1) begin
+        long_abort_gap_q <= long_abort_gap_q + 1'b1;
+      end
+    end
+  end
+
+  `TUL_ASSERT(NextCellSpacing, next_cell |-> next_cell_gap_q >= gap_t'(NextCellGap), clk_i, rst_ni)
+  `TUL_ASSERT(LongAbortSpacing, long_abort |-> long_abort_gap_q >= gap_t'(LongAbortGap), clk_i,
+              rst_ni)
+`endif
+
 endmodule

@@ -524,6 +524,32 @@ module tul_preempt_ctrl
     `TUL_ASSERT_NEVER(StartWhileOpen, chan_start_o[ch] && open_q[ch] && !chan_done_o[ch], clk_i,
                       rst_ni)
   end
+
+  // A channel ends at most one frame in 15 cycles, a gap that the free list's return queue depth
+  // rests on. A frame carries at least 15 words, and a discarded remainder follows a fragment of
+  // as many.
+  localparam int unsigned ChanEndGap = 15;
+  localparam int unsigned EndGapWidth = 5;
+
+  logic [EndGapWidth-1:0] end_gap_q[2];
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_end_spacing
+    logic frame_end;
+    assign frame_end = chan_done_o[ch] || chan_discard_o[ch];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        end_gap_q[ch] <= '1;
+      end else if (frame_end) begin
+        end_gap_q[ch] <= EndGapWidth'(1);
+      end else if (end_gap_q[ch] != '1) begin
+        end_gap_q[ch] <= end_gap_q[ch] + 1'b1;
+      end
+    end
+
+    `TUL_ASSERT(ChanEndSpacing, frame_end |-> end_gap_q[ch] >= EndGapWidth'(ChanEndGap), clk_i,
+                rst_ni)
+  end
 `endif
 
 endmodule

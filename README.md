@@ -307,9 +307,10 @@ Found by reasoning or by a proof attempt, with no test yet:
 
 - The return queue depth of 9 chains of the free list (`ReturnNoOverflow`) and the bound of two
   spare cells (`SpareOverflow`) are proved on the free list alone (`free_list_*`), under assumed
-  gaps between the returns and chain writes that the other units make. The buffer manager asserts
-  those gaps in every Verilator run (`ChainWriteSpacing`, `AbortSpacing`, `ChanReturnSpacing`, and
-  `DropsAdjacent` in selection), but they are argued, not proved, and the proof's model of the
+  gaps between the returns and chain writes that the other units make. The units that make those
+  gaps assert them in every Verilator run (`NextCellSpacing` and `LongAbortSpacing` in the enqueue,
+  `ChanEndSpacing` in the preemption controller, `DropsAdjacent` in selection), but they are argued,
+  not proved, and the proof's model of the
   open frames is not checked against the buffer manager's records.
 - The worst first-row wait of the data RAM, 4 cycles, is argued and asserted (`FirstWait`), not
   proved.
