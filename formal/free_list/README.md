@@ -121,9 +121,11 @@ Each fault was applied to a copy of the RTL or of the harness in `build/`:
 
 ## Not covered
 
-- The spacings are assumed here and argued in the design notes (Buffer manager). Of them only the
-  drop wait (`DropReturnWait`) and the gap of at least one cycle between chain writes
-  (`ChainWriteTwice`) are asserted in the RTL.
+- The spacings are assumed here and argued in the design notes (Buffer manager). The units that
+  make them assert them in the Verilator builds: the enqueue (`NextCellSpacing`,
+  `LongAbortSpacing`, with `AllocLatency` of the buffer manager for the 29 cycles between chain
+  writes), the preemption controller (`ChanEndSpacing`), selection (`DropsAdjacent`) and the
+  buffer manager (`DropReturnWait`). None of these is proved.
 - The slot model of the open frames is not checked against the records of the buffer manager.
 - The other assertions of the free list (`TakeEmpty`, `ListBound`, `PrefetchOverflow` and the
   chain counts) are not part of this proof. The free takes and the free chain counts can break
