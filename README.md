@@ -50,7 +50,7 @@ Built and tested at the top level (`make test`, on Verilator and Icarus):
   of a pending change swaps first and resynchronises the new list). Selection applies the
   length-aware fit rule against the time left at the transmit instant, and drops and counts a
   head frame that does not fit the longest window of its class less 3.3 ns, one time advance
-  (`DROP_NOWINDOW`).
+  (`DROP_NOWINDOW`), with no drop at the sample after a drop.
 - Credit-based shaper on every class with the increment of the current rate held per class, so
   the slopes rescale with the link rate, one debit sequence for the fragment on the wire,
   per-byte charging with the frame's own overhead once, freeze while the gate is closed, and
