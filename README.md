@@ -84,8 +84,9 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
 `make mutants` and `make formal`. The design builds and tests from this repository alone. On a
-clean clone of commit 34039ed with an empty HOME, on this 8-core machine, `.ci/run` passed in 76
-minutes (`make test` 188 passed, with `unit:buffer_mgr/drop_storm_mixed` known failing).
+clean clone of commit cd178df with an empty HOME, on this 8-core machine, `.ci/run` passed in 65
+minutes (`make test` 192 passed and 0 failed, none known failing, `make mutants` 25 killed, 4
+proved and 1 survived and waived, `make formal` 33 of 33 proofs passed).
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
@@ -107,7 +108,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | list compile and copy-back, 1,024 entries | compile and change time within 66 us, copy-back ended by the release cycle R = S + 4 x 1,024 + 64 (specification) | 10,244 cycles to publish, copy-back ended 4,056 cycles after the swap | `make unit UNIT=gate_engine` |
 | list lock release | exactly 4 x length + 64 cycles after the change sample | exact in every change of the unit testbench, 4 to 1,024 entries, and for the admin entry writes in R - 1 and R of four-entry changes on and off the time grid | `make unit UNIT=gate_engine`, `make test TEST=gate_copyback_short_alone` |
 | data RAM first word after a reservation | 8 cycles at most | 5 cycles worst over seeds 1, 2, 3, 7, 11, 19, 23 and 31, and every first word valid 3 cycles before its planned start in the 10 Gb/s lead case | `make unit UNIT=buffer_mgr SEED=n` |
-| line and branch coverage of rtl/ | 90% each | 97.1% of lines and 95.0% of branches over the Verilator regression (macro models excluded) | `make coverage` |
+| line and branch coverage of rtl/ | 90% each | 97.1% of lines and 95.5% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
 | 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | setup +220 ps at WC and +359 ps at BC; hold -19.7 ps at WC and -26.2 ps at BC before any hold repair (not met), synthesized netlist only | `make synth` |
 | area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 142,434 cells and 20,446 timing endpoints, synthesized netlist (not met) | `make synth` |
@@ -139,7 +140,7 @@ machine with 8 jobs. On the same machine under a load of 30 to 40, `gate_exclusi
 | `credit_bounds_level1` to `credit_bounds_level6` | credit stays at or above loCredit, in six levels of invariants, level 5 as one task per class | k-induction, depth 1 | pass | 10 s to 307 s a task, 1,848 s in all |
 | `credit_bounds_upper_whole_words` | credit of the highest CBS class stays at or below hiCredit, 10 Gb/s, f = 1/4, D + 24 a multiple of 4 | BMC, depth 45 | pass | 71 s |
 | `credit_bounds_upper_any_length` | the same for any D | BMC, depth 45 | pass | 81 s |
-| `free_list_arrivals`, `free_list_arrivals_late` | the return queue under its slowest service, with its assumed return gaps, never holds more than 9 chains (drop returns up to 9 and 10 cycles after the pulse) | `abc pdr` | pass, unbounded | 118 s, 140 s |
+| `free_list_arrivals`, `free_list_arrivals_late` | the return queue under its slowest service, with its assumed return gaps, never holds more than 9 chains (drop returns up to 9 and 10 cycles after the pulse) | `abc pdr` | pass, unbounded | 144 s, 171 s |
 | `free_list_queue` | the free list's return queue never holds more than that queue (`ReturnNoOverflow`) | k-induction, k = 2 | pass | 1 s |
 | `free_list_spare` | the spare stack never overflows (`SpareOverflow`) | k-induction, k = 2 | pass | 1 s |
 
@@ -148,9 +149,9 @@ cycles after its sample and once the wire is free, with the class under test win
 sample in which it is eligible with a head frame. Its cover task (`credit_bounds_upper_cover`,
 18 s) reaches a credit exactly at hiCredit in step 37 with D + 24 a multiple of 4.
 
-The free list's cover task (`free_list_cover`, 25 s) reaches two spare cells and a return queue
+The free list's cover task (`free_list_cover`, 20 s) reaches two spare cells and a return queue
 plus pushes of exactly 9 chains, so the depth of 9 is needed under the assumed gaps. The free list
-times are from a `make formal` run with 2 jobs, not from `.ci/run`.
+times are from the `.ci/run` of commit cd178df, the other times from an earlier `.ci/run`.
 
 The cover tasks of the buffer, credit and gate exclusion proofs also pass, which shows that the
 events their harnesses name are reached within the depth (`formal/gate_exclusion/README.md`). The
