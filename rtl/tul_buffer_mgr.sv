@@ -42,8 +42,8 @@ module tul_buffer_mgr
   localparam int unsigned OpenCountWidth = 2;
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned PendingPtrWidth = 2;
-  localparam int unsigned ReturnPorts = 5;  // the abort, then the chain ports
   localparam int unsigned ChainPorts = 4;  // both channels and both drop ports
+  localparam int unsigned ReturnPorts = ChainPorts + 1;  // the abort, then the chain ports
   localparam int unsigned MaxFrameCells = 16;  // a 2044-byte frame
   localparam int unsigned ClassIndexWidth = (Classes > 1) ? $clog2(Classes) : 1;
 
