@@ -1,9 +1,13 @@
+# TUL_PART names the top of one layout of make pnr (a unit or a gate engine part, without the
+# tul_ prefix). make synth leaves it empty and takes the whole block.
+TUL_PART ?=
+
 export PLATFORM    = asap7
-export DESIGN_NAME = tul_sched_top
+export DESIGN_NAME = $(if $(TUL_PART),tul_$(TUL_PART),tul_sched_top)
 
 # SOURCES
-# make synth and make pnr run this file from a copy two levels below the repository.
-TUL_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
+# make synth and make pnr pass TUL_ROOT, the repository.
+$(if $(TUL_ROOT),,$(error TUL_ROOT is not set))
 
 # The fakeram7 simulation models are left out, so the macros come from their Liberty views.
 export SYNTH_HDL_FRONTEND   = slang
@@ -28,20 +32,37 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # SYNTHESIS
-# The seven units keep their own hierarchy so that cells can be counted per unit, and the
-# large minimum size flattens everything below them. slang names a module that gets
-# parameters after its instance path, hence the long names.
+# For the whole block the seven units keep their own hierarchy so that cells can be counted per
+# unit, and the large minimum size flattens everything below them. slang names a module that
+# gets parameters after its instance path, hence the long names. A layout part is flattened.
 TUL_UNITS = enqueue buffer_mgr gate_engine shaper_bank tx_select preempt_ctrl regfile
 
-export SYNTH_ARGS              = -noabc
-export ADDER_MAP_FILE          =
+export SYNTH_ARGS     = -noabc
+export ADDER_MAP_FILE =
+ifeq ($(TUL_PART),)
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 export SYNTH_KEEP_MODULES      = $(foreach unit,$(TUL_UNITS),tul_$(unit)$$tul_sched_top.u_$(unit))
+else
+export SYNTH_HIERARCHICAL      = 0
+endif
 
 # FLOORPLAN
-# The 20 macros are placed by the flow's macro placer with the halo above.
-export CORE_UTILIZATION = 40
+# A part laid out alone has a pin on every net it shares with the others. A part with wide ports
+# and little logic is pin-limited at 40%, so its core is made sparser until the edge holds its
+# pins. The reset synchronizer holds two flops, and its core is sized directly.
+TUL_UTILIZATION_preempt_ctrl   = 25
+TUL_UTILIZATION_tx_select      = 25
+TUL_UTILIZATION_enqueue        = 30
+TUL_UTILIZATION_gate_output    = 5
+TUL_UTILIZATION_gate_modreduce = 20
+
+ifeq ($(TUL_PART),reset_sync)
+export DIE_AREA  = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+else
+export CORE_UTILIZATION = $(or $(TUL_UTILIZATION_$(TUL_PART)),40)
+endif
 
 # The reset net is not buffered before placement, so the floorplan's timing repair would work on
 # recovery paths that only placement can fix.
