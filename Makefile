@@ -34,7 +34,7 @@ help:
 	@echo "make formal          every task of formal/*/*.sby, FORMAL_JOBS at once, FORMAL_TIMEOUT seconds each (PROOF=a,b)"
 	@echo "make synth           OpenROAD flow synthesis of syn/ in build/syn, timing at WC and BC, summary (about 9 minutes)"
 	@echo "make gatesim         Icarus runs of make synth's netlist from X: reset and GATESIM_CYCLES=$(GATESIM_CYCLES), then TEST=smoke unless given"
-	@echo "make pnr             OpenROAD flow layout of the whole block in build/pnr, extracted and timed (hours)"
+	@echo "make pnr             OpenROAD flow layout of every unit and gate engine part in build/pnr, extracted and timed (hours, PART=name for one)"
 	@echo "make clean           remove build/"
 	@echo "Lint a unit alone with: make lint TOP=tul_enqueue FILELIST=rtl/tul_units.f"
 	@echo "Variables: JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) (wall-clock seconds per test) OUT=$(OUT) (test build folder)"
@@ -139,7 +139,8 @@ SYN_DIR     := build/syn
 SYN_RESULTS := $(SYN_DIR)/results/asap7/tul_sched_top/base
 SYN_REPORTS := $(SYN_DIR)/reports/asap7/tul_sched_top/base
 SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(JOBS)
+  DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) TUL_ROOT=$(CURDIR) \
+  NUM_CORES=$(JOBS)
 
 .PHONY: synth
 synth:
@@ -152,23 +153,40 @@ synth:
 	scripts/synth_report.py --reports $(SYN_REPORTS) --results $(SYN_RESULTS) | tee $(SYN_DIR)/summary.txt
 
 # LAYOUT
-# The whole block is laid out in one run of the stock flow from the same config and SDC as make
-# synth, and the routed design is then extracted and timed at both corners.
-PNR_DIR     := build/pnr
-PNR_CORES   ?= 3
-PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/$(PNR_DIR)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) NUM_CORES=$(PNR_CORES)
+# The block is far over the cells that the flow routes whole on these machines, so every unit,
+# every part of the gate engine and the reset synchronizer is laid out as its own top from the
+# same config and SDC as make synth. PNR_JOBS layouts run at once, largest first, each on
+# PNR_CORES threads, and each is then extracted and timed at both corners. PART=name runs one.
+PNR_DIR   := build/pnr
+PNR_JOBS  ?= 3
+PNR_CORES ?= 3
+PNR_PARTS := gate_executor buffer_mgr shaper_bank gate_compiler regfile tx_select gate_change \
+  enqueue gate_output preempt_ctrl gate_timebase gate_ram_arb gate_modreduce reset_sync
+PART      ?=
+PNR_RUN    = $(or $(PART),$(PNR_PARTS))
+# The flow's own steps must run in order, one at a time, and stop at the first error.
+PNR_FLOW   = $(MAKE) --no-print-directory -j 1 --no-keep-going -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/$(PNR_DIR)/$*/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+  TUL_PART=$* TUL_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr
 pnr:
-	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)
-	cp syn/config.mk syn/constraints.sdc $(PNR_DIR)/
-	@echo "pnr: started $$(date +%T), log in $(PNR_DIR)/flow.log"
-	$(PNR_FLOW) route > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	@for part in $(PNR_RUN); do \
+	  test -n "$$(echo ' $(PNR_PARTS) ' | grep -F " $$part ")" || { echo "pnr: no part $$part"; exit 2; }; \
+	done
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-part/,$(PNR_RUN)) || true
+	scripts/pnr_report.py --pnr $(PNR_DIR) --rtl rtl $(if $(PART),--only) $(PNR_RUN) \
+	  | tee $(PNR_DIR)/summary.txt
+
+pnr-part/%:
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*
+	cp syn/config.mk syn/constraints.sdc $(PNR_DIR)/$*/
+	@echo "pnr: $* started $$(date +%T), log in $(PNR_DIR)/$*/flow.log"
+	$(PNR_FLOW) route > $(PNR_DIR)/$*/flow.log 2>&1 || { echo "pnr: $* failed"; tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
-	  > $(PNR_DIR)/report.log 2>&1 || { tail -30 $(PNR_DIR)/report.log; exit 1; }
-	scripts/pnr_report.py --pnr $(PNR_DIR) | tee $(PNR_DIR)/summary.txt
+	  > $(PNR_DIR)/$*/report.log 2>&1 || { echo "pnr: $* report failed"; tail -30 $(PNR_DIR)/$*/report.log; exit 1; }
+	@echo "pnr: $* finished $$(date +%T)"
 
 # GATE LEVEL
 # The synthesized netlist of make synth replaces the RTL under the top-level testbench. Icarus
