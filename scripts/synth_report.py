@@ -174,6 +174,11 @@ def main():
         if check:
             raise ReportError(f"{check_path}: constraint problems\n{check}")
 
+        repair_path = args.reports / "synth_hold_repair.rpt"
+        repair = re.search(r"^hold buffers inserted (\d+)$", read_report(repair_path), re.MULTILINE)
+        if not repair:
+            raise ReportError(f"{repair_path}: no count of hold buffers")
+
         checks = []
         for title, name, margin in (("setup at WC", "synth_setup_wc.rpt", args.margin),
                                     ("setup at BC", "synth_setup_bc.rpt", args.margin),
@@ -193,6 +198,8 @@ def main():
         print(f"  {unit:22} {cells:9}  {listed}")
     print(f"  {'total':22} {sum(row[1] for row in rows):9}  "
           f"{sum(len(row[2]) for row in rows)}")
+
+    print(f"hold buffers inserted before timing: {repair.group(1)}")
 
     failed = False
     for title, timing, margin in checks:

@@ -5,6 +5,18 @@ load_design 1_synth.odb 1_synth.sdc
 # recovery and removal checks are left to the placed design.
 set sta_recovery_removal_checks_enabled 0
 
+# HOLD REPAIR
+# The flow repairs hold once the clock tree is built. This netlist is repaired the same way, with
+# the ideal clock and its uncertainty, so that the hold check below judges the buffers a layout
+# adds rather than paths that no layout leaves as they are.
+set block [ord::get_db_block]
+set instances_before [llength [$block getInsts]]
+repair_timing -hold
+set hold_buffers [expr {[llength [$block getInsts]] - $instances_before}]
+set stream [open $::env(REPORTS_DIR)/synth_hold_repair.rpt w]
+puts $stream "hold buffers inserted $hold_buffers"
+close $stream
+
 # UNIT PATH GROUPS
 foreach {instance name} {
   u_enqueue enqueue u_buffer_mgr buffer_mgr u_gate_engine gate_engine u_shaper_bank shaper
