@@ -64,6 +64,9 @@ else
 export CORE_UTILIZATION = $(or $(TUL_UTILIZATION_$(TUL_PART)),40)
 endif
 
+# CLOCK TREE
+export PRE_CTS_TCL = $(TUL_ROOT)/syn/propagated_clock.tcl
+
 # The reset net is not buffered before placement, so the floorplan's timing repair would work on
 # recovery paths that only placement can fix.
 export REMOVE_ABC_BUFFERS = 1

@@ -9,8 +9,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # CLOCK UNCERTAINTY
 # Setup takes 50 ps of cycle-to-cycle jitter from the clock source plus 100 ps for the skew of a
 # clock tree that is still ideal. Hold compares launch and capture on the same edge, so it takes
-# no jitter, only 30 ps of that skew and a 10 ps margin. The layout check replaces both once the
-# clock is propagated.
+# no jitter, only 30 ps of that skew and a 10 ps margin. From clock tree synthesis on, the layout
+# flow drops the skew share of both (syn/propagated_clock.tcl).
 set_clock_uncertainty -setup 150 [get_clocks clk_i]
 set_clock_uncertainty -hold 40 [get_clocks clk_i]
 

@@ -1,11 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
-
-# The propagated clock carries the skew of the built tree, so the uncertainty of constraints.sdc
-# drops to its jitter for setup and its margin for hold.
-set_clock_uncertainty -setup 50 [all_clocks]
-set_clock_uncertainty -hold 10 [all_clocks]
+source $::env(PRE_CTS_TCL)
 
 # PARASITICS
 define_process_corner -ext_model_index 0 X
