@@ -310,8 +310,8 @@ and ``tenths_left`` (``10 x time_left - frac_tenths``) next to the time left. We
 the time left counts from the whole ns of the instant. Taking 1 ns off whenever the instant has a
 fraction is too coarse, because frame times at 10 Gb/s lie on a 0.8 ns grid and frames that fit
 exactly would then wait. The time base hands over the fraction of the instant beside its whole
-ns, and the engine scales it by 10, rounds it up in two registered steps and delays it to meet the
-executor output. The output stage forms ``tenths_left`` beside the gate state mux and registers it
+ns, and the output stage scales it by 10, rounds it up in two registered steps and delays it to
+meet the executor output. It forms ``tenths_left`` beside the gate state mux and registers it
 with the rest of ``gate_info_o``, so selection keeps two adders per stage and the lead is
 unchanged.
 
@@ -799,8 +799,8 @@ change time or compare it with the change time of a disabled list. Both CQF gate
 queue choice of the enqueue holds its phase.
 
 The time base adds the lead of 27 cycles as 86 ns and 26,214 units of 2^-16 ns, so the instant
-it hands over lies 0.4 unit before the exact one. The engine adds that remainder, as 4 tenths of a
-unit, to the rounding constant of the fraction. The rounded fraction is then that of the exact
+it hands over lies 0.4 unit before the exact one. The output stage adds that remainder, as 4 tenths
+of a unit, to the rounding constant of the fraction. The rounded fraction is then that of the exact
 instant for every value of ``ptp_frac_i``, at no cost in logic.
 
 Time steps

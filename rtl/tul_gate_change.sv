@@ -3,7 +3,7 @@ module tul_gate_change
   import tul_pkg::*;
   import tul_gate_pkg::*;
 #(
-    parameter int unsigned StepLead = 10  // cycles from step_early_i to the new time on time_i
+    parameter int unsigned StepLead = TimeLatency - 1  // cycles from step_early_i to the new time_i
 ) (
     input logic clk_i,
     input logic rst_ni,

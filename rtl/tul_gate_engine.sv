@@ -31,18 +31,6 @@ module tul_gate_engine
 
   `include "tul_assert.svh"
 
-  // Cycles from the 1588 inputs to gate_info_o. The time base adds them to the selection lead.
-  localparam int unsigned TimeLatency = 11;
-  localparam int unsigned ExecLatency = 3;
-  localparam int unsigned EngineLatency = TimeLatency + ExecLatency + 1;
-
-  // The early step goes to step_o in the cycle after the inputs, so that a planned start in that
-  // cycle is still cancelled, and the output stage holds it from the cycle after. Samples up to
-  // EngineLatency cycles after the step still used the old time, and they reach the reservation
-  // 2 cycles later, so step_o stays high until then.
-  localparam int unsigned StepLatency = 2;
-  localparam int unsigned StepCycles = EngineLatency + 2 - StepLatency;
-
   // TIME BASE
   logic                         time_valid;
   time_ns_t                     time_ns;
@@ -51,11 +39,8 @@ module tul_gate_engine
   logic                         time_step;
   logic                         time_step_early;
   logic                         time_adjust;
-  logic                         time_change;
 
-  tul_gate_timebase #(
-      .LeadCycles(TxLeadCycles + EngineLatency)
-  ) u_timebase (
+  tul_gate_timebase u_timebase (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .ptp_sec_i   (ptp_sec_i),
@@ -69,10 +54,6 @@ module tul_gate_engine
       .step_early_o(time_step_early),
       .adjust_o    (time_adjust)
   );
-
-  // An adjustment cancels the planned starts like a step, because those frames were selected on
-  // the old time, but the executor keeps following the list without a resync.
-  assign time_change = time_step_early || time_adjust;
 
   // LIST RAM PORT
   logic        oper_bank;
@@ -145,9 +126,7 @@ module tul_gate_engine
   reduce_req_t resync_reduce_req;
   reduce_rsp_t resync_reduce_rsp;
 
-  tul_gate_change #(
-      .StepLead(TimeLatency - 1)
-  ) u_change (
+  tul_gate_change u_change (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .gate_cfg_i         (gate_cfg_i),
@@ -270,47 +249,9 @@ module tul_gate_engine
       .hold_o          (exec_hold)
   );
 
-  // FRACTION OF THE INSTANT
-  // Tenths of the time base's fraction, rounded up, delayed to meet the executor output in the
-  // same cycle as the time left of that instant. The time base drops the lead below one 2^-16 ns
-  // unit (0.4 unit for 27 cycles), so that remainder is added back in tenths of a unit before the
-  // rounding, or a fraction just above a tenth would round one tenth low.
-  localparam int unsigned LeadCycles = TxLeadCycles + EngineLatency;
-  localparam longint unsigned LeadMilliFrac = longint'(LeadCycles) * ClockPeriodPs * FracUnitsPerNs;
-  localparam int unsigned LeadRemainderTenths = int'(((LeadMilliFrac % 1000) * 10 + 999) / 1000);
-  localparam int unsigned ScaledWidth = PtpFracWidth + 4;
-  localparam int unsigned FracStages = 2;
-  localparam int unsigned FracDelay = ExecLatency - FracStages;
-
-  logic         [ScaledWidth-1:0] frac_scaled_q;  // 10 x fraction, in 2^-16 ns
-  frac_tenths_t                   frac_tenths_q;
-  frac_tenths_t                   frac_delay_q                                 [FracDelay];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frac_scaled_q <= '0;
-      frac_tenths_q <= '0;
-      for (int i = 0; i < FracDelay; i++) begin
-        frac_delay_q[i] <= '0;
-      end
-    end else begin
-      frac_scaled_q <= (ScaledWidth'(time_frac) << 3) + (ScaledWidth'(time_frac) << 1);
-      frac_tenths_q <= frac_tenths_t'((frac_scaled_q
-                                       + ScaledWidth'(FracUnitsPerNs - 1 + LeadRemainderTenths))
-                                      >> PtpFracWidth);
-      frac_delay_q[0] <= frac_tenths_q;
-      for (int i = 1; i < FracDelay; i++) begin
-        frac_delay_q[i] <= frac_delay_q[i-1];
-      end
-    end
-  end
-
   // OUTPUT STAGE
-  logic step_held;
-
   tul_gate_output #(
-      .Classes   (Classes),
-      .StepCycles(StepCycles)
+      .Classes(Classes)
   ) u_output (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -322,16 +263,15 @@ module tul_gate_engine
       .released_i    (compile_released),
       .hold_free_i   (hold_free),
       .leap_i        (exec_leap),
-      .frac_tenths_i (frac_delay_q[FracDelay-1]),
+      .frac_i        (time_frac),
       .hold_i        (exec_hold),
-      .step_i        (time_change),
+      .step_i        (time_step_early),
+      .adjust_i      (time_adjust),
       .gate_info_o   (gate_info_o),
       .gate_now_o    (gate_now_o),
       .hold_o        (hold_o),
-      .step_o        (step_held)
+      .step_o        (step_o)
   );
-
-  assign step_o = (time_change && gate_cfg_i.gate_enabled) || step_held;
 
   // STATUS
   always_comb begin

@@ -57,6 +57,19 @@ package tul_gate_pkg;
     return longint'(cycles) * ClockPeriodPs * FracUnitsPerNs / 1000;
   endfunction
 
+  // ENGINE LATENCY
+  // Cycles from the 1588 inputs to gate_info_o. The time base adds them to the selection lead.
+  localparam int unsigned TimeLatency = 11;
+  localparam int unsigned ExecLatency = 3;
+  localparam int unsigned EngineLatency = TimeLatency + ExecLatency + 1;
+
+  // The early step goes to step_o in the cycle after the inputs, so that a planned start in that
+  // cycle is still cancelled, and the output stage holds it from the cycle after. Samples up to
+  // EngineLatency cycles after the step still used the old time, and they reach the reservation
+  // 2 cycles later, so step_o stays high until then.
+  localparam int unsigned StepLatency = 2;
+  localparam int unsigned StepCycles = EngineLatency + 2 - StepLatency;
+
   // CHANGE MARGIN
   // Wire time of the longest frame at 1 Gb/s, 8 ns per byte
   localparam int unsigned MaxFrameWireNs = (MaxFrameLimit + PreambleBytes + IfgBytes) * 8;

@@ -3,7 +3,7 @@ module tul_gate_timebase
   import tul_pkg::*;
   import tul_gate_pkg::*;
 #(
-    parameter int unsigned LeadCycles = TxLeadCycles  // lead added to the sampled time
+    parameter int unsigned LeadCycles = TxLeadCycles + EngineLatency  // lead added to each sample
 ) (
     input logic clk_i,
     input logic rst_ni,
