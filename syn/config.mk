@@ -65,10 +65,17 @@ export CORE_UTILIZATION = $(or $(TUL_UTILIZATION_$(TUL_PART)),40)
 endif
 
 # CLOCK TREE
-export PRE_CTS_TCL = $(TUL_ROOT)/syn/propagated_clock.tcl
+export PRE_CTS_TCL          = $(TUL_ROOT)/syn/clock_tree_stage.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TUL_ROOT)/syn/clock_tree_stage.tcl
 
 # The reset net is not buffered before placement, so the floorplan's timing repair would work on
 # recovery paths that only placement can fix.
 export REMOVE_ABC_BUFFERS = 1
 
 export PLACE_DENSITY = 0.55
+
+# PINS
+# The macro placer lines the buffer manager's data RAMs along the bottom edge, and pins left in the
+# few microns between them crowd their buffers out of legal sites, so that edge carries no pins.
+TUL_PLACE_PINS_ARGS_buffer_mgr = -exclude bottom:*
+export PLACE_PINS_ARGS = $(TUL_PLACE_PINS_ARGS_$(TUL_PART))

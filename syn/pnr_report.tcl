@@ -1,7 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
-source $::env(PRE_CTS_TCL)
+source [file join [file dirname [info script]] propagated_clock.tcl]
 
 # PARASITICS
 define_process_corner -ext_model_index 0 X
