@@ -54,7 +54,7 @@ endif
 TUL_UTILIZATION_preempt_ctrl   = 25
 TUL_UTILIZATION_tx_select      = 25
 TUL_UTILIZATION_enqueue        = 30
-TUL_UTILIZATION_gate_output    = 5
+TUL_UTILIZATION_gate_output    = 15
 TUL_UTILIZATION_gate_modreduce = 20
 
 ifeq ($(TUL_PART),reset_sync)
