@@ -55,6 +55,7 @@ module tul_gate_executor
   localparam int unsigned FreezeNs = 256;  // room to load entry 0 of the new list
   localparam int unsigned LockAheadNs = MaxFrameWireNs + FreezeNs;
   localparam int unsigned ResyncAheadNs = 1024;  // a resync places the list this far ahead
+  localparam int unsigned DeltaBits = $clog2(StepLimitFrac / longint'(FracUnitsPerNs) + 2);
 
   function automatic rem_t to_rem(interval_t value);
     return rem_t'({4'd0, value});
@@ -164,10 +165,21 @@ module tul_gate_executor
   logic do_cycle;
   logic do_next;
 
-  assign cross_end = rem_end_q <= delta;
-  assign cross_cycle = !endless_q && rem_cycle_now <= delta;
-  assign cross_change = armed_q && rem_change_q <= delta;
-  assign cross_start = rem_start_q <= delta;
+  // A delta larger than the step limit comes with step_i, and every crossing counts only while the
+  // time is tracked. A crossing is therefore decided by the register and the low bits of delta,
+  // which keeps the long compares off the path from delta_i to swap_o.
+  function automatic logic crossed(rem_t remaining, logic [DeltaBits-1:0] advance);
+    return remaining <= 0
+        || (remaining < rem_t'(2 ** DeltaBits) && remaining[DeltaBits-1:0] <= advance);
+  endfunction
+
+  logic [DeltaBits-1:0] delta_low;
+
+  assign delta_low = delta_i[DeltaBits-1:0];
+  assign cross_end = crossed(rem_end_q, delta_low);
+  assign cross_cycle = !endless_q && crossed(rem_cycle_now, delta_low);
+  assign cross_change = armed_q && crossed(rem_change_q, delta_low);
+  assign cross_start = crossed(rem_start_q, delta_low);
 
   assign do_swap = track && (mode_q == ExRun || mode_q == ExNoList) && cross_change && swap_ok_i;
   assign do_cycle = track && mode_q == ExRun && !do_swap && cross_cycle && !hold_end;
@@ -321,20 +333,25 @@ module tul_gate_executor
 
   fetch_state_e fetch_state_q;
   list_entry_t  fetch_q;
+  logic         fetch_read;
   logic         fetch_req;
   logic         fetch_kill;
   list_index_t  fetch_index;
 
+  // The read does not wait for the crossings of its cycle, which settle too late for the RAM
+  // address. A crossing in that cycle drops the data and the next cycle reads for the new entry,
+  // so an extra read is made only when a boundary comes before the successor has been read.
   assign fetch_index = cur_index_q + 1'b1;
-  assign fetch_req = fetch_state_q == FeIdle && mode_q == ExRun && !endless_q && !cur_cycle_end_q
-                  && !next_valid_q && !resync_req && !fetch_kill && track;
-  assign arm_req = arm_state_q == ArRead && !resync_req && !fetch_req;
+  assign fetch_read = fetch_state_q == FeIdle && mode_q == ExRun && !endless_q && !cur_cycle_end_q
+                   && !next_valid_q && !resync_req && track;
+  assign fetch_req = fetch_read && !fetch_kill;
+  assign arm_req = arm_state_q == ArRead && !resync_req && !fetch_read;
 
   always_comb begin
-    req_o  = resync_req || fetch_req || arm_req;
+    req_o  = resync_req || fetch_read || arm_req;
     addr_o = resync_addr;
     if (!resync_req) begin
-      addr_o = fetch_req ? {oper_bank_i, fetch_index} : {!oper_bank_i, list_index_t'(0)};
+      addr_o = fetch_read ? {oper_bank_i, fetch_index} : {!oper_bank_i, list_index_t'(0)};
     end
   end
 
@@ -350,6 +367,13 @@ module tul_gate_executor
   assign resync_load = resync_load_q && mode_q == ExResync && enabled_i && track && !resync_start;
   assign first_end   = {1'b0, first_q.end_offset};
   assign list_loaded = do_swap || resync_load;
+
+  // The entry in force in a new list is chosen by the mode rather than by the event, so that its
+  // wide load hangs on list_loaded and do_swap keeps the small fanout that swap_o needs.
+  list_entry_t loaded_entry;
+
+  assign loaded_entry = (mode_q == ExResync) ? resync_entry : new_first_q;
+
   // A new cycle or list invalidates the plan. Arming and disarming keep the old plan usable until
   // the new one is ready, which only matters when the cycle ends within the few cycles of planning.
   logic plan_apply;
@@ -488,24 +512,16 @@ module tul_gate_executor
 
       // RESYNC LOAD
       if (resync_load) begin
-        mode_q          <= ExRun;
-        first_q         <= resync_first;
-        cur_gates_q     <= resync_entry.gates;
-        cur_hold_q      <= resync_entry.hold;
-        cur_close_q     <= resync_entry.close;
-        cur_index_q     <= resync_index;
-        cur_end_q       <= resync_entry.end_offset;
-        cur_last_q      <= resync_entry.last;
-        cur_cycle_end_q <= resync_entry.last;
-        lead_in_q       <= 1'b1;
-        rem_start_q     <= to_rem(resync_entry.start_offset) - resync_pos_q - delta;
-        rem_end_q       <= to_rem(resync_entry.end_offset) - resync_pos_q - delta;
-        rem_cycle_q     <= rem_t'(resync_len) - resync_pos_q - delta;
-        pos_q           <= resync_pos_q + delta;
-        cycle_len_q     <= resync_len;
-        stretched_q     <= resync_stretched;
-        endless_q       <= list_single_q;
-        next_valid_q    <= 1'b0;
+        mode_q       <= ExRun;
+        lead_in_q    <= 1'b1;
+        rem_start_q  <= to_rem(resync_entry.start_offset) - resync_pos_q - delta;
+        rem_end_q    <= to_rem(resync_entry.end_offset) - resync_pos_q - delta;
+        rem_cycle_q  <= rem_t'(resync_len) - resync_pos_q - delta;
+        pos_q        <= resync_pos_q + delta;
+        cycle_len_q  <= resync_len;
+        stretched_q  <= resync_stretched;
+        endless_q    <= list_single_q;
+        next_valid_q <= 1'b0;
       end
       if (resync_load) begin
         rem_free_cycle_q <= to_rem(list_cycle_q) - resync_pos_q - delta;
@@ -517,6 +533,18 @@ module tul_gate_executor
       // The install above takes the list parameters, and the resync follows in the next cycle.
       if (do_leap) begin
         late_swap_q <= 1'b1;
+      end
+
+      // ENTRY IN FORCE IN A NEW LIST
+      if (list_loaded) begin
+        first_q         <= (mode_q == ExResync) ? resync_first : new_first_q;
+        cur_gates_q     <= loaded_entry.gates;
+        cur_hold_q      <= loaded_entry.hold;
+        cur_close_q     <= loaded_entry.close;
+        cur_index_q     <= (mode_q == ExResync) ? resync_index : '0;
+        cur_end_q       <= loaded_entry.end_offset;
+        cur_last_q      <= loaded_entry.last;
+        cur_cycle_end_q <= loaded_entry.last;
       end
 
       // SWAP TO THE NEW LIST AT THE CHANGE TIME
@@ -531,14 +559,6 @@ module tul_gate_executor
         for (int c = 0; c < Classes; c++) begin
           longest_q[c] <= pend_longest_i[c];
         end
-        first_q          <= new_first_q;
-        cur_gates_q      <= new_first_q.gates;
-        cur_hold_q       <= new_first_q.hold;
-        cur_close_q      <= new_first_q.close;
-        cur_index_q      <= '0;
-        cur_end_q        <= new_first_q.end_offset;
-        cur_last_q       <= new_first_q.last;
-        cur_cycle_end_q  <= new_first_q.last;
         lead_in_q        <= 1'b0;
         rem_end_q        <= rem_swap_first_q - delta;
         rem_cycle_q      <= rem_swap_cycle_q - delta;
@@ -952,9 +972,11 @@ module tul_gate_executor
   logic unused_fields;
   assign unused_fields = ^{first_q.interval, first_q.op, first_q.start_offset, first_q.hold_known,
                            next_q.interval, next_q.op, next_q.start_offset, next_q.hold_known,
-                           resync_entry.interval, resync_entry.op, resync_entry.hold_known};
+                           loaded_entry.interval, loaded_entry.op, loaded_entry.start_offset,
+                           loaded_entry.hold_known};
 
   // ASSERTIONS
+  `TUL_ASSERT(tracked_delta_short, track |-> delta_i < interval_t'(2 ** DeltaBits), clk_i, rst_ni)
   `TUL_ASSERT(next_ready_in_time, do_next |-> next_valid_q, clk_i, rst_ni)
   `TUL_ASSERT(plan_ready_in_time, do_cycle |-> plan_ready_q, clk_i, rst_ni)
   `TUL_ASSERT(swap_only_when_armed, do_swap |-> armed_q, clk_i, rst_ni)

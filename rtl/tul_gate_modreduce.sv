@@ -32,26 +32,33 @@ module tul_gate_modreduce
   interval_t                  rem_q;
   logic                       negative_q;
   logic      [CountWidth-1:0] count_q;
+  logic                       load_q;  // the operands are taken in this cycle
   logic                       busy_q;
   logic                       fix_q;
   logic                       done_q;
   logic                       owner_resync_q;
   logic                       served_q;  // the held change request has its result
 
+  // A client holds its operands in registers from the start to the next cycle, where they are
+  // taken, so that no path runs from its inputs through the subtraction. The first restoring step
+  // is made in that cycle, which keeps the latency of the result.
   assign resync_start = resync_req_i.start;
-  assign change_start = change_req_i.start && !served_q && !busy_q && !fix_q && !resync_start;
-  assign minuend = resync_start ? resync_req_i.minuend : change_req_i.minuend;
-  assign subtrahend = resync_start ? resync_req_i.subtrahend : change_req_i.subtrahend;
-  assign divisor = resync_start ? resync_req_i.divisor : change_req_i.divisor;
+  assign change_start = change_req_i.start && !served_q && !load_q && !busy_q && !fix_q
+                     && !resync_start;
+  assign minuend = owner_resync_q ? resync_req_i.minuend : change_req_i.minuend;
+  assign subtrahend = owner_resync_q ? resync_req_i.subtrahend : change_req_i.subtrahend;
+  assign divisor = owner_resync_q ? resync_req_i.divisor : change_req_i.divisor;
   assign negative = minuend < subtrahend;
   assign magnitude = negative ? subtrahend - minuend : minuend - subtrahend;
 
   // RESTORING STEPS
-  logic [IntervalWidth:0] shifted;
-  logic [IntervalWidth:0] reduced;
-
-  assign shifted = {rem_q, dividend_q[TimeWidth-1]};
-  assign reduced = shifted - {1'b0, divisor_q};
+  function automatic interval_t restore(interval_t partial, logic next_bit, interval_t modulus);
+    logic [IntervalWidth:0] shifted;
+    logic [IntervalWidth:0] reduced;
+    shifted = {partial, next_bit};
+    reduced = shifted - {1'b0, modulus};
+    return reduced[IntervalWidth] ? shifted[IntervalWidth-1:0] : reduced[IntervalWidth-1:0];
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,6 +67,7 @@ module tul_gate_modreduce
       rem_q          <= '0;
       negative_q     <= 1'b0;
       count_q        <= '0;
+      load_q         <= 1'b0;
       busy_q         <= 1'b0;
       fix_q          <= 1'b0;
       done_q         <= 1'b0;
@@ -72,22 +80,27 @@ module tul_gate_modreduce
       end
 
       if (resync_start || change_start) begin
-        dividend_q     <= magnitude;
-        divisor_q      <= divisor;
-        negative_q     <= negative;
-        rem_q          <= '0;
-        count_q        <= CountWidth'(TimeWidth);
-        busy_q         <= 1'b1;
+        load_q         <= 1'b1;
+        busy_q         <= 1'b0;
         fix_q          <= 1'b0;
         owner_resync_q <= resync_start;
       end else if (!owner_resync_q && !change_req_i.start) begin
         // dropped by a cancel or a restart of the change
+        load_q <= 1'b0;
         busy_q <= 1'b0;
         fix_q  <= 1'b0;
+      end else if (load_q) begin
+        dividend_q <= magnitude << 1;
+        divisor_q  <= divisor;
+        negative_q <= negative;
+        rem_q      <= restore('0, magnitude[TimeWidth-1], divisor);
+        count_q    <= CountWidth'(TimeWidth - 1);
+        load_q     <= 1'b0;
+        busy_q     <= 1'b1;
       end else if (busy_q) begin
         dividend_q <= dividend_q << 1;
-        rem_q <= reduced[IntervalWidth] ? shifted[IntervalWidth-1:0] : reduced[IntervalWidth-1:0];
-        count_q <= count_q - 1'b1;
+        rem_q      <= restore(rem_q, dividend_q[TimeWidth-1], divisor_q);
+        count_q    <= count_q - 1'b1;
         if (count_q == CountWidth'(1)) begin
           busy_q <= 1'b0;
           fix_q  <= 1'b1;
@@ -112,8 +125,12 @@ module tul_gate_modreduce
   assign change_rsp_o.remainder = rem_q;
 
   // ASSERTIONS
-  `TUL_ASSERT(divisor_nonzero, (resync_start || change_start) |-> divisor != '0, clk_i, rst_ni)
+  `TUL_ASSERT(divisor_nonzero, load_q && (owner_resync_q || change_req_i.start) |-> divisor != '0,
+              clk_i, rst_ni)
   `TUL_ASSERT(remainder_below, done_q |-> rem_q < divisor_q, clk_i, rst_ni)
   `TUL_ASSERT_NEVER(busy_and_fix, busy_q && fix_q, clk_i, rst_ni)
+  `TUL_ASSERT_NEVER(load_and_busy, load_q && (busy_q || fix_q), clk_i, rst_ni)
+  `TUL_ASSERT(change_operands_held, change_start |=> !change_req_i.start || $stable(change_req_i),
+              clk_i, rst_ni)
 
 endmodule

@@ -85,17 +85,36 @@ module tul_gate_resync
   logic                          fits_once;
   logic                          fits_twice;
 
-  assign len_plus                = len_q + SpanWidth'(cycle_i);
-  assign fits_once               = gap_ahead_q && !gap_far_q && len_q <= SpanWidth'(cycle_ext_i);
-  assign fits_twice              = fits_once && len_plus <= SpanWidth'(cycle_ext_i);
+  assign len_plus   = len_q + SpanWidth'(cycle_i);
+  assign fits_once  = gap_ahead_q && !gap_far_q && len_q <= SpanWidth'(cycle_ext_i);
+  assign fits_twice = fits_once && len_plus <= SpanWidth'(cycle_ext_i);
 
-  // Times before the base time are placed by extending the list backwards.
+  // REDUCER REQUEST
+  // The operands are registered with the start, and the reducer takes them in the next cycle, so
+  // the adder of the lead stays off the path from time_i to the reducer. Times before the base
+  // time are placed by extending the list backwards.
+  time_ns_t  minuend_q;
+  time_ns_t  subtrahend_q;
+  interval_t divisor_q;
+
   assign reduce_req_o.start      = start_i;
-  assign reduce_req_o.minuend    = time_i + TimeWidth'(AheadNs);
-  assign reduce_req_o.subtrahend = base_i;
-  assign reduce_req_o.divisor    = cycle_i;
+  assign reduce_req_o.minuend    = minuend_q;
+  assign reduce_req_o.subtrahend = subtrahend_q;
+  assign reduce_req_o.divisor    = divisor_q;
 
-  assign mid                     = list_index_t'(({1'b0, low_q} + {1'b0, high_q} + 1'b1) >> 1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      minuend_q    <= '0;
+      subtrahend_q <= '0;
+      divisor_q    <= '0;
+    end else if (start_i) begin
+      minuend_q    <= time_i + TimeWidth'(AheadNs);
+      subtrahend_q <= base_i;
+      divisor_q    <= cycle_i;
+    end
+  end
+
+  assign mid = list_index_t'(({1'b0, low_q} + {1'b0, high_q} + 1'b1) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
