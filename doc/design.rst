@@ -637,15 +637,24 @@ gated reads a released window of 0 from it while the list is enabled. The remain
 same window as the head drop.
 
 The executor keeps every time relative to the current instant and moves it by the delta each cycle,
-so a boundary is crossed when a remaining time drops to the delta or below. A planner computes the
-length of the current cycle (cut or extended by an armed change) and the plan of the next cycle.
-When a cycle starts from a plan that saw the current arming state, we only plan the cycle after it,
-which takes three cycles. After an arm or a disarm the whole plan is made again in six cycles. A
-disarm by a cancel drops a cut or an extension of the running cycle and the cut of the next cycle at
-once, because a boundary can fall inside the replanning and the time left must follow the cancel.
-The prefetched next entry is kept through every replan. Whether it ends the cycle is worked out
-again in every cycle against the length the cycle will have next, so a cancel that lands at the end
-of a short entry still finds the successor ready.
+so a boundary is crossed when a remaining time drops to the delta or below. A tracked delta is at
+most 12 ns, because the time base reports a larger advance as a step, and a boundary counts only
+while the time is tracked. The boundary test therefore takes the sign and the upper bits from the
+register and compares only the low 4 bits with the delta, which keeps ``swap_o`` a few gates from
+``delta_i``. For the same reason the entry that comes into force with a new list is selected by the
+mode rather than by the swap, so that the swap does not drive the wide entry load. A planner
+computes the length of the current cycle (cut or extended by an armed change) and the plan of the
+next cycle. When a cycle starts from a plan that saw the current arming state, we only plan the
+cycle after it, which takes three cycles. After an arm or a disarm the whole plan is made again in
+six cycles. A disarm by a cancel drops a cut or an extension of the running cycle and the cut of the
+next cycle at once, because a boundary can fall inside the replanning and the time left must follow
+the cancel. The prefetched next entry is kept through every replan. Whether it ends the cycle is
+worked out again in every cycle against the length the cycle will have next, so a cancel that lands
+at the end of a short entry still finds the successor ready. The read of the next entry does not
+wait for the boundary tests of its cycle, which would put them in front of the list RAM address. A
+boundary crossed in that cycle drops the data, and the successor of the new entry is read in the
+next cycle. That extra read can only delay a window or compiler access, or the read of entry 0 by
+the arming, by one cycle, and only when a boundary comes before the successor has been read.
 
 The arming takes six cycles and the replan four more, so a change published just before the end of
 a cycle that it extends would reach the plan only after the executor had started the next cycle.
@@ -701,9 +710,11 @@ Shared reducer
 The change flow and the resync after a step both need a 64-bit time difference reduced modulo the
 cycle time, and they share one reducer (``tul_gate_modreduce``). A request carries a minuend, a
 subtrahend and the cycle time, and the result is the difference modulo the cycle time, never
-negative. The reducer takes the magnitude of the difference and its sign in the load cycle, runs 64
-restoring steps, and in one more cycle turns the remainder of a negative difference into
-cycle time minus remainder. A result is ready 66 cycles after the request.
+negative. A client holds its operands in registers from the start of the request to the next
+cycle, the load cycle, so that no path runs from a client's inputs through the subtraction. In the
+load cycle the reducer takes the magnitude of the difference and its sign and makes the first
+restoring step. It runs the other 63 steps after it, and in one more cycle turns the remainder of a
+negative difference into cycle time minus remainder. A result is ready 66 cycles after the request.
 
 The two clients use it as follows:
 
@@ -711,7 +722,8 @@ The two clients use it as follows:
   distance from the earliest change time to the next cycle start. Its request is held from
   ``ChStart`` until the result comes, and the change time is earliest time plus the result.
 - The resync asks for (step instant + 1,024 ns - base time) mod cycle time, the position of the
-  target in its cycle, in the cycle in which it starts.
+  target in its cycle, in the cycle in which it starts. It registers the three operands with its
+  start, which keeps the 64-bit add off the path from the time input to the reducer.
 
 A resync always takes the reducer at once, because the gates stay closed until it has placed the
 list. A change request waits while a resync holds the reducer, and a change reduction that a
@@ -750,6 +762,10 @@ Only these 64-bit registers are left in the change flow and the resync:
      - sample instant plus the change margin, then the change time until it is published
    * - ``tul_gate_change.change_q``
      - change time, published
+   * - ``tul_gate_resync.minuend_q``
+     - step instant plus 1,024 ns, the minuend of the resync request
+   * - ``tul_gate_resync.subtrahend_q``
+     - base time of the list at the step, the subtrahend of the resync request
    * - ``tul_gate_modreduce.dividend_q``
      - magnitude of the difference, shifted out one bit per step
 
