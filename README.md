@@ -78,7 +78,7 @@ make mutants   # one-line faults against their tests
 make model     # Murphi models of the fragment stream and the controller pipeline (outside CI)
 make formal    # SymbiYosys proofs in parallel, with a time limit each
 make synth     # OpenROAD flow synthesis for ASAP7 and timing (outside CI)
-make pnr       # OpenROAD flow layout of the whole block, extracted and timed (outside CI, hours)
+make pnr       # OpenROAD flow layout of every unit and gate engine part, extracted and timed (outside CI, hours)
 make gatesim   # the synthesized netlist from X in Icarus, reset run and one top-level test (outside CI)
 ```
 
@@ -110,8 +110,8 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 5 cycles worst over seeds 1, 2, 3, 7, 11, 19, 23 and 31, and every first word valid 3 cycles before its planned start in the 10 Gb/s lead case | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 97.1% of lines and 95.5% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | setup +220 ps at WC and +359 ps at BC; hold -19.7 ps at WC and -26.2 ps at BC before any hold repair (not met), synthesized netlist only | `make synth` |
-| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 142,434 cells and 20,446 timing endpoints, synthesized netlist (not met) | `make synth` |
+| 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | synthesized netlist: setup +270.6 ps at WC and +386.2 ps at BC, hold +11.0 ps and 0.0 ps after hold repair; layouts: 12 of 14 parts routed with no negative slack, the buffer manager not routed and the gate list RAM port not finished (not met, Layout) | `make synth`, `make pnr` |
+| area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 142,066 cells and 20,606 timing endpoints, synthesized netlist (not met) | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
 run 1,000 CBS frames and the rate tests 10-frame windows, and the express blocking test measures
@@ -166,90 +166,141 @@ cells and the fakeram7 macros, and OpenSTA times the netlist with the 3.2 ns clo
 hold at both the slow corner (WC) and the fast corner (BC). The constraints give the ideal clock a
 setup and a hold uncertainty, every data input the drive of a `BUFx2` and every output a 4 fF
 load, each with its reason in `syn/constraints.sdc`. The seven units keep their own hierarchy so
-that cells can be counted per unit. The run takes about 9 minutes on an idle machine and took 35
-with a load of 15 to 35 on the 8 cores. It fails on negative slack, on a constraint problem, or on
-a report that is missing or cannot be parsed.
+that cells can be counted per unit.
 
-The figures below are from one run of `make synth` on this release's design. The run fails,
-because hold is negative at both corners. Hold is repaired only after clock tree synthesis in the
-layout flow, which has not been run on this release, so the hold figures below are the unrepaired
-netlist against a 40 ps hold uncertainty.
-The run before the row buffer and reducer changes gave 146,096 cells, and the one before the
-shaper, register file and time base changes 155,164.
+Before timing, `syn/timing.tcl` repairs hold on the synthesized netlist with `repair_timing -hold`,
+with the same ideal clock and uncertainty. The layout flow repairs hold in the same way once the
+clock tree is built, so the netlist that is timed holds the buffers that any layout adds, and the
+count is reported. The run fails on negative slack, on a constraint problem, or on a report that
+is missing or cannot be parsed. It took 25 minutes on two threads while layouts loaded the machine.
+
+The figures below are from one run of `make synth` on the design of this release (the RTL of
+commit e362101).
 
 | unit | standard cells | macros |
 | --- | ---: | --- |
-| enqueue | 5,973 | |
+| enqueue | 6,350 | |
 | buffer manager | 24,994 | 8 `fakeram7_256x256`, 2 `fakeram7_256x32`, 1 `fakeregfile_128x64` |
-| gate engine | 68,842 | 8 `fakeram7_256x256` |
+| gate engine | 68,447 | 8 `fakeram7_256x256` |
 | shaper | 17,039 | |
-| selection | 6,752 | |
-| preemption controller | 5,805 | |
-| register file | 13,024 | 1 `fakeram7_256x32` |
+| selection | 6,321 | |
+| preemption controller | 5,755 | |
+| register file | 13,155 | 1 `fakeram7_256x32` |
 | top level | 5 | |
-| total | 142,434 | 20 |
+| total | 142,066 | 20 |
+
+The counts are before the hold repair, which then inserted 2,651 buffers.
 
 | check | corner | worst slack | failing endpoints |
 | --- | --- | ---: | --- |
-| setup | WC | +220 ps | 0 of 20,446 |
-| setup | BC | +359 ps | 0 of 20,446 |
-| hold | WC | -19.7 ps | 130 of 20,446 |
-| hold | BC | -26.2 ps | 2,599 of 20,446 |
-
-The worst hold paths run from input ports straight into a flop (`s_axis_tdata_i` into the
-enqueue's word register, `ptp_nsec_i` into the time base) and between flops with no cell between
-them, which is what hold buffering in the layout fixes.
+| setup | WC | +270.6 ps | 0 of 20,606 |
+| setup | BC | +386.2 ps | 0 of 20,606 |
+| hold | WC | +11.0 ps | 0 of 20,606 |
+| hold | BC | 0.0 ps | 0 of 20,606 |
 
 The clock is ideal and the nets carry no wire load, because nothing is placed yet. Recovery and
 removal are not checked either, as the reset tree is not buffered before placement. Wires will take
 a share of every margin, and we therefore also count the setup endpoints at WC with less than 1 ns
 of slack, which hold more than about two adder delays of logic:
 
-- Register file, 908 endpoints, worst +559 ps from `paddr_i`. Most of them lie behind the
+- Register file, 727 endpoints, worst +648 ps from `paddr_i`. Most of them lie behind the
   counter RAM, whose address comes from the APB address in the setup cycle.
-- Shaper, 361 endpoints, worst +837 ps from `mac_link_rate_i` into the credit registers.
-- Preemption controller, 154 endpoints, worst +713 ps from `tx_ready_i`.
-- Buffer manager, 22 endpoints in the two read channels, worst +498 ps on a path from
+- Shaper, 363 endpoints, worst +817 ps from `mac_link_rate_i` into the credit registers.
+- Preemption controller, 147 endpoints, worst +684 ps from `tx_ready_i`.
+- Buffer manager, 22 endpoints in the two read channels, worst +546 ps on a path from
   `tx_ready_i`, which the constraints let arrive at half the period.
-- Gate engine, 6 endpoints, worst +809 ps from `ptp_frac_i` into the time base.
-- Five port paths, worst `psel_i` to `pslverr_o` with +220 ps.
-
-The admission decision used to run from the held-cell counts through `tul_enqueue` and back into
-the buffer manager's counters, class queues, free list and descriptor RAM address in one cycle,
-with +75 ps. The enqueue now registers the request and the abort, and no enqueue endpoint has
-less than 1 ns of slack (worst +1,246 ps, from the held-cell counts into the enqueue's row state).
+- Gate engine, 11 endpoints, worst +785 ps from `ptp_sec_i` into the time base.
+- Five port paths, worst `psel_i` to `pslverr_o` with +271 ps.
 
 ### Layout
 
-`make pnr` lays out `tul_sched_top` whole in one run of the stock flow in `build/pnr`, from the same
-`syn/config.mk` and `syn/constraints.sdc` as `make synth`. The flow's macro placer places the 20
-macros with the halo of the config, and the core is sized for 40% utilization. Every run goes
-through floorplan, placement, clock tree, global and detailed routing on `PNR_CORES` threads (3
-unless given). `syn/pnr_report.tcl` then extracts the routed wires with OpenRCX and times setup,
-recovery, hold and removal at both corners on the propagated clock, whose uncertainty then drops to
-the jitter for setup and the margin for hold. `scripts/pnr_report.py` prints the result with the
-run time of every step. The layout passes with every net routed, no router DRC violation, no
-negative slack and an empty constraint check, and the script fails on anything else, including a
-report that is missing or cannot be parsed.
+The block synthesizes to about 142,000 cells, far past the 40,000 above which the requirements
+allow a layout unit by unit, and a whole layout would not fit in the 24 GB of these machines. `make
+pnr` therefore lays out every unit as its own top, from the same `syn/config.mk` and
+`syn/constraints.sdc` as `make synth` (`TUL_PART` names the top). The gate engine is laid out as
+its seven parts, because it alone holds about 68,000 cells, and the engine module itself holds
+only their wiring. The reset synchronizer is the fourteenth part. `scripts/pnr_report.py` checks
+that every module instantiated by `tul_sched_top` and `tul_gate_engine` is in a part and fails if
+one is not. `PNR_JOBS` parts run at once (3 unless given), each on `PNR_CORES` threads, and
+`PART=name` (or a quoted list) runs only those.
 
-The block has not been laid out whole. One run was made on the design of this release, apart from
-the last changes of the time-left stage, on two threads of the shared machine under a memory limit
-of 15 GB:
+Every part goes through floorplan, placement, clock tree, global and detailed routing. Then
+`syn/pnr_report.tcl` extracts the routed wires with OpenRCX and times setup, recovery, hold and
+removal at both corners on the propagated clock. A part passes with every net routed, no router
+DRC violation, no negative slack and an empty constraint check. The script fails on anything else,
+including a part that did not finish and a report that is missing or cannot be parsed, and it
+prints the failing paths.
 
-- The floorplan took 145,601 instances on a die of 407.6 um square. It also inserted
-  14,172 tie-high cells, one for each unused set or reset pin of the asynchronous flops.
-- The floorplan's timing repair worked on the recovery paths of the unbuffered reset net (-27.5 ns
-  on 14,165 endpoints before placement), which only placement can fix. The config now sets
-  `REMOVE_ABC_BUFFERS` to skip it.
-- Global placement, with routability passes, ran for 55 minutes and had not converged
-  when the run was stopped, so that the CI run could have the machine. No placed, routed or timed
-  figure exists.
+Each port of a part is constrained as a port of the block, with the same input and output delays
+and loads, so a path from one part into another meets two budgets of 30% where the whole block
+would allow one path across both. Such a path is timed whole on the netlist of `make synth`.
+The ports are timed from the ideal clock edge, while the flops of a part see the latency of its
+own clock tree (115 to 180 ps at WC in the parts without macros, up to 750 ps at the buffer
+manager's RAMs). An input that goes straight into a flop therefore needs a chain of hold buffers
+that the whole block would not need, and the gate executor's layout holds 10,389 of them. The
+flow's repairs would stop at 20% more cells, so `syn/clock_tree_stage.tcl` lets them add up to
+100%. From clock tree synthesis on, the flow and the check take the uncertainty that the
+propagated clock leaves (50 ps for setup, 10 ps for hold, `syn/propagated_clock.tcl`).
 
-The earlier runs unit by unit (preemption controller, selection and gate time base, each routed
-with no DRC violation and positive slack at both corners) were on the design before this release,
-and the per-unit flow is gone. At about 60,000 cells a whole layout needs about 18 GB on ASAP7
-(tool notes of these machines), so the block must first come near its cell budget before a whole
-run can route on the project's 24 GB machines.
+The floorplan of most parts is sized for 40% utilization. Parts with wide ports and little logic
+are sparser, so that their edges hold their pins: the preemption controller and selection at 25%,
+the enqueue at 30%, the gate output stage at 15% and the modular reducer at 20%. The reset
+synchronizer has a fixed 20 um die. The macro placer places the macros with a 2 um halo, and the
+buffer manager's pins are kept off the bottom edge, along which the macro placer lines its data
+RAMs.
+
+The table gives the last layout of every part, each one run of `make pnr PART=name` on this
+8-core machine beside other layouts and test runs (minutes are the flow's elapsed time).
+
+| part | cells | macros | unrouted | DRC | setup WC | setup BC | hold WC | hold BC | minutes | result | design and flow |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| gate executor | 45,935 | 0 | 0 | 0 | +296.3 | +825.2 | +65.9 | +21.6 | 110 | pass | this release |
+| buffer manager | | 11 | | | | | | | | fail (global routing) | this release |
+| shaper | 21,227 | 0 | 0 | 0 | +351.2 | +1,341.9 | +84.9 | +31.4 | 83 | pass | earlier flow |
+| gate compiler | 16,750 | 0 | 0 | 0 | +598.4 | +932.0 | +74.4 | +28.4 | 77 | pass | earlier flow |
+| register file | 15,631 | 1 | 0 | 0 | +115.6 | +369.1 | +68.2 | +28.5 | 119 | pass | earlier flow |
+| selection | 6,937 | 0 | 0 | 0 | +1,001.9 | +1,632.7 | +58.0 | +38.1 | 41 | pass | earlier flow |
+| gate change | 8,549 | 0 | 0 | 0 | +924.1 | +1,077.1 | +20.8 | +9.7 | 66 | pass | this release |
+| enqueue | 7,332 | 0 | 0 | 0 | +367.9 | +1,371.2 | +70.2 | +27.1 | 43 | pass | earlier flow |
+| gate output stage | 10,450 | 0 | 0 | 0 | +834.9 | +1,040.6 | +40.7 | +11.7 | 76 | pass | this release |
+| preemption controller | 6,985 | 0 | 0 | 0 | +129.5 | +378.5 | +72.2 | +27.4 | 44 | pass | earlier flow |
+| gate time base | 5,976 | 0 | 0 | 0 | +1,327.2 | +1,799.4 | +34.6 | +11.5 | 57 | pass | this release |
+| gate list RAM port | | 8 | | | -0.3 | | | | | not finished | this release |
+| gate modular reducer | 3,653 | 0 | 0 | 0 | +1,293.8 | +1,787.9 | +9.2 | +6.2 | 20 | pass | this release |
+| reset synchronizer | 10 | 0 | 0 | 0 | +1,976.6 | +2,089.5 | +82.7 | +33.1 | 3 | pass | earlier flow |
+
+Slacks are in ps, and cells count the standard cells of the routed part, hold buffers included.
+
+- "This release" is the RTL and flow settings of this release. The gate executor, change stage,
+  time base, output stage and reducer were laid out after their last RTL change. The output
+  stage ran at 15% utilization, now in the config, and the others before the buffer manager's pin
+  rule, which applies to no other part.
+- "Earlier flow" parts were laid out on the RTL of this release with the flow as it stood before
+  two later changes: the uncertainty of 50 and 10 ps from clock tree synthesis on (they were
+  repaired against 150 and 40 ps, and checked at 50 and 10 ps as now), and the higher cap on hold
+  buffers. Their RTL has not changed since. They were not run again after those changes.
+- Every part's check was the `syn/pnr_report.tcl` of this release.
+
+The buffer manager does not lay out. Three floorplans were tried, each through clock tree
+synthesis:
+
+- With the 2 um halo and pins on every edge, the macro placer lined the data RAMs along the
+  bottom edge, and the pin placer put pins in the 4 to 7 um gaps between them. Once the clock
+  tree was built, the hold repair met hold (874 buffers, setup +8.0 ps), but the buffers that
+  global routing added for slew could not be legalized in those gaps (4 cells), and the flow
+  stopped.
+- With an 8 um halo the RAMs stood 16 um apart, and hold at the descriptor RAM's data inputs
+  stayed at -300 ps when the hold repair reached its cap.
+- With the bottom edge free of pins (the config now), the clock tree stage met hold and setup
+  (+0.4 ps), and global routing again stopped on 5 slew buffers that could not be legalized.
+
+So its best figure is a placed design with its clock tree, setup +8.0 ps and hold met before
+routing, and no routed layout. `make pnr` fails on it.
+
+The gate list RAM port, with the eight list RAMs, met hold after clock tree synthesis with 3,783
+buffers and had -0.3 ps of setup on `rdata_o[107]`, which runs from a RAM output to the port. Its
+one run was still in the hold repair after global routing when the session stopped, with -181 ps
+left at the RAM inputs, so it has no routed result. It was not tried with another floorplan.
 
 ### Gate-level simulation
 
@@ -265,8 +316,11 @@ the testbench also checks at every clock edge that no control output is unknown 
 
 | run | cycles | result | run time | make target |
 | --- | ---: | --- | ---: | --- |
-| reset and 100 cycles | 103 | pass, every control output known from cycle 1 on | 43 s | `make gatesim` |
-| `smoke` | 746 | pass, 8 frames checked | 190 s | `make gatesim` |
+| reset and 100 cycles | 103 | pass, every control output known | 347 s | `make gatesim` |
+| `smoke` | 746 | pass, 8 frames checked | 919 s | `make gatesim` |
+
+Both runs shared the machine with layouts and a `.ci/run`, so their run times are several times
+those of an idle machine.
 
 The compile takes about 2 minutes and loading the netlist about 15 s. After that the netlist runs
 at 4 to 9 cycles a second in Icarus on the loaded machine, against about 700 for the RTL
@@ -339,16 +393,27 @@ Found by reasoning or by a proof attempt, with no test yet:
 
 Targets and checks not met or not run:
 
-- Area. `make synth` gives 142,434 standard cells against the architecture's 50,000 (table
+- Area. `make synth` gives 142,066 standard cells against the architecture's 50,000 (table
   under Synthesis). Two rounds of reduction were made: the shaper, register file and time base
   first, then the read channel and enqueue row buffers and one modular reducer shared by the
   change logic and the resync. The executor's list entries (each held whole in several
   registers), the shared narrow time-left datapath, and the streaming of list entries through the
   compiler, copy-back and list window are not built. The gate engine remains the largest unit.
-- The block has not been laid out whole (Layout, below).
-- `make synth` fails on hold, -19.7 ps at WC and -26.2 ps at BC against a hold uncertainty of
-  40 ps, because hold is repaired only after clock tree synthesis in the layout, which was not
-  run on this release. Setup is met at both corners (Synthesis, above).
+- `make pnr` fails (Layout). The buffer manager does not route: in three floorplans, global
+  routing could not legalize 4 or 5 slew buffers in the gaps between its data RAMs, or hold stayed
+  at -300 ps. Its best figure is a placed design with its clock tree, setup +8.0 ps and hold met.
+  The gate list RAM port (`tul_gate_ram_arb`) has no finished layout: after clock tree synthesis
+  hold was met with 3,783 buffers and setup was -0.3 ps (`rdata_o[107]`, from its RAM to the
+  port), and the hold repair after global routing had brought the RAM inputs from -256 to
+  -181 ps when the session stopped.
+- The block is laid out unit by unit, not whole, because it is past the cells that a whole layout
+  can take on these machines. Each part's ports are timed as block ports from the ideal clock
+  edge, so paths that cross parts are checked against two budgets and timed whole only on the
+  netlist of `make synth`, and the parts hold hold buffers on their inputs that the whole block
+  would not need.
+- Seven parts (shaper, gate compiler, register file, selection, enqueue, preemption controller,
+  reset synchronizer) were laid out before the last two flow changes (the propagated-clock
+  uncertainty of the flow's repairs and the higher hold buffer cap) and were not run again.
 - The buffer proofs and every other proof except the credit lower bound are bounded, and the
   README's proof table gives each depth. k-induction of cell conservation and class order was
   tried and did not close (the return queue bound and the contents of the descriptor and link
@@ -381,7 +446,7 @@ Targets and checks not met or not run:
   `gate_exclusion_swap` took 847 of its 900 s with two proofs at once on a loaded machine, and
   `class_order_bmc` 900 s, so under load either can reach the limit and fail.
 - `make gatesim` runs the netlist of `make synth` through reset and 100 cycles and through the
-  short smoke test, on a netlist from before the changes of this release. `smoke_all_classes` and
+  short smoke test only (netlist of this release, run beside layouts and `.ci/run`). `smoke_all_classes` and
   every longer test have not been run on the netlist, because the netlist runs about a hundred
   times slower than the RTL in Icarus.
 - `make test` is far over the ten-minute aim for lint, elab and test, because its runs add up to
