@@ -279,7 +279,8 @@ Slacks are in ps, and cells count the standard cells of the routed part, hold bu
   two later changes: the uncertainty of 50 and 10 ps from clock tree synthesis on (they were
   repaired against 150 and 40 ps, and checked at 50 and 10 ps as now), and the higher cap on hold
   buffers. Their RTL has not changed since. They were not run again after those changes.
-- Every part's check was the `syn/pnr_report.tcl` of this release.
+- The check was the same in every run: the propagated clock with 50 and 10 ps of uncertainty, at
+  both corners, after extraction.
 
 The buffer manager does not lay out. Three floorplans were tried, each through clock tree
 synthesis:
@@ -290,7 +291,8 @@ synthesis:
   global routing added for slew could not be legalized in those gaps (4 cells), and the flow
   stopped.
 - With an 8 um halo the RAMs stood 16 um apart, and hold at the descriptor RAM's data inputs
-  stayed at -300 ps when the hold repair reached its cap.
+  stayed at -300 ps when the hold repair reached the flow's cap of 20% more cells, which was
+  raised only after this run.
 - With the bottom edge free of pins (the config now), the clock tree stage met hold and setup
   (+0.4 ps), and global routing again stopped on 5 slew buffers that could not be legalized.
 
