@@ -353,6 +353,7 @@ module fv_change_equiv
       assert (u_gold_reduce.rem_q == u_gate_reduce.rem_q);
       assert (u_gold_reduce.negative_q == u_gate_reduce.negative_q);
       assert (u_gold_reduce.count_q == u_gate_reduce.count_q);
+      assert (u_gold_reduce.load_q == u_gate_reduce.load_q);
       assert (u_gold_reduce.busy_q == u_gate_reduce.busy_q);
       assert (u_gold_reduce.fix_q == u_gate_reduce.fix_q);
       assert (u_gold_reduce.done_q == u_gate_reduce.done_q);
