@@ -110,7 +110,7 @@ longest first, from the run times in `dv/tests/durations.tsv`, which
 | data RAM first word after a reservation | 8 cycles at most | 5 cycles worst over seeds 1, 2, 3, 7, 11, 19, 23 and 31, and every first word valid 3 cycles before its planned start in the 10 Gb/s lead case | `make unit UNIT=buffer_mgr SEED=n` |
 | line and branch coverage of rtl/ | 90% each | 97.1% of lines and 95.5% of branches over the Verilator regression (macro models excluded) | `make coverage` |
 | test plan cover points | every point and bin hit | 50 of 50 points, every bin hit, none excluded | `make coverage` |
-| 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | synthesized netlist: setup +270.6 ps at WC and +386.2 ps at BC, hold +11.0 ps and 0.0 ps after hold repair; layouts: 12 of 14 parts routed with no negative slack, the buffer manager not routed and the gate list RAM port not finished (not met, Layout) | `make synth`, `make pnr` |
+| 312.5 MHz at the ASAP7 slow and fast corners | no negative slack | synthesized netlist: setup +270.6 ps at WC and +386.2 ps at BC, hold +11.0 ps and 0.0 ps after hold repair; layouts: 12 of 14 parts routed with no negative slack, the buffer manager and the gate list RAM port not routed (not met, Layout) | `make synth`, `make pnr` |
 | area (architecture budget) | at most 50,000 standard cells and about 10,000 flops | 142,066 cells and 20,606 timing endpoints, synthesized netlist (not met) | `make synth` |
 
 The CBS figures and the express blocking table are Verilator runs. On Icarus the bandwidth tests
@@ -265,7 +265,7 @@ The table gives the last layout of every part, each one run of `make pnr PART=na
 | gate output stage | 10,450 | 0 | 0 | 0 | +834.9 | +1,040.6 | +40.7 | +11.7 | 76 | pass | this release |
 | preemption controller | 6,985 | 0 | 0 | 0 | +129.5 | +378.5 | +72.2 | +27.4 | 44 | pass | earlier flow |
 | gate time base | 5,976 | 0 | 0 | 0 | +1,327.2 | +1,799.4 | +34.6 | +11.5 | 57 | pass | this release |
-| gate list RAM port | | 8 | | | -0.3 | | | | | not finished | this release |
+| gate list RAM port | | 8 | | | -19.5 | | | | | fail (detailed routing killed) | this release |
 | gate modular reducer | 3,653 | 0 | 0 | 0 | +1,293.8 | +1,787.9 | +9.2 | +6.2 | 20 | pass | this release |
 | reset synchronizer | 10 | 0 | 0 | 0 | +1,976.6 | +2,089.5 | +82.7 | +33.1 | 3 | pass | earlier flow |
 
@@ -300,9 +300,10 @@ So its best figure is a placed design with its clock tree, setup +8.0 ps and hol
 routing, and no routed layout. `make pnr` fails on it.
 
 The gate list RAM port, with the eight list RAMs, met hold after clock tree synthesis with 3,783
-buffers and had -0.3 ps of setup on `rdata_o[107]`, which runs from a RAM output to the port. Its
-one run was still in the hold repair after global routing when the session stopped, with -181 ps
-left at the RAM inputs, so it has no routed result. It was not tried with another floorplan.
+buffers, and after global routing it had met hold and -19.5 ps of setup on `rdata_o[21]`, which
+runs from a RAM output to the port. Its detailed routing was then killed at 13.7 GB of memory
+(signal 9) while `.ci/run` shared the machine, so it has no routed result. It was run once, with
+no other floorplan.
 
 ### Gate-level simulation
 
@@ -404,10 +405,9 @@ Targets and checks not met or not run:
 - `make pnr` fails (Layout). The buffer manager does not route: in three floorplans, global
   routing could not legalize 4 or 5 slew buffers in the gaps between its data RAMs, or hold stayed
   at -300 ps. Its best figure is a placed design with its clock tree, setup +8.0 ps and hold met.
-  The gate list RAM port (`tul_gate_ram_arb`) has no finished layout: after clock tree synthesis
-  hold was met with 3,783 buffers and setup was -0.3 ps (`rdata_o[107]`, from its RAM to the
-  port), and the hold repair after global routing had brought the RAM inputs from -256 to
-  -181 ps when the session stopped.
+  The gate list RAM port (`tul_gate_ram_arb`) has no routed layout: after global routing hold was
+  met and setup was -19.5 ps (`rdata_o[21]`, from its RAM to the port), and its one detailed
+  routing run was killed at 13.7 GB of memory.
 - The block is laid out unit by unit, not whole, because it is past the cells that a whole layout
   can take on these machines. Each part's ports are timed as block ports from the ideal clock
   edge, so paths that cross parts are checked against two budgets and timed whole only on the
