@@ -84,9 +84,12 @@ make gatesim   # the synthesized netlist from X in Icarus, reset run and one top
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
 `make mutants` and `make formal`. The design builds and tests from this repository alone. On a
-clean clone of commit cd178df with an empty HOME, on this 8-core machine, `.ci/run` passed in 65
-minutes (`make test` 192 passed and 0 failed, none known failing, `make mutants` 25 killed, 4
-proved and 1 survived and waived, `make formal` 33 of 33 proofs passed).
+clean clone of commit f3686d5 with an empty HOME, on this 8-core machine shared with layouts,
+`.ci/run` took about 3 hours and failed in `make mutants`: `make test` 192 passed and 0 failed,
+`make coverage` 97.1% of lines and 95.5% of branches, `make formal` 33 of 33 proofs passed, and
+the equivalence proof of m025 failed, because its harness did not compare the reducer's new operand
+load flag. The harness now compares it and `mutants/equiv/run.sh m025` passes, but `.ci/run` has
+not been run again since.
 
 Each testbench is built once per simulator, and a build whose sources, tool version and options
 are unchanged is not repeated. Verilator always builds with line and user coverage, so `make test`
