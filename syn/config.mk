@@ -23,7 +23,10 @@ TUL_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_64x21 fa
 export ADDITIONAL_LEFS  = $(foreach macro,$(TUL_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(TUL_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The buffer manager's data RAMs stand 16 um apart, because with 2 um the buffers that global
+# routing adds for slew could not be legalized in the channels between them.
+TUL_MACRO_HALO_buffer_mgr = 8 8
+export MACRO_PLACE_HALO   = $(or $(TUL_MACRO_HALO_$(TUL_PART)),2 2)
 
 # CORNERS
 export CORNER       = WC
